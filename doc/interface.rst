@@ -620,6 +620,33 @@ Requests that meet
    * - Two sides' records for AXI at once
      - Order between rings is free, order within a ring is kept
 
+Rules for the parts not built yet
+---------------------------------
+
+These rules bind the pulse side, tracking and re-search when they are
+built. They are written here so that the units already built keep to them.
+
+- A slot is busy while a play on it is active, or an acquisition on it has
+  been issued and has not ended. The one busy signal governs the muting of
+  sweep tones, the restart of sweep steps and the activation of committed
+  tone entries. A play with no acquisition is busy for its own length only.
+- Sweep tones sound only while the pulse side is quiet. A sequence job is
+  quiet only in waits and shot gaps that its program marks free, and it
+  stops being quiet a programmable ring-down time before such an interval
+  ends, so no sweep tone reaches a readout resonator during a circuit or
+  leaks into the next integral.
+- The host writes a tone entry into its own staging copy, which a commit
+  copies whole into the pending copy. The sweep side writes and commits a
+  whole entry in one cycle. A half-written entry therefore never becomes
+  active.
+- When a retune is committed, the entry's discriminator angle is corrected
+  by the frequency change times the delay register in the same entry
+  update, because every readout integral carries the loop-delay phase.
+- A window re-search walks the grid of the sweep that recorded the
+  reference. After step ``P - 1`` of slot position ``k`` it continues at step
+  0 of position ``k + 1``, and it is clipped to the recorded span, so every
+  point is divided by its own reference entry.
+
 Not built yet
 -------------
 

@@ -1,0 +1,36 @@
+// Access rules of the one-read one-write RAM wrapper.
+module lr_ram_2p_checker #(
+    parameter  int unsigned DEPTH  = 256,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input logic              clk,
+    input logic              wr_en,
+    input logic [ADDR_W-1:0] wr_addr,
+    input logic              rd_en,
+    input logic [ADDR_W-1:0] rd_addr
+);
+
+  // COLLISIONS
+  no_read_of_written_word :
+  assert property (@(posedge clk) !(wr_en && rd_en && wr_addr == rd_addr))
+  else $error("read and write of one word in one cycle");
+
+  write_in_range :
+  assert property (@(posedge clk) wr_en |-> wr_addr < ADDR_W'(DEPTH))
+  else $error("write address beyond depth");
+
+  read_in_range :
+  assert property (@(posedge clk) rd_en |-> rd_addr < ADDR_W'(DEPTH))
+  else $error("read address beyond depth");
+
+endmodule
+
+bind lr_ram_2p lr_ram_2p_checker #(
+    .DEPTH(DEPTH)
+) u_lr_ram_2p_checker (
+    .clk    (clk),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr)
+);
