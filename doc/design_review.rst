@@ -1,0 +1,132 @@
+Design review
+=============
+
+The plan was reviewed by working concrete cases through it: operations that
+meet on the same state, full queues, errors and resets in mid-operation, and
+the budgets. Each row below is a fault that held for the plan, with the fix
+that the design carries and the test or run that covers it. "Not yet
+covered" means that no test exists yet, and the row stays open in the
+known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A stall on a full trace ring lets points of one slot reach the
+       derivative filter on consecutive cycles, so its per-slot
+       read-modify-write reads stale state.
+     - high
+     - Every unit with per-slot state restores the 32-cycle spacing with a
+       pacer at its input, and keeps per-slot state in flops or a one-read
+       one-write RAM.
+     - Not yet covered
+   * - A window re-search of a comb read as a running stream divides by
+       another slot's reference entries, and four times the dwell makes the
+       magnitude about 12 dB high.
+     - high
+     - Reference addresses come from the step index and slot position of
+       the recording sweep, and extra integration is power-of-two repeats
+       taken off the exponent.
+     - Not yet covered
+   * - A re-search at four times the longest dwell with 16 repeats wraps the
+       accumulator into a false minimum, and weighted readout integration
+       reaches 2^58.
+     - high
+     - 50-bit accumulators with an overflow assertion, re-search repeats at
+       most 16, track windows at most 512 points, lane sums rounded to 24
+       bits before the weight multiply.
+     - Not yet covered
+   * - A sequence job on every slot blocks tracking until the experiment
+       ends.
+     - high
+     - The pulse side has priority in time and the sweep side measures in
+       quiet time on any slot.
+     - Not yet covered (pulse side not built)
+   * - Track windows laid out as a comb and stitched across unrelated
+       windows give one slot a phantom dip and declare the next lost.
+     - high
+     - Track windows are centred on each slot's active frequency and
+       measured one slot at a time. Only contiguous comb sub-bands are
+       stitched.
+     - Not yet covered (tracking not built)
+   * - Simultaneous comb tones leak into each other's integrals at -13.7 dB.
+     - high
+     - Comb spacing on the integrate-and-dump null grid, checked at
+       dispatch, single-slot track windows, sweep tones muted while the
+       pulse side is busy, and a reference model that demodulates the
+       sample stream.
+     - Not yet covered
+   * - Dips in the last 32 points are never decided, and a 16 by 32 comb
+       suppresses every dip.
+     - high
+     - Open crossings are decided at the end of a slot's data as edge
+       candidates, combs need 64 points per sub-band, and only sub-bands
+       with a contiguous neighbour below suppress their first 32 points.
+     - Not yet covered
+   * - An SLVERR on a shared ring either shows a stale record or stalls the
+       other side.
+     - high
+     - One producing side per ring, the head never passes a failed record,
+       cause and address in per-side status registers, sequence numbers,
+       and a bus timeout that only reset clears.
+     - Not yet covered
+   * - A tone table swap during an acquisition judges an old-frequency
+       integral with the new angle and threshold.
+     - medium
+     - A slot is busy until its last acquisition ends, an acquisition
+       captures its angle and threshold when it starts, and pending entries
+       become active only after an explicit commit.
+     - Not yet covered (pulse side not built)
+   * - Shifting a small per-tone amplitude for a retry gives a gain error of
+       -0.06 dB.
+     - medium
+     - The attenuation shifts the full-precision product before the single
+       rounding.
+     - Not yet covered
+   * - The candidate list, filter taps and detector history exceed 4,096
+       bits but are read in parallel.
+     - medium
+     - These arrays are flops and the detector compares its history in
+       parallel.
+     - Not yet covered
+   * - A retune changes the frequency but leaves the discriminator angle
+       stale, turning the integral by 90 degrees at 500 ns of delay and
+       500 kHz of drift.
+     - high
+     - A committed retune corrects the angle by the frequency change times
+       the delay register in the same entry update.
+     - Not yet covered (tracking not built)
+   * - Track tones sweep across readout resonators during a circuit's wait
+       and ring down into the next readout integral.
+     - high
+     - Sweep tones sound only in intervals the pulse job marks free, and
+       stop a ring-down time before the interval ends.
+     - Not yet covered (pulse side not built)
+   * - A sweep-side commit waiting for a pulse boundary activates a
+       half-written host entry.
+     - high
+     - The host has its own staging entry, copied whole at its commit. The
+       sweep side commits whole entries, and the host wins a same-cycle
+       commit.
+     - Not yet covered
+   * - The DAC clip flag latched only over the dwell misses clipping of the
+       samples that the dwell integrates after the loop delay.
+     - high
+     - The clip flag is latched from the first settle cycle to the last
+       integrated beat.
+     - Not yet covered
+   * - A re-search window across a sub-band boundary reads entries beyond
+       the reference trace.
+     - high
+     - The window walks the recording grid into the next slot position and
+       is clipped to the recorded span.
+     - Not yet covered (re-search not built)
+   * - A slot stops being busy while its pulse still plays, or a play with
+       no acquisition is busy forever.
+     - medium
+     - Busy is an active play or an issued acquisition that has not ended.
+     - Not yet covered (pulse side not built)
