@@ -1,0 +1,52 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+TOP := lr_vna_top
+BUILDS := 0 1
+RTL_LIST := rtl/lr_vna.f
+CHECKER_LIST := rtl/lr_checkers.f
+WAIVERS := lint/waivers.vlt
+BUILD_DIR := build
+
+ifdef SIM
+export SIM
+endif
+
+# Simulator, synthesis and layout tools are named only in tools/
+include tools/flow.mk
+
+.PHONY: all lint elab test coverage formal mutants clean
+
+all: lint elab test
+
+# LINT
+lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
+
+lint-verilator-%: $(RTL_LIST) $(CHECKER_LIST) $(WAIVERS)
+	verilator --lint-only -Wall --top-module $(TOP) -GSMALL_BUILD=$* \
+	  $(WAIVERS) -F $(RTL_LIST) -F $(CHECKER_LIST)
+
+lint-slang-%: $(RTL_LIST) $(CHECKER_LIST)
+	slang --quiet --top $(TOP) -G SMALL_BUILD=$* -Wextra -Werror --error-limit 0 \
+	  -F $(RTL_LIST) -F $(CHECKER_LIST)
+
+# ELABORATION
+elab: $(foreach build,$(BUILDS),elab-$(build))
+
+# TESTS
+test:
+	cd dv && $(PYTHON) -m pytest -n $(JOBS) $(PYTEST_ARGS)
+
+# NOT SET UP YET
+coverage formal:
+	@echo "make $@: not set up yet" >&2
+	@exit 1
+
+mutants:
+	$(PYTHON) scripts/mutants/run.py
+
+clean:
+	rm -rf $(BUILD_DIR)

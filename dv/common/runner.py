@@ -1,0 +1,295 @@
+import hashlib
+import importlib.util
+import inspect
+import os
+import re
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb_tools.config as cocotb_config
+import find_libpython
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD_ROOT = ROOT / "build" / "test"
+SIM_HOOKS = ROOT / "tools" / "hooks" / "simulator.py"
+
+
+class SimulationFailure(AssertionError):
+    outcome = "fail"
+
+
+class BuildFailure(SimulationFailure):
+    outcome = "build_error"
+
+
+class WallClockTimeout(SimulationFailure):
+    outcome = "timeout"
+
+
+@dataclass
+class Job:
+    toplevel: str
+    sources: list
+    build_dir: Path
+    env: dict
+    seed: int
+    parameters: dict = field(default_factory=dict)
+    defines: dict = field(default_factory=dict)
+    extra_args: list = field(default_factory=list)
+    plusargs: list = field(default_factory=list)
+    waves: bool = False
+    timeout: float = 900.0
+    timescale: str = "1ns/1ps"
+    log: Path = None
+
+
+# SIMULATOR SELECTION
+
+def _load_hooks():
+    if not SIM_HOOKS.exists():
+        return None
+    spec = importlib.util.spec_from_file_location("lr_sim_hooks", SIM_HOOKS)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def simulator():
+    """Name of the simulator for this run: $SIM, else the flow's default."""
+    name = os.environ.get("SIM", "").strip()
+    if name:
+        return name
+    hooks = _load_hooks()
+    return getattr(hooks, "DEFAULT", "verilator") if hooks else "verilator"
+
+
+# SOURCES AND NAMES
+
+def _source_args(sources):
+    args = []
+    for item in sources:
+        path = Path(item)
+        if not path.is_absolute():
+            path = ROOT / path
+        if not path.exists():
+            raise FileNotFoundError(f"source not found: {path}")
+        if path.suffix == ".f":
+            args += ["-F", str(path)]
+        else:
+            args.append(str(path))
+    return args
+
+
+def _node_name():
+    node = os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" ", 1)[0]
+    return node or "adhoc"
+
+
+def _fixed_seed(name):
+    digest = hashlib.sha256(name.encode()).digest()
+    return int.from_bytes(digest[:4], "little") % 0x7FFFFFFE + 1
+
+
+def _default_build_dir(sim):
+    path, _, name = _node_name().partition("::")
+    path = re.sub(r"^(dv/)?tests/", "", path).removesuffix(".py")
+    name = re.sub(r"[^A-Za-z0-9_.-]+", "_", name).strip("_")
+    return BUILD_ROOT / path / (name or "run") / sim
+
+
+# VERILATOR
+
+def _run_verilator(job):
+    obj_dir = job.build_dir / "obj"
+    binary = obj_dir / "sim"
+    harness = cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp"
+    libs = cocotb_config.libs_dir
+    coverage = os.environ.get("COVERAGE", "") not in ("", "0")
+
+    command = [
+        "verilator",
+        "--cc",
+        "--exe",
+        "--vpi",
+        "--public-flat-rw",
+        "--prefix",
+        "Vtop",
+        "-o",
+        "sim",
+        "-Mdir",
+        str(obj_dir),
+        "--top-module",
+        job.toplevel,
+        "--timescale",
+        job.timescale,
+        "--assert",
+        "--x-initial",
+        "unique",
+        "--x-assign",
+        "unique",
+        "-LDFLAGS",
+        f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+    ]
+    if job.waves:
+        command += ["--trace-fst", "--trace-structs"]
+    if coverage:
+        command += ["--coverage-line", "--coverage-user"]
+    command += [f"-G{name}={value}" for name, value in job.parameters.items()]
+    command += [f"-D{name}={value}" for name, value in job.defines.items()]
+    command += job.extra_args + [str(harness)] + job.sources
+
+    jobs = os.environ.get("BUILD_JOBS", "2")
+    with open(job.log, "w") as log:
+        for step in (command, ["make", "-s", f"-j{jobs}", "-C", str(obj_dir), "-f", "Vtop.mk"]):
+            log.write("$ " + " ".join(step) + "\n")
+            log.flush()
+            result = subprocess.run(step, stdout=log, stderr=subprocess.STDOUT, env=job.env, timeout=job.timeout)
+            if result.returncode != 0:
+                raise BuildFailure(f"build failed\nlog: {job.log}\n" + _tail(job.log))
+
+        run = [str(binary)]
+        if job.waves:
+            run.append("--trace")
+        run += ["+verilator+rand+reset+2", f"+verilator+seed+{job.seed}"]
+        if coverage:
+            run.append(f"+verilator+coverage+file+{job.build_dir / 'coverage.dat'}")
+        run += job.plusargs
+        log.write("$ " + " ".join(run) + "\n")
+        log.flush()
+        result = subprocess.run(
+            run, cwd=job.build_dir, stdout=log, stderr=subprocess.STDOUT, env=job.env, timeout=job.timeout
+        )
+    return result.returncode, [], True
+
+
+# RESULTS
+
+def _tail(path, lines=40):
+    try:
+        return "".join(Path(path).read_text(errors="replace").splitlines(keepends=True)[-lines:])
+    except OSError:
+        return ""
+
+
+def _check_results(results, returncode, errors, log):
+    problems = []
+    passed = []
+    if not results.exists():
+        problems.append("no results file was written")
+    else:
+        tree = ElementTree.parse(results)
+        cases = tree.getroot().iter("testcase")
+        count = 0
+        for case in cases:
+            count += 1
+            name = f"{case.get('classname')}.{case.get('name')}"
+            if case.find("failure") is not None or case.find("error") is not None:
+                problems.append(f"{name} failed")
+            elif case.find("skipped") is not None:
+                problems.append(f"{name} was skipped")
+            else:
+                passed.append(name)
+        if count == 0:
+            problems.append("no cocotb test ran")
+    if returncode != 0:
+        problems.append(f"simulator exited with {returncode}")
+    problems += errors
+    if problems:
+        raise SimulationFailure("; ".join(problems) + f"\nlog: {log}\n" + _tail(log))
+    return passed
+
+
+# ENTRY POINT
+
+def run(
+    toplevel,
+    sources,
+    test_module,
+    build_dir=None,
+    parameters=None,
+    defines=None,
+    extra_args=None,
+    seed=None,
+    waves=False,
+    plusargs=None,
+    test_dir=None,
+    testcase=None,
+    timeout=900.0,
+):
+    """Build and run cocotb tests, raise SimulationFailure unless every test passed.
+
+    sources holds file lists (.f, read with -F) and single files such as bound checkers.
+    """
+    sim = simulator()
+    build_dir = Path(build_dir) if build_dir else _default_build_dir(sim)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    if seed is None:
+        seed = int(os.environ["SEED"]) if os.environ.get("SEED") else _fixed_seed(_node_name())
+    if test_dir is None:
+        test_dir = Path(inspect.stack()[1].filename).resolve().parent
+    results = build_dir / "results.xml"
+    results.unlink(missing_ok=True)
+
+    env = dict(os.environ)
+    env.update(
+        {
+            "COCOTB_TEST_MODULES": test_module,
+            "COCOTB_TOPLEVEL": toplevel,
+            "TOPLEVEL_LANG": "verilog",
+            "COCOTB_RESULTS_FILE": str(results),
+            "COCOTB_RANDOM_SEED": str(seed),
+            "PYGPI_PYTHON_BIN": sys.executable,
+            "GPI_USERS": f"{find_libpython.find_libpython()};{cocotb_config.pygpi_entry_point()}",
+            "PYTHONPATH": os.pathsep.join([str(test_dir), str(ROOT / "dv"), env.get("PYTHONPATH", "")]),
+        }
+    )
+    if testcase:
+        env["COCOTB_TEST_FILTER"] = testcase
+
+    job = Job(
+        toplevel=toplevel,
+        sources=_source_args(sources),
+        build_dir=build_dir,
+        env=env,
+        seed=seed,
+        parameters=dict(parameters or {}),
+        defines=dict(defines or {}),
+        extra_args=list(extra_args or []),
+        plusargs=list(plusargs or []),
+        waves=waves,
+        timeout=timeout,
+        log=build_dir / "sim.log",
+    )
+
+    outcome = build_dir / "outcome.txt"
+    outcome.unlink(missing_ok=True)
+    start = time.monotonic()
+    try:
+        try:
+            if sim == "verilator":
+                returncode, errors, built = _run_verilator(job)
+            else:
+                hooks = _load_hooks()
+                runners = getattr(hooks, "SIMULATORS", {}) if hooks else {}
+                if sim not in runners:
+                    raise BuildFailure(f"unknown simulator '{sim}' (known: verilator {' '.join(runners)})")
+                returncode, errors, built = runners[sim](job)
+        except subprocess.TimeoutExpired:
+            raise WallClockTimeout(f"timed out after {timeout:.0f} s\nlog: {job.log}\n" + _tail(job.log)) from None
+        if not built:
+            raise BuildFailure(f"build failed\nlog: {job.log}\n" + _tail(job.log))
+        passed = _check_results(results, returncode, errors, job.log)
+    except SimulationFailure as failure:
+        outcome.write_text(f"{failure.outcome}\n")
+        raise
+    elapsed = time.monotonic() - start
+
+    outcome.write_text("pass\n")
+    (build_dir / "summary.txt").write_text(
+        f"simulator {sim}\nseed {seed}\nwall {elapsed:.1f} s\npassed {' '.join(passed)}\n"
+    )
+    return passed
