@@ -1,0 +1,142 @@
+from collections import deque
+
+import numpy as np
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from model.feedline import quantize
+
+from .tracker import ToneTracker
+
+MASK16 = 0xFFFF
+
+
+def pack_lanes(values):
+    word = 0
+    for lane, value in enumerate(values):
+        word |= (int(value) & MASK16) << (16 * lane)
+    return word
+
+
+def unpack_lanes(word, lanes):
+    values = np.array([(word >> (16 * lane)) & MASK16 for lane in range(lanes)], dtype=np.int64)
+    return np.where(values >= 1 << 15, values - (1 << 16), values)
+
+
+class SampleLoop:
+    """DAC monitor, tone tracker and feedline driver in one cycle loop.
+
+    The ADC beat of cycle c is the feedline's answer to the tones of DAC beat c - L.
+    Every beat is logged, so the model can demodulate the same stream.
+    """
+
+    def __init__(self, dut, build, feedline, loop_delay=4):
+        self.dut = dut
+        self.build = build
+        self.lanes = build.lanes
+        self.feedline = feedline
+        self.loop_delay = loop_delay
+        self.tracker = ToneTracker(build)
+        self.cycle = 0
+        self.in_reset = True
+        self.lock_low = set()  # cycles with lo_lock low
+        self.gaps = set()  # cycles with adc_valid low
+        self.forced_over = {}  # cycle -> lane mask forced high
+        self.extra_gain = 1.0
+        self.cycle_hooks = []
+        self.dac_clip_cycles = []
+        self.unknown_dac = 0
+        self._reset_log()
+
+    def _reset_log(self):
+        self.pipe = deque([[] for _ in range(self.loop_delay)], maxlen=self.loop_delay)
+        self.log_i = []
+        self.log_q = []
+        self.log_over = []
+        self.log_valid = []
+        self.log_lock = []
+        self.log_clip = []
+        self.cycle_base = self.cycle
+
+    # LOG ACCESS
+    def stream(self, first, last):
+        """Logged ADC beats, flags, lock and DAC clip for absolute cycles first..last-1."""
+        lo = first - self.cycle_base
+        hi = last - self.cycle_base
+        return (
+            np.array(self.log_i[lo:hi], dtype=np.int64),
+            np.array(self.log_q[lo:hi], dtype=np.int64),
+            np.array(self.log_over[lo:hi], dtype=bool),
+            np.array(self.log_valid[lo:hi], dtype=bool),
+            np.array(self.log_lock[lo:hi], dtype=bool),
+            np.array(self.log_clip[lo:hi], dtype=bool),
+        )
+
+    def drive_idle(self):
+        self.dut.adc_i.value = 0
+        self.dut.adc_q.value = 0
+        self.dut.adc_over.value = 0
+        self.dut.adc_valid.value = 1
+        self.dut.lo_lock.value = 1
+        self.dut.trigger_in.value = 0
+
+    # CYCLE LOOP
+    async def run(self):
+        dut = self.dut
+        self.drive_idle()
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            cycle = self.cycle
+            for hook in self.cycle_hooks:
+                hook(cycle, self)
+
+            # ADC beat for this cycle
+            tones = self.pipe[0]
+            if tones:
+                scaled = [(word, values * self.extra_gain) for word, values in tones]
+                adc_i, adc_q, over = self.feedline.adc_beat(scaled)
+            else:
+                adc_i, adc_q, over = self.feedline.adc_beat([(0, np.zeros(self.lanes, dtype=complex))])
+            adc_i = np.broadcast_to(adc_i, (self.lanes,))
+            adc_q = np.broadcast_to(adc_q, (self.lanes,))
+            over = np.broadcast_to(over, (self.lanes,)).copy()
+            if cycle in self.forced_over:
+                mask = self.forced_over[cycle]
+                over |= np.array([(mask >> lane) & 1 for lane in range(self.lanes)], dtype=bool)
+            valid = cycle not in self.gaps
+            lock = cycle not in self.lock_low
+            dut.adc_i.value = pack_lanes(adc_i)
+            dut.adc_q.value = pack_lanes(adc_q)
+            dut.adc_over.value = int(sum(int(flag) << lane for lane, flag in enumerate(over)))
+            dut.adc_valid.value = int(valid)
+            dut.lo_lock.value = int(lock)
+
+            # DAC beat of this cycle
+            await ReadOnly()
+            try:
+                in_reset = not int(dut.rst_n.value)
+                dac_i = unpack_lanes(dut.dac_i.value.to_unsigned(), self.lanes)
+                dac_q = unpack_lanes(dut.dac_q.value.to_unsigned(), self.lanes)
+            except ValueError:
+                self.unknown_dac += 1
+                in_reset = True
+                dac_i = dac_q = None
+            if in_reset:
+                if not self.in_reset:
+                    self.tracker.reset()
+                self.in_reset = True
+                clip = False
+                self.pipe.append([])
+            else:
+                self.in_reset = False
+                clip = self.tracker.observe(cycle, dac_i, dac_q)
+                self.pipe.append(self.tracker.contributions())
+            if clip:
+                self.dac_clip_cycles.append(cycle)
+            self.log_i.append(adc_i.tolist())
+            self.log_q.append(adc_q.tolist())
+            self.log_over.append(bool(over.any()))
+            self.log_valid.append(valid)
+            self.log_lock.append(lock)
+            self.log_clip.append(clip)
+

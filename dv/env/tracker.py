@@ -1,0 +1,179 @@
+from dataclasses import dataclass
+
+import numpy as np
+
+from model.nco import PHASE_MASK, tone_sum, unit_phasor
+
+# Largest number of silent cycles searched for the cycle in which a slot took its new word
+SEARCH_LIMIT = 200_000
+
+
+@dataclass
+class Event:
+    cycle: int  # first beat on the DAC port with these settings
+    base: np.ndarray  # base phase per slot in that beat
+    word: np.ndarray
+    amp: np.ndarray
+    atten: np.ndarray
+    label: object = None
+
+
+class ToneTracker:
+    """Follows the tone generator through the DAC stream with exact integer arithmetic.
+
+    Each beat is predicted from the current settings. When the prediction misses, the
+    candidates offered by the plan are tried in order, and a beat that none of them
+    explains is a DAC mismatch.
+    """
+
+    def __init__(self, build):
+        self.build = build
+        self.lanes = build.lanes
+        self.slots = build.num_slots
+        self.plan = None
+        self.mismatches = []
+        self.listeners = []
+        self.reset()
+
+    def reset(self):
+        self.base = np.zeros(self.slots, dtype=np.int64)
+        self.word = np.zeros(self.slots, dtype=np.int64)
+        self.amp = np.zeros(self.slots, dtype=np.int64)
+        self.atten = np.zeros(self.slots, dtype=np.int64)
+        self.label = None
+        self.events = []
+
+    # PREDICTION
+    def phases(self, base, word):
+        lanes = np.arange(self.lanes, dtype=np.int64)
+        return (base[:, None] + lanes[None, :] * (word[:, None] & PHASE_MASK)) & PHASE_MASK
+
+    def predict(self, base, word, amp, atten):
+        out_i, out_q, clip = tone_sum(self.phases(base, word)[None], amp[None], atten[None])
+        return out_i[0], out_q[0], bool(clip[0])
+
+    def contributions(self):
+        """Per-slot complex lane values in DAC counts before the final rounding."""
+        active = np.nonzero(self.amp)[0]
+        result = []
+        if active.size == 0:
+            return result
+        cosine, sine = unit_phasor(self.phases(self.base[active], self.word[active]))
+        scale = (self.amp[active] * (1 << (3 - self.atten[active]))).astype(float) / 2**18
+        for index, slot in enumerate(active):
+            result.append((int(self.word[slot]), scale[index] * (cosine[index] + 1j * sine[index])))
+        return result
+
+    # ONE BEAT
+    def observe(self, cycle, dac_i, dac_q):
+        """Match one DAC beat. Returns the DAC clip flag of the beat."""
+        out_i, out_q, clip = self.predict(self.base, self.word, self.amp, self.atten)
+        if not (np.array_equal(out_i, dac_i) and np.array_equal(out_q, dac_q)):
+            clip = self._relock(cycle, dac_i, dac_q)
+        self._advance()
+        return clip
+
+    def _advance(self):
+        self.base = (self.base + self.lanes * self.word) & PHASE_MASK
+
+    def _candidates(self):
+        silent = (self.word.copy(), np.zeros_like(self.amp), self.atten.copy(), "silence")
+        options = [silent]
+        if self.plan is not None:
+            for label, settings in self.plan.successors(self.label):
+                word, amp, atten = self.word.copy(), np.zeros_like(self.amp), self.atten.copy()
+                for slot, (slot_word, slot_amp, slot_atten) in settings.items():
+                    word[slot] = slot_word
+                    amp[slot] = slot_amp
+                    atten[slot] = slot_atten
+                options.append((word, amp, atten, label))
+        return options
+
+    def _relock(self, cycle, dac_i, dac_q):
+        for word, amp, atten, label in self._candidates():
+            out_i, out_q, clip = self.predict(self.base, word, amp, atten)
+            if np.array_equal(out_i, dac_i) and np.array_equal(out_q, dac_q):
+                self._take(cycle, self.base, word, amp, atten, label)
+                return clip
+        if not self.amp.any():
+            found = self._search_silence(cycle, dac_i, dac_q)
+            if found is not None:
+                return found
+        self.mismatches.append((cycle, dac_i.tolist(), dac_q.tolist(), self.label))
+        return False
+
+    def _search_silence(self, cycle, dac_i, dac_q):
+        """A tone after silence: find the cycle in which the slots took their new words.
+
+        When the plan leaves the amplitude open, it is fitted per hypothesis and learnt.
+        """
+        events = [event for event in self.events if not event.amp.any()]
+        start = events[-1].cycle if events else 0
+        span = min(cycle - start, SEARCH_LIMIT)
+        for word, amp, atten, label in self._candidates()[1:]:
+            owned = amp != 0
+            if not owned.any():
+                continue
+            changed = np.arange(span + 1, dtype=np.int64)  # cycles spent with the new words
+            old_steps = (span - changed)[:, None] * (self.lanes * self.word)[None, :]
+            new_steps = changed[:, None] * (self.lanes * word)[None, :]
+            base_then = self.base - span * self.lanes * self.word
+            bases = (base_then[None, :] + old_steps + new_steps) & PHASE_MASK
+            lanes = np.arange(self.lanes, dtype=np.int64)
+            phases = (bases[:, :, None] + lanes[None, None, :] * (word[None, :, None] & PHASE_MASK)) & PHASE_MASK
+            beats = phases.shape[0]
+            trials = [amp]
+            if self.plan is not None and self.plan.amplitude is None:
+                trials = self._fit_amplitudes(phases, owned, atten, dac_i, dac_q)
+            for trial in trials:
+                amps = np.broadcast_to(trial, (beats, self.slots)) if trial.ndim == 1 else trial
+                out_i, out_q, clip = tone_sum(phases, amps, np.broadcast_to(atten, (beats, self.slots)))
+                hits = np.nonzero((out_i == dac_i).all(axis=1) & (out_q == dac_q).all(axis=1))[0]
+                if hits.size:
+                    found = np.asarray(amps[hits[0]])
+                    if self.plan is not None and self.plan.amplitude is None:
+                        self.plan.amplitude = int(found[owned][0])
+                        label = self.plan.relabel(label)
+                    self._take(cycle, bases[hits[0]], word, found, atten, label)
+                    return bool(clip[hits[0]])
+        return None
+
+    def _fit_amplitudes(self, phases, owned, atten, dac_i, dac_q):
+        """Least-squares amplitude per hypothesis, shared by the owned slots, and its neighbours."""
+        cosine, sine = unit_phasor(phases)
+        gain = (1 << (3 - atten)).astype(float) / 2**18
+        model_i = (cosine * (gain * owned)[None, :, None]).sum(axis=1)
+        model_q = (sine * (gain * owned)[None, :, None]).sum(axis=1)
+        power = (model_i**2 + model_q**2).sum(axis=1)
+        power[power == 0] = 1
+        estimate = np.rint(((dac_i * model_i + dac_q * model_q).sum(axis=1)) / power).astype(np.int64)
+        trials = []
+        for offset in (0, -1, 1, -2, 2):
+            values = np.clip(estimate + offset, 0, 0xFFFF)
+            trials.append(values[:, None] * owned[None, :].astype(np.int64))
+        return trials
+
+    def _take(self, cycle, base, word, amp, atten, label):
+        self.base = base.copy()
+        self.word = word.copy()
+        self.amp = amp.copy()
+        self.atten = atten.copy()
+        self.label = label
+        event = Event(cycle, self.base.copy(), self.word.copy(), self.amp.copy(), self.atten.copy(), label)
+        self.events.append(event)
+        for listener in self.listeners:
+            listener(event)
+
+    # PHASORS FOR THE MODEL
+    def phasors_between(self, slot, first, last):
+        """Integer unit phasors (cos, sin) of a slot for beats first..last-1, lanes in columns."""
+        cycles = np.arange(first, last, dtype=np.int64)
+        bases = np.zeros(cycles.size, dtype=np.int64)
+        words = np.zeros(cycles.size, dtype=np.int64)
+        for event in self.events:
+            mask = cycles >= event.cycle
+            bases[mask] = (event.base[slot] + (cycles[mask] - event.cycle) * self.lanes * event.word[slot]) & PHASE_MASK
+            words[mask] = event.word[slot]
+        lanes = np.arange(self.lanes, dtype=np.int64)
+        phases = (bases[:, None] + lanes[None, :] * (words[:, None] & PHASE_MASK)) & PHASE_MASK
+        return unit_phasor(phases)

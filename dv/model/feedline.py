@@ -1,0 +1,97 @@
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .nco import PHASE_MASK, SAMPLE_MAX, SAMPLE_MIN, to_signed
+
+
+@dataclass
+class Resonator:
+    frequency: float  # Hz, baseband offset from the LO
+    loaded_q: float
+    coupling_q: float
+    mismatch: float = 0.0  # phi, radians
+
+    def depth_db(self):
+        return -20 * math.log10(abs(1 - self.loaded_q / self.coupling_q))
+
+    def s21(self, frequency, lo_frequency):
+        absolute = lo_frequency + np.asarray(frequency, dtype=float)
+        centre = lo_frequency + self.frequency
+        ratio = self.loaded_q / self.coupling_q
+        detuning = 2j * self.loaded_q * (absolute - centre) / centre
+        return 1 - ratio * np.exp(1j * self.mismatch) / (1 + detuning)
+
+
+@dataclass
+class Feedline:
+    """Quasi-static feedline between the DAC and ADC ports."""
+
+    sample_rate: float
+    resonators: list = field(default_factory=list)
+    gain: complex = 0.5
+    cable_delay: float = 0.0  # seconds
+    noise_rms: float = 0.0  # ADC counts per quadrature
+    lo_frequency: float = 6.0e9
+    seed: int = 1
+
+    def __post_init__(self):
+        self.rng = np.random.default_rng(self.seed)
+
+    def word_to_hz(self, word):
+        return to_signed(int(word) & PHASE_MASK, 32) / 2**32 * self.sample_rate
+
+    def response(self, frequency):
+        frequency = np.asarray(frequency, dtype=float)
+        value = self.gain * np.exp(-2j * math.pi * frequency * self.cable_delay) * np.ones_like(frequency, dtype=complex)
+        for resonator in self.resonators:
+            value = value * resonator.s21(frequency, self.lo_frequency)
+        return value
+
+    def response_for_word(self, word):
+        return complex(self.response(self.word_to_hz(word)))
+
+    def adc_beat(self, tones):
+        """ADC lanes from the per-slot tones of the DAC beat that reaches the ADC now.
+
+        tones is a list of (word, complex lane values in DAC counts). Returns I, Q and the
+        overrange flag per lane.
+        """
+        total = None
+        for word, values in tones:
+            contribution = self.response_for_word(word) * values
+            total = contribution if total is None else total + contribution
+        if total is None:
+            total = np.zeros(1, dtype=complex)
+        if self.noise_rms > 0:
+            total = total + self.noise_rms * (self.rng.standard_normal(total.shape) + 1j * self.rng.standard_normal(total.shape))
+        return quantize(total)
+
+
+def quantize(values):
+    """16-bit ADC with an overrange flag where either quadrature leaves the range."""
+    real = np.floor(np.real(values) + 0.5)
+    imag = np.floor(np.imag(values) + 0.5)
+    over = (real > SAMPLE_MAX) | (real < SAMPLE_MIN) | (imag > SAMPLE_MAX) | (imag < SAMPLE_MIN)
+    real = np.clip(real, SAMPLE_MIN, SAMPLE_MAX).astype(np.int64)
+    imag = np.clip(imag, SAMPLE_MIN, SAMPLE_MAX).astype(np.int64)
+    return real, imag, over
+
+
+def random_resonators(rng, count, low, high, min_spacing, q_range=(5_000, 50_000), depth_db=(6.0, 20.0)):
+    """Seeded notch resonators placed in [low, high] Hz with a minimum spacing."""
+    placed = []
+    attempts = 0
+    while len(placed) < count and attempts < 1000:
+        attempts += 1
+        centre = rng.uniform(low, high)
+        if any(abs(centre - other.frequency) < min_spacing for other in placed):
+            continue
+        loaded_q = float(np.exp(rng.uniform(np.log(q_range[0]), np.log(q_range[1]))))
+        depth = rng.uniform(*depth_db)
+        ratio = 1 - 10 ** (-depth / 20)
+        placed.append(
+            Resonator(frequency=centre, loaded_q=loaded_q, coupling_q=loaded_q / ratio, mismatch=rng.uniform(-0.3, 0.3))
+        )
+    return sorted(placed, key=lambda item: item.frequency)

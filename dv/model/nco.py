@@ -1,0 +1,66 @@
+import math
+
+import numpy as np
+
+PHASE_BITS = 32
+PHASE_MASK = (1 << PHASE_BITS) - 1
+SAMPLE_MAX = (1 << 15) - 1
+SAMPLE_MIN = -(1 << 15)
+MAX_ATTENUATION = 3
+
+
+def _round_half_up(value):
+    return int(math.floor(value + 0.5))
+
+
+# QUARTER-WAVE TABLES
+SINE_TABLE = np.array([_round_half_up(32767 * math.sin((i + 0.5) * math.pi / 512)) for i in range(256)], dtype=np.int64)
+SLOPE_TABLE = np.array([_round_half_up(int(SINE_TABLE[255 - i]) * math.pi / 512) for i in range(256)], dtype=np.int64)
+
+
+def quarter_sine(x):
+    """s(x) for 30-bit quarter phases, scalar or array."""
+    x = np.asarray(x, dtype=np.int64)
+    index = (x >> 22) & 0xFF
+    delta = ((x >> 14) & 0xFF) - 128
+    return SINE_TABLE[index] + ((delta * SLOPE_TABLE[index]) >> 8)
+
+
+def unit_phasor(phase):
+    """Integer (cos, sin) of 32-bit phases, exactly as the tone generator forms them."""
+    phase = np.asarray(phase, dtype=np.int64) & PHASE_MASK
+    quadrant = phase >> 30
+    low = phase & ((1 << 30) - 1)
+    direct = quarter_sine(low)
+    mirrored = quarter_sine(low ^ ((1 << 30) - 1))
+    sine = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [direct, mirrored, -direct], -mirrored)
+    cosine = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [mirrored, -direct, -mirrored], direct)
+    return cosine, sine
+
+
+def to_signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def lane_phases(base, word, lanes):
+    """Phases of the lanes of one beat for a slot with base phase and frequency word."""
+    return (base + np.arange(lanes, dtype=np.int64) * (word & PHASE_MASK)) & PHASE_MASK
+
+
+def tone_sum(phases, amplitudes, attenuations):
+    """Vectorized DAC lanes for a block of beats.
+
+    phases has shape (beats, slots, lanes); amplitudes and attenuations have shape (beats, slots).
+    Returns I, Q of shape (beats, lanes) and a clip flag per beat.
+    """
+    cosine, sine = unit_phasor(phases)
+    scale = (np.asarray(amplitudes, dtype=np.int64) << (3 - np.asarray(attenuations, dtype=np.int64)))[..., None]
+    total_i = (scale * cosine).sum(axis=1)
+    total_q = (scale * sine).sum(axis=1)
+    out_i = (total_i + (1 << 17)) >> 18
+    out_q = (total_q + (1 << 17)) >> 18
+    clip_i = (out_i > SAMPLE_MAX) | (out_i < SAMPLE_MIN)
+    clip_q = (out_q > SAMPLE_MAX) | (out_q < SAMPLE_MIN)
+    clip = (clip_i | clip_q).any(axis=-1)
+    return np.clip(out_i, SAMPLE_MIN, SAMPLE_MAX), np.clip(out_q, SAMPLE_MIN, SAMPLE_MAX), clip

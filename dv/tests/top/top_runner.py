@@ -1,0 +1,23 @@
+from pathlib import Path
+
+from common.runner import ROOT, run
+
+SOURCES = ["rtl/lr_vna.f", "rtl/lr_checkers.f"]
+BUILD_ROOT = ROOT / "build" / "verif"
+
+
+def run_top(test_module, small, seed=None, testcase=None, timeout=900.0):
+    """Run one top-level test module on one build."""
+    name = f"{test_module}_{'small' if small else 'large'}"
+    return run(
+        toplevel="lr_vna_top",
+        sources=SOURCES,
+        test_module=test_module,
+        build_dir=BUILD_ROOT / name,
+        parameters={"SMALL_BUILD": small},
+        plusargs=[f"+small_build={small}"] + ([f"+seed={seed}"] if seed is not None else []),
+        test_dir=Path(__file__).parent,
+        testcase=testcase,
+        timeout=timeout,
+        seed=seed,
+    )
