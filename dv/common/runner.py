@@ -127,6 +127,10 @@ def _run_verilator(job):
         "--timescale",
         job.timescale,
         "--assert",
+        # Lint warnings are left to make lint on the shipped builds, so a unit
+        # test may pick corner parameters such as a FIFO of depth 1.
+        "-Wno-lint",
+        "-Wno-style",
         "--x-initial",
         "unique",
         "--x-assign",

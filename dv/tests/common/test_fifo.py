@@ -4,7 +4,7 @@ from collections import deque
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from common.runner import run
 
@@ -31,6 +31,9 @@ async def reset(dut, cycles=3):
     dut.flush.value = 0
     for _ in range(cycles):
         await RisingEdge(dut.clk)
+    # Release on the falling edge, so no checker sees the release in the
+    # time step of the rising edge that still resets the FIFO.
+    await FallingEdge(dut.clk)
     dut.rst_n.value = 1
 
 
@@ -109,7 +112,7 @@ async def flush_and_reset_mid_traffic(dut):
 def test_fifo(width, depth):
     run(
         toplevel="lr_fifo",
-        sources=["rtl/common/lr_fifo.sv"],
+        sources=["rtl/common/lr_fifo.sv", "rtl/checkers/lr_fifo_checker.sv"],
         test_module="test_fifo",
         parameters={"WIDTH": width, "DEPTH": depth},
     )
