@@ -1,0 +1,70 @@
+// APB4 protocol rules at the register file port.
+module lr_regs_checker
+  import lr_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [           3:0] pstrb,
+    input logic                  pready,
+    input logic                  pslverr,
+    input logic                  irq
+);
+
+  // REQUESTER RULES
+  enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
+  else $error("apb penable without psel");
+
+  setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
+  else $error("apb setup phase not followed by an access phase");
+
+  request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ))
+  else $error("apb request changed between setup and access");
+
+  // COMPLETER RULES
+  no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready)
+  else $error("apb access completes during reset");
+
+  zero_wait_states :
+  assert property (@(posedge clk) disable iff (!rst_n) pready)
+  else $error("apb wait state inserted");
+
+  error_only_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready)
+  else $error("apb pslverr outside an access phase");
+
+  irq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+  else $error("irq unknown");
+
+endmodule
+
+bind lr_regs lr_regs_checker u_lr_regs_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .psel   (psel),
+    .penable(penable),
+    .pwrite (pwrite),
+    .paddr  (paddr),
+    .pwdata (pwdata),
+    .pstrb  (pstrb),
+    .pready (pready),
+    .pslverr(pslverr),
+    .irq    (irq)
+);

@@ -1,0 +1,568 @@
+// APB4 register file with the job queue, the tone table and the host status.
+module lr_regs
+  import lr_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 16,
+    parameter int unsigned LANES     = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 target
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic                  pready,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pslverr,
+
+    lr_job_if.dispatcher        sweep_job,
+    lr_job_if.dispatcher        pulse_job,
+    lr_tone_table_if.table_side tone_table,
+    lr_pulse_state_if.sink      pulse_state,
+    lr_dma_csr_if.regs          dma_csr,
+    lr_err_event_if.monitor     err_events,
+
+    // Host writes to the pulse-side memories
+    output logic        host_mem_wr,
+    output logic [ 1:0] host_mem_sel,
+    output logic [15:0] host_mem_addr,
+    output logic [31:0] host_mem_wdata,
+
+    output logic irq
+);
+
+  // ADDRESS MAP
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CMD = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PUSH = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SWEEP_RUN = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SWEEP_ABORT = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SWEEP_FAIL_ADDR = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PULSE_RUN = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PULSE_ABORT = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PULSE_FAIL_ADDR = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SHOT_DROPS = 12'h260;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TONE_COMMIT = 12'h500;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TONE_PENDING = 12'h504;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MEM_SELECT = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MEM_ADDR = 12'h804;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MEM_DATA = 12'h808;
+
+  localparam logic [6:0] PAGE_DESC = 7'h01;  // 0x020 to 0x03C
+  localparam logic [3:0] PAGE_CFG = 4'h1;  // 0x100 to 0x13C
+  localparam logic [4:0] PAGE_RING = 5'h04;  // 0x200 to 0x27C
+  localparam logic [3:0] PAGE_TONE_STAGE = 4'h4;
+  localparam logic [3:0] PAGE_TONE_ACTIVE = 4'h6;
+
+  localparam int unsigned CFG_REGS = 15;
+  localparam int unsigned RING_BASE = 0;
+  localparam int unsigned RING_SIZE = 1;
+  localparam int unsigned RING_HEAD = 2;
+  localparam int unsigned RING_TAIL = 3;
+
+  localparam logic [31:0] ID_VALUE = 32'h4C52_5641;
+  localparam logic [7:0] VERSION = 8'd1;
+  localparam int unsigned IRQ_BITS = 5;
+
+  // CONFIGURATION RESET VALUES
+  localparam logic [MANT_W-1:0] CLAMP_MANT_RESET = 24'd1;
+  localparam logic [3:0] SG_TAPS_MIN = 4'd2;
+  localparam logic [3:0] SG_TAPS_MAX = 4'd7;
+  localparam logic [COEF_W-1:0] SG_C1_RESET = 16'd3277;  // 0.1 in Q1.15
+  localparam logic [COEF_W-1:0] SG_C2_RESET = 16'd6554;  // 0.2 in Q1.15
+  localparam logic [15:0] BUS_TIMEOUT_RESET = 16'h1000;
+
+  // ACCESS PHASES
+  logic setup_phase;
+  logic access_phase;
+  logic write_access;
+
+  assign pready       = rst_n;
+  assign setup_phase  = psel && !penable;
+  assign access_phase = psel && penable && pready;
+
+  // DECODE
+  logic              addr_aligned;
+  logic              page_desc;
+  logic              page_cfg;
+  logic              page_ring;
+  logic              page_tone_stage;
+  logic              page_tone_active;
+  logic [       2:0] desc_index;
+  logic [       5:0] cfg_index;
+  logic [       1:0] ring_index;
+  logic [       2:0] ring_field;
+  logic [SLOT_W-1:0] tone_slot;
+  logic [       1:0] tone_field;
+  logic              slot_in_build;
+  logic              ring_is_register;
+  logic              addr_mapped;
+  logic              addr_read_only;
+  logic              ring_config_blocked;
+  logic              push_refused;
+  logic              access_error;
+
+  assign addr_aligned     = (paddr[1:0] == 2'b00);
+  assign page_desc        = (paddr[11:5] == PAGE_DESC);
+  assign page_cfg         = (paddr[11:8] == PAGE_CFG);
+  assign page_ring        = (paddr[11:7] == PAGE_RING);
+  assign page_tone_stage  = (paddr[11:8] == PAGE_TONE_STAGE);
+  assign page_tone_active = (paddr[11:8] == PAGE_TONE_ACTIVE);
+  assign desc_index       = paddr[4:2];
+  assign cfg_index        = paddr[7:2];
+  assign ring_index       = paddr[6:5];
+  assign ring_field       = paddr[4:2];
+  assign tone_slot        = paddr[7:4];
+  assign tone_field       = paddr[3:2];
+  assign slot_in_build    = (32'(tone_slot) < NUM_SLOTS);
+  assign ring_is_register = page_ring && (32'(ring_index) < NUM_RINGS) && !ring_field[2];
+
+  always_comb begin
+    addr_mapped    = 1'b0;
+    addr_read_only = 1'b0;
+    if (addr_aligned) begin
+      if (page_desc) begin
+        addr_mapped = 1'b1;
+      end else if (page_cfg) begin
+        addr_mapped = (32'(cfg_index) < CFG_REGS);
+      end else if (ring_is_register) begin
+        addr_mapped    = 1'b1;
+        addr_read_only = (32'(ring_field) == RING_HEAD);
+      end else if (page_tone_stage) begin
+        addr_mapped = slot_in_build;
+      end else if (page_tone_active) begin
+        addr_mapped    = slot_in_build;
+        addr_read_only = 1'b1;
+      end else begin
+        case (paddr)
+          ADDR_CMD, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_PUSH, ADDR_TONE_COMMIT,
+          ADDR_MEM_SELECT, ADDR_MEM_ADDR, ADDR_MEM_DATA: begin
+            addr_mapped = 1'b1;
+          end
+          ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_SWEEP_RUN, ADDR_SWEEP_ABORT,
+          ADDR_SWEEP_FAIL_ADDR, ADDR_PULSE_RUN, ADDR_PULSE_ABORT, ADDR_PULSE_FAIL_ADDR,
+          ADDR_SHOT_DROPS, ADDR_TONE_PENDING: begin
+            addr_mapped    = 1'b1;
+            addr_read_only = 1'b1;
+          end
+          default: begin
+            addr_mapped = 1'b0;
+          end
+        endcase
+      end
+    end
+  end
+
+  // ERROR RESPONSE
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic                     queue_full;
+  logic [              1:0] head_waiting;
+  logic [              3:0] ring_side_busy;
+
+  assign ring_side_busy[RING_TRACE] = sweep_job.active || head_waiting[SIDE_SWEEP];
+  assign ring_side_busy[RING_REPORT] = sweep_job.active || head_waiting[SIDE_SWEEP];
+  assign ring_side_busy[RING_READOUT] = pulse_job.active || head_waiting[SIDE_PULSE];
+  assign ring_side_busy[3] = 1'b0;
+
+  assign ring_config_blocked = ring_is_register && ring_side_busy[ring_index] &&
+      ((32'(ring_field) == RING_BASE) || (32'(ring_field) == RING_SIZE));
+  assign push_refused = (paddr == ADDR_PUSH) && queue_full;
+  assign access_error = !addr_mapped ||
+      (pwrite && (addr_read_only || push_refused || ring_config_blocked));
+
+  assign pslverr = access_phase && access_error;
+  assign write_access = access_phase && pwrite && !access_error;
+
+  // STROBES
+  logic [31:0] strobe_mask;
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      strobe_mask[8*b+:8] = {8{pstrb[b]}};
+    end
+  end
+
+  function automatic logic [31:0] merge_bytes(logic [31:0] old_value, logic [31:0] new_value,
+                                              logic [31:0] mask);
+    return (old_value & ~mask) | (new_value & mask);
+  endfunction
+
+  // COMMANDS
+  logic       write_cmd;
+  logic [2:0] cmd_bits;
+  logic       write_push;
+
+  assign write_cmd  = write_access && (paddr == ADDR_CMD);
+  assign cmd_bits   = write_cmd ? (pwdata[2:0] & strobe_mask[2:0]) : 3'b0;
+  assign write_push = write_access && (paddr == ADDR_PUSH);
+
+  // DESCRIPTOR STAGING
+  logic [DESC_WORDS-1:0][31:0] desc_stage;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_stage <= '0;
+    end else if (write_access && page_desc) begin
+      desc_stage[desc_index] <= merge_bytes(desc_stage[desc_index], pwdata, strobe_mask);
+    end
+  end
+
+  // CONFIGURATION
+  cfg_t        cfg;
+  logic [31:0] cfg_word;
+  logic [31:0] cfg_new;
+  logic [ 3:0] taps_new;
+
+  always_comb begin
+    case (cfg_index)
+      6'd0: cfg_word = {8'b0, cfg.delay};
+      6'd1: cfg_word = {cfg.clamp_exp, cfg.clamp_mant};
+      6'd2: cfg_word = {24'b0, cfg.mag_shift};
+      6'd3: cfg_word = {28'b0, cfg.sg_half_taps};
+      6'd4: cfg_word = {cfg.sg_coef[1], cfg.sg_coef[0]};
+      6'd5: cfg_word = {cfg.sg_coef[3], cfg.sg_coef[2]};
+      6'd6: cfg_word = {cfg.sg_coef[5], cfg.sg_coef[4]};
+      6'd7: cfg_word = {16'b0, cfg.sg_coef[6]};
+      6'd8: cfg_word = cfg.hysteresis;
+      6'd9: cfg_word = cfg.prominence;
+      6'd10: cfg_word = cfg.tolerance;
+      6'd11: cfg_word = cfg.min_spacing;
+      6'd12: cfg_word = cfg.retune_threshold;
+      6'd13: cfg_word = cfg.capture_range;
+      6'd14: cfg_word = {16'b0, cfg.bus_timeout};
+      default: cfg_word = '0;
+    endcase
+  end
+
+  assign cfg_new = merge_bytes(cfg_word, pwdata, strobe_mask);
+
+  always_comb begin
+    if (cfg_new[3:0] < SG_TAPS_MIN) begin
+      taps_new = SG_TAPS_MIN;
+    end else if (cfg_new[3:0] > SG_TAPS_MAX) begin
+      taps_new = SG_TAPS_MAX;
+    end else begin
+      taps_new = cfg_new[3:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg              <= '0;
+      cfg.clamp_mant   <= CLAMP_MANT_RESET;
+      cfg.sg_half_taps <= SG_TAPS_MIN;
+      cfg.sg_coef[0]   <= SG_C1_RESET;
+      cfg.sg_coef[1]   <= SG_C2_RESET;
+      cfg.bus_timeout  <= BUS_TIMEOUT_RESET;
+    end else if (write_access && page_cfg) begin
+      case (cfg_index)
+        6'd0: cfg.delay <= cfg_new[23:0];
+        6'd1: {cfg.clamp_exp, cfg.clamp_mant} <= cfg_new;
+        6'd2: cfg.mag_shift <= cfg_new[7:0];
+        6'd3: cfg.sg_half_taps <= taps_new;
+        6'd4: {cfg.sg_coef[1], cfg.sg_coef[0]} <= cfg_new;
+        6'd5: {cfg.sg_coef[3], cfg.sg_coef[2]} <= cfg_new;
+        6'd6: {cfg.sg_coef[5], cfg.sg_coef[4]} <= cfg_new;
+        6'd7: cfg.sg_coef[6] <= cfg_new[15:0];
+        6'd8: cfg.hysteresis <= cfg_new;
+        6'd9: cfg.prominence <= cfg_new;
+        6'd10: cfg.tolerance <= cfg_new;
+        6'd11: cfg.min_spacing <= cfg_new;
+        6'd12: cfg.retune_threshold <= cfg_new;
+        6'd13: cfg.capture_range <= cfg_new;
+        6'd14: cfg.bus_timeout <= cfg_new[15:0];
+        default: ;
+      endcase
+    end
+  end
+
+  assign dma_csr.bus_timeout = cfg.bus_timeout;
+
+  // JOB QUEUE
+  lr_job_queue u_job_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (write_push),
+      .push_desc   (desc_raw_t'(desc_stage)),
+      .flush       (cmd_bits[2]),
+      .sweep_abort (cmd_bits[0]),
+      .pulse_abort (cmd_bits[1]),
+      .cfg         (cfg),
+      .count       (queue_count),
+      .full        (queue_full),
+      .head_waiting(head_waiting),
+      .sweep_job   (sweep_job),
+      .pulse_job   (pulse_job)
+  );
+
+  // SIDE STATUS
+  logic [1:0][31:0] run_word;
+  logic [1:0][31:0] abort_word;
+  logic [1:0][31:0] fail_addr;
+  logic [1:0]       done_event;
+  logic [1:0]       abnormal_event;
+
+  lr_side_status u_sweep_status (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (sweep_job.start),
+      .active        (sweep_job.active),
+      .tag           (sweep_job.desc.tag),
+      .irq_on_done   (sweep_job.desc.irq_on_done),
+      .done          (sweep_job.done),
+      .status        (sweep_job.status),
+      .axi_error     (err_events.axi_error[SIDE_SWEEP]),
+      .axi_resp      (err_events.axi_resp[SIDE_SWEEP]),
+      .axi_addr      (err_events.axi_addr[SIDE_SWEEP]),
+      .run_word      (run_word[SIDE_SWEEP]),
+      .abort_word    (abort_word[SIDE_SWEEP]),
+      .fail_addr     (fail_addr[SIDE_SWEEP]),
+      .done_event    (done_event[SIDE_SWEEP]),
+      .abnormal_event(abnormal_event[SIDE_SWEEP])
+  );
+
+  lr_side_status u_pulse_status (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (pulse_job.start),
+      .active        (pulse_job.active),
+      .tag           (pulse_job.desc.tag),
+      .irq_on_done   (pulse_job.desc.irq_on_done),
+      .done          (pulse_job.done),
+      .status        (pulse_job.status),
+      .axi_error     (err_events.axi_error[SIDE_PULSE]),
+      .axi_resp      (err_events.axi_resp[SIDE_PULSE]),
+      .axi_addr      (err_events.axi_addr[SIDE_PULSE]),
+      .run_word      (run_word[SIDE_PULSE]),
+      .abort_word    (abort_word[SIDE_PULSE]),
+      .fail_addr     (fail_addr[SIDE_PULSE]),
+      .done_event    (done_event[SIDE_PULSE]),
+      .abnormal_event(abnormal_event[SIDE_PULSE])
+  );
+
+  // INTERRUPTS
+  logic [IRQ_BITS-1:0] irq_status;
+  logic [IRQ_BITS-1:0] irq_enable;
+  logic [IRQ_BITS-1:0] irq_set;
+  logic [IRQ_BITS-1:0] irq_clear;
+  logic                bus_fault_seen;
+
+  assign irq_set = {
+    dma_csr.bus_fault && !bus_fault_seen,
+    abnormal_event[SIDE_PULSE],
+    abnormal_event[SIDE_SWEEP],
+    done_event[SIDE_PULSE],
+    done_event[SIDE_SWEEP]
+  };
+  assign irq_clear = (write_access && (paddr == ADDR_IRQ_STATUS)) ?
+      (pwdata[IRQ_BITS-1:0] & strobe_mask[IRQ_BITS-1:0]) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status     <= '0;
+      irq_enable     <= '0;
+      bus_fault_seen <= 1'b0;
+      irq            <= 1'b0;
+    end else begin
+      irq_status     <= (irq_status & ~irq_clear) | irq_set;
+      bus_fault_seen <= dma_csr.bus_fault;
+      irq            <= |(irq_status & irq_enable);
+      if (write_access && (paddr == ADDR_IRQ_ENABLE)) begin
+        irq_enable <= IRQ_BITS'(merge_bytes(32'(irq_enable), pwdata, strobe_mask));
+      end
+    end
+  end
+
+  // RINGS
+  logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_base;
+  logic [NUM_RINGS-1:0][          23:0] ring_size;
+  logic [NUM_RINGS-1:0][          23:0] ring_tail;
+  logic [NUM_RINGS-1:0]                 ring_init;
+
+  // Views padded to four entries, so index 3 (SHOT_DROPS) stays in range
+  logic [          3:0][AXI_ADDR_W-1:0] base_view;
+  logic [          3:0][          23:0] size_view;
+  logic [          3:0][          23:0] head_view;
+  logic [          3:0][          23:0] tail_view;
+
+  assign base_view = {32'b0, ring_base};
+  assign size_view = {24'b0, ring_size};
+  assign head_view = {24'b0, dma_csr.ring_head};
+  assign tail_view = {24'b0, ring_tail};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_base <= '0;
+      ring_size <= '0;
+      ring_tail <= '0;
+      ring_init <= '0;
+    end else begin
+      ring_init <= '0;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (write_access && ring_is_register && (32'(ring_index) == r)) begin
+          case (32'(ring_field))
+            RING_BASE: begin
+              ring_base[r] <= merge_bytes(ring_base[r], pwdata, strobe_mask) & ~32'h7;
+              ring_init[r] <= 1'b1;
+            end
+            RING_SIZE: begin
+              ring_size[r] <= 24'(merge_bytes(
+                  32'(ring_size[r]), pwdata, strobe_mask
+              ) & 32'h00FF_FFF8);
+              ring_init[r] <= 1'b1;
+            end
+            RING_TAIL: begin
+              ring_tail[r] <=
+                  24'(merge_bytes(32'(ring_tail[r]), pwdata, strobe_mask) & 32'h00FF_FFF8);
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  assign dma_csr.ring_base = ring_base;
+  assign dma_csr.ring_size = ring_size;
+  assign dma_csr.ring_tail = ring_tail;
+  assign dma_csr.ring_init = ring_init;
+
+  // TONE TABLE
+  tone_entry_t [NUM_SLOTS-1:0] tone_stage;
+  logic        [NUM_SLOTS-1:0] tone_commit_mask;
+
+  assign tone_commit_mask = pwdata[NUM_SLOTS-1:0] & strobe_mask[NUM_SLOTS-1:0];
+
+  lr_tone_table #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_tone_table (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stage_write     (write_access && page_tone_stage),
+      .stage_slot      (tone_slot),
+      .stage_field     (tone_field),
+      .stage_wdata     (pwdata),
+      .stage_wstrb     (pstrb),
+      .host_commit     (write_access && (paddr == ADDR_TONE_COMMIT)),
+      .host_commit_mask(tone_commit_mask),
+      .stage           (tone_stage),
+      .tone_table      (tone_table),
+      .pulse_state     (pulse_state)
+  );
+
+  function automatic logic [31:0] tone_field_word(tone_entry_t entry, logic [1:0] field);
+    case (field)
+      2'd0: return entry.freq;
+      2'd1: return {16'b0, entry.amp};
+      2'd2: return {16'b0, entry.angle};
+      default: return entry.threshold;
+    endcase
+  endfunction
+
+  // PULSE-SIDE MEMORY PORT
+  logic [ 1:0] mem_select;
+  logic [15:0] mem_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_select     <= '0;
+      mem_addr       <= '0;
+      host_mem_wr    <= 1'b0;
+      host_mem_sel   <= '0;
+      host_mem_addr  <= '0;
+      host_mem_wdata <= '0;
+    end else begin
+      host_mem_wr <= 1'b0;
+      if (write_access && (paddr == ADDR_MEM_SELECT)) begin
+        mem_select <= 2'(merge_bytes(32'(mem_select), pwdata, strobe_mask));
+      end
+      if (write_access && (paddr == ADDR_MEM_ADDR)) begin
+        mem_addr <= 16'(merge_bytes(32'(mem_addr), pwdata, strobe_mask));
+      end
+      if (write_access && (paddr == ADDR_MEM_DATA)) begin
+        host_mem_wr    <= 1'b1;
+        host_mem_sel   <= mem_select;
+        host_mem_addr  <= mem_addr;
+        host_mem_wdata <= pwdata & strobe_mask;
+        mem_addr       <= mem_addr + 16'd1;
+      end
+    end
+  end
+
+  // READ DATA
+  logic [31:0] read_value;
+  logic [31:0] build_word;
+  logic [31:0] status_word;
+  logic [31:0] pending_word;
+
+  assign build_word = {VERSION, 8'(QUEUE_DEPTH), 8'(LANES), 8'(NUM_SLOTS)};
+  assign status_word = {
+    20'b0, queue_full, dma_csr.bus_fault, pulse_job.active, sweep_job.active, 3'b0, queue_count
+  };
+  assign pending_word = 32'(tone_table.pending);
+
+  always_comb begin
+    read_value = '0;
+    if (addr_mapped) begin
+      if (page_desc) begin
+        read_value = desc_stage[desc_index];
+      end else if (page_cfg) begin
+        read_value = cfg_word;
+      end else if (ring_is_register) begin
+        case (32'(ring_field))
+          RING_BASE: read_value = base_view[ring_index];
+          RING_SIZE: read_value = 32'(size_view[ring_index]);
+          RING_HEAD: read_value = 32'(head_view[ring_index]);
+          default:   read_value = 32'(tail_view[ring_index]);
+        endcase
+      end else if (page_tone_stage) begin
+        read_value = tone_field_word(tone_stage[tone_slot[$clog2(NUM_SLOTS)-1:0]], tone_field);
+      end else if (page_tone_active) begin
+        read_value =
+            tone_field_word(tone_table.active[tone_slot[$clog2(NUM_SLOTS)-1:0]], tone_field);
+      end else begin
+        case (paddr)
+          ADDR_ID:              read_value = ID_VALUE;
+          ADDR_BUILD:           read_value = build_word;
+          ADDR_STATUS:          read_value = status_word;
+          ADDR_IRQ_STATUS:      read_value = 32'(irq_status);
+          ADDR_IRQ_ENABLE:      read_value = 32'(irq_enable);
+          ADDR_SWEEP_RUN:       read_value = run_word[SIDE_SWEEP];
+          ADDR_SWEEP_ABORT:     read_value = abort_word[SIDE_SWEEP];
+          ADDR_SWEEP_FAIL_ADDR: read_value = fail_addr[SIDE_SWEEP];
+          ADDR_PULSE_RUN:       read_value = run_word[SIDE_PULSE];
+          ADDR_PULSE_ABORT:     read_value = abort_word[SIDE_PULSE];
+          ADDR_PULSE_FAIL_ADDR: read_value = fail_addr[SIDE_PULSE];
+          ADDR_SHOT_DROPS:      read_value = dma_csr.shot_drops;
+          ADDR_TONE_PENDING:    read_value = pending_word;
+          ADDR_MEM_SELECT:      read_value = 32'(mem_select);
+          ADDR_MEM_ADDR:        read_value = 32'(mem_addr);
+          default:              read_value = '0;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prdata <= '0;
+    end else if (setup_phase && !pwrite) begin
+      prdata <= read_value;
+    end
+  end
+
+  // UNUSED INPUTS
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot, dma_csr.ring_idle, err_events.bus_fault,
+                           err_events.fifo_overflow, err_events.cand_overflow};
+
+endmodule
