@@ -1,0 +1,257 @@
+// Assertions on the sweep sequencer's streams, verdicts, pacing and point accounting.
+module lr_sweep_seq_checker
+  import lr_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 16
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  start,
+    input logic                                  halt,
+    input logic                                  comb,
+    input logic       [MAX_SLOTS-1:0]            slot_mask,
+    input logic       [ POINTS_W-1:0]            points_desc,
+    input logic                                  quiet,
+    input logic                                  points_valid,
+    input logic                                  points_ready,
+    input point_t                                points_data,
+    input logic                                  seg_valid,
+    input logic                                  seg_ready,
+    input rec_beat_t                             seg_data,
+    input logic                                  plan_valid,
+    input logic                                  plan_ready,
+    input ref_plan_t                             plan_data,
+    input logic                                  verdict_req,
+    input seg_state_t                            verdict_seg,
+    input logic                                  verdict_ack,
+    input verdict_e                              verdict,
+    input logic                                  demod_dump,
+    input logic                                  demod_busy,
+    input logic                                  acc_en,
+    input logic                                  acc_first,
+    input logic                                  flag_en,
+    input logic                                  flag_first,
+    input logic       [NUM_SLOTS-1:0]            tone_on,
+    input logic       [NUM_SLOTS-1:0][AMP_W-1:0] tone_amp,
+    input logic                                  buffer_write,
+    input logic                                  buffer_wr_bank,
+    input logic       [          1:0]            buffer_full,
+    input logic                                  release_push,
+    input logic       [          2:0]            release_count
+);
+
+  localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS);
+
+  // JOB SHAPE
+  logic [SLOT_W:0] comb_slots;
+  logic [SLOT_W:0] slot_count;
+  logic [    15:0] total;
+
+  always_comb begin
+    comb_slots = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      comb_slots = comb_slots + (SLOT_W + 1)'(slot_mask[slot]);
+    end
+  end
+  assign slot_count = comb ? comb_slots : (SLOT_W + 1)'(1);
+  assign total = 16'(slot_count) * 16'(points_desc);
+
+  // POINT ACCOUNTING
+  logic                       accept;
+  logic [         31:0]       cycle;
+  logic [         31:0]       row_time;
+  logic                       row_seen;
+  logic [NUM_SLOTS-1:0][31:0] slot_time;
+  logic [NUM_SLOTS-1:0]       slot_seen;
+  logic [         15:0]       released;
+  logic [   STEP_W-1:0]       next_step;
+  logic [   SLOT_W-1:0]       next_pos;
+  logic [SEG_INDEX_W:0]       segments_released;
+  logic                       release_verdict;
+
+  assign accept = points_valid && points_ready;
+  assign release_verdict = verdict_ack && ((verdict == VERDICT_RELEASE) ||
+      (verdict == VERDICT_RELEASE_CLIPPED) || (verdict == VERDICT_RELEASE_GAP));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt || start) begin
+      cycle <= '0;
+      row_time <= '0;
+      row_seen <= 1'b0;
+      slot_time <= '0;
+      slot_seen <= '0;
+      released <= '0;
+      next_step <= '0;
+      next_pos <= '0;
+      segments_released <= '0;
+    end else begin
+      cycle <= cycle + 1'b1;
+      if (release_verdict) begin
+        segments_released <= segments_released + 1'b1;
+      end
+      if (accept) begin
+        released <= released + 1'b1;
+        slot_time[points_data.slot[SLOT_BITS-1:0]] <= cycle;
+        slot_seen[points_data.slot[SLOT_BITS-1:0]] <= 1'b1;
+        if (points_data.slot_pos == '0) begin
+          row_time <= cycle;
+          row_seen <= 1'b1;
+        end
+        if ({1'b0, next_pos} == slot_count - 1'b1) begin
+          next_pos  <= '0;
+          next_step <= next_step + 1'b1;
+        end else begin
+          next_pos <= next_pos + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Points leave in sweep order, so each leaves once, and the sweep ends after K*P of them
+  a_point_order :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      accept |-> (points_data.step == next_step) && (points_data.slot_pos == next_pos));
+
+  a_sweep_count :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      accept && points_data.sweep_last |-> (released + 1'b1 == total));
+
+  a_last_flags :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      accept |-> (points_data.last == ({1'b0, points_data.step} == points_desc - 1'b1)) &&
+      (points_data.sweep_last == (points_data.last && ({1'b0, points_data.slot_pos} == slot_count - 1'b1))));
+
+  a_after_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      accept |-> ((SEG_INDEX_W + 1)'(points_data.step >> 4) < segments_released));
+
+  a_slot_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      accept && slot_seen[points_data.slot[SLOT_BITS-1:0]] |->
+      (cycle - slot_time[points_data.slot[SLOT_BITS-1:0]] >= MIN_STEP_CYCLES));
+
+  a_row_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      accept && (points_data.slot_pos == '0) && row_seen |->
+      (cycle - row_time >= MIN_STEP_CYCLES));
+
+  // STREAM HANDSHAKES
+  a_points_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      points_valid && !points_ready |=> points_valid && $stable(
+      points_data
+  ));
+
+  a_records_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      seg_valid && !seg_ready |=> seg_valid && $stable(
+      seg_data
+  ));
+
+  a_plan_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      plan_valid && !plan_ready |=> plan_valid && $stable(
+      plan_data
+  ));
+
+  // VERDICT HANDSHAKE
+  a_verdict_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      verdict_req && !verdict_ack |=> verdict_req && $stable(
+      verdict_seg
+  ));
+
+  a_verdict_ack :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) verdict_ack |-> verdict_req);
+
+  a_verdict_drop :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) verdict_ack |=> !verdict_req);
+
+  a_retry_limit :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      verdict_ack && (verdict == VERDICT_RETRY_LOWER) |-> (verdict_seg.atten != ATTEN_W'(MAX_ATTEN)));
+
+  // DEMODULATOR TIMING
+  a_acc_in_flags :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) acc_en |-> flag_en);
+
+  a_acc_first :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) acc_first |-> acc_en);
+
+  a_flag_first :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) flag_first |-> flag_en);
+
+  a_dump_after_dwell :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) demod_dump |-> $past(
+      acc_en
+  ) && !acc_en && !flag_en);
+
+  a_dump_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) demod_dump |-> !demod_busy);
+
+  // TONES
+  a_quiet_mute :
+  assert property (@(posedge clk) disable iff (!rst_n) !quiet |-> (tone_amp == '0));
+
+  a_off_mute :
+  assert property (@(posedge clk) disable iff (!rst_n) (tone_on == '0) |-> (tone_amp == '0));
+
+  a_quiet_dwell :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      !quiet && flag_en |=> !flag_en || flag_first);
+
+  // SEGMENT BUFFER
+  a_bank_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      buffer_write |-> !buffer_full[buffer_wr_bank]);
+
+  a_release_room :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      release_push |-> (release_count < 3'd4));
+
+  // HALT
+  a_halt_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt |=> !points_valid && !seg_valid && !plan_valid && !verdict_req && !flag_en &&
+      !demod_dump && (tone_on == '0));
+
+endmodule
+
+bind lr_sweep_seq lr_sweep_seq_checker #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_sweep_seq_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start         (job.start),
+    .halt          (job.halt),
+    .comb          (job.desc.comb),
+    .slot_mask     (job.desc.slot_mask),
+    .points_desc   (job.desc.points),
+    .quiet         (pulse_state.quiet),
+    .points_valid  (points.valid),
+    .points_ready  (points.ready),
+    .points_data   (points.data),
+    .seg_valid     (seg_records.valid),
+    .seg_ready     (seg_records.ready),
+    .seg_data      (seg_records.data),
+    .plan_valid    (ref_plan.valid),
+    .plan_ready    (ref_plan.ready),
+    .plan_data     (ref_plan.data),
+    .verdict_req   (verdict.req),
+    .verdict_seg   (verdict.seg),
+    .verdict_ack   (verdict.ack),
+    .verdict       (verdict.verdict),
+    .demod_dump    (demod.dump),
+    .demod_busy    (demod.busy),
+    .acc_en        (demod.acc_en),
+    .acc_first     (demod.acc_first),
+    .flag_en       (demod.flag_en),
+    .flag_first    (demod.flag_first),
+    .tone_on       (tone.on),
+    .tone_amp      (tone.amp),
+    .buffer_write  (u_buffer.write),
+    .buffer_wr_bank(u_buffer.wr_bank),
+    .buffer_full   (u_buffer.full),
+    .release_push  (out_push),
+    .release_count (out_count)
+);

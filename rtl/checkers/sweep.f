@@ -1,0 +1,1 @@
+checkers/lr_sweep_seq_checker.sv

@@ -1,0 +1,216 @@
+// Two-bank segment buffer, written from the demodulator dump and drained one row at a time.
+module lr_sweep_buffer
+  import lr_pkg::*;
+#(
+    parameter  int unsigned NUM_SLOTS  = 16,
+    parameter  int unsigned OUT_DEPTH  = 4,
+    localparam int unsigned SLOT_BITS  = $clog2(NUM_SLOTS),
+    localparam int unsigned BANK_DEPTH = SEG_STEPS * NUM_SLOTS,
+    localparam int unsigned ADDR_W     = $clog2(BANK_DEPTH),
+    localparam int unsigned OUT_W      = $clog2(OUT_DEPTH + 1)
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                flush,
+    input logic                start,
+    input logic [  FREQ_W-1:0] start_freq,
+    input logic [  FREQ_W-1:0] step_freq_word,
+    input logic [POINTS_W-1:0] points,
+
+    // Job constants
+    input logic [NUM_SLOTS-1:0][SLOT_W-1:0] pos_slot,
+    input logic [     SLOT_W:0]             slot_count,
+    input logic [NUM_SLOTS-1:0][FREQ_W-1:0] offset,
+
+    // Measure side
+    input  logic        seg_begin,
+    input  logic        write_en,
+    input  logic        wr_bank,
+    input  logic        step_unlock,
+    input  logic        dump_valid,
+    input  dump_t       dump_data,
+    output logic  [4:0] rows_written,
+    output logic        seg_clipped,
+    output logic        seg_gap,
+    output logic  [1:0] bank_free,
+
+    // Release of a measured bank
+    input logic                   release_seg,
+    input logic [            4:0] release_steps,
+    input logic                   release_retried,
+    input logic                   release_flagged,
+    input logic [SEG_INDEX_W-1:0] release_index,
+
+    // Drain towards the release stage
+    input  logic   [OUT_W-1:0] out_count,
+    output logic               out_push,
+    output point_t             out_point
+);
+
+  // BANK STATE
+  logic        [       1:0]                  full;
+  logic        [       1:0][            4:0] bank_steps;
+  logic        [       1:0][SEG_INDEX_W-1:0] bank_index;
+  logic        [       1:0]                  bank_retried;
+  logic        [       1:0]                  bank_flagged;
+
+  // MEASURE SIDE
+  logic        [  SLOT_W:0]                  beats_in_row;
+  logic                                      write;
+  logic        [ADDR_W-1:0]                  write_addr;
+  point_word_t                               write_word;
+
+  assign write = dump_valid && write_en;
+  assign write_addr = {rows_written[3:0], dump_data.slot[SLOT_BITS-1:0]};
+
+  always_comb begin
+    write_word = dump_data.word;
+    write_word.flags.unlock = dump_data.word.flags.unlock || step_unlock;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      beats_in_row <= '0;
+      rows_written <= '0;
+      seg_clipped  <= 1'b0;
+      seg_gap      <= 1'b0;
+    end else if (seg_begin) begin
+      beats_in_row <= '0;
+      rows_written <= '0;
+      seg_clipped  <= 1'b0;
+      seg_gap      <= 1'b0;
+    end else if (write) begin
+      if (beats_in_row == slot_count - 1'b1) begin
+        beats_in_row <= '0;
+        rows_written <= rows_written + 1'b1;
+      end else begin
+        beats_in_row <= beats_in_row + 1'b1;
+      end
+      if (dump_data.word.flags.adc_over || dump_data.word.flags.dac_clip) begin
+        seg_clipped <= 1'b1;
+      end
+      if (dump_data.word.flags.gap) begin
+        seg_gap <= 1'b1;
+      end
+    end
+  end
+
+  // DRAIN SIDE
+  logic                           rd_bank;
+  logic        [       3:0]       row;
+  logic        [SLOT_W-1:0]       pos;
+  logic        [FREQ_W-1:0]       row_freq;  // position 0 of the row being drained
+  logic                           issue;
+  logic        [SLOT_W-1:0]       issue_slot;
+  logic        [STEP_W-1:0]       issue_step;
+  logic                           row_end;
+  logic                           bank_end;
+  logic                           pipe_valid;
+  logic                           pipe_bank;
+  point_t                         pipe_point;
+  logic        [       1:0][63:0] rdata;
+  point_word_t                    stored;
+
+  assign issue_slot = pos_slot[pos[SLOT_BITS-1:0]];
+  assign issue_step = {bank_index[rd_bank], row};
+  assign row_end = (pos == SLOT_W'(slot_count - 1'b1));
+  assign bank_end = row_end && ({1'b0, row} == bank_steps[rd_bank] - 1'b1);
+
+  // One read in flight is counted against the room in the output FIFO
+  assign issue = full[rd_bank] && ((OUT_W + 1)'(out_count) + (OUT_W + 1)'(pipe_valid) <
+      (OUT_W + 1)'(OUT_DEPTH));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      full         <= '0;
+      bank_steps   <= '0;
+      bank_index   <= '0;
+      bank_retried <= '0;
+      bank_flagged <= '0;
+      rd_bank      <= 1'b0;
+      row          <= '0;
+      pos          <= '0;
+      row_freq     <= start_freq;
+    end else begin
+      if (release_seg) begin
+        full[release_index[0]]         <= 1'b1;
+        bank_steps[release_index[0]]   <= release_steps;
+        bank_index[release_index[0]]   <= release_index;
+        bank_retried[release_index[0]] <= release_retried;
+        bank_flagged[release_index[0]] <= release_flagged;
+      end
+      if (issue) begin
+        if (row_end) begin
+          pos      <= '0;
+          row      <= row + 1'b1;
+          row_freq <= row_freq + step_freq_word;
+        end else begin
+          pos <= pos + 1'b1;
+        end
+        if (bank_end) begin
+          full[rd_bank] <= 1'b0;
+          rd_bank       <= !rd_bank;
+          row           <= '0;
+        end
+      end
+    end
+  end
+
+  assign bank_free = ~full;
+
+  // READ PIPELINE
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      pipe_valid <= 1'b0;
+      pipe_bank  <= 1'b0;
+      pipe_point <= '0;
+    end else begin
+      pipe_valid <= issue;
+      if (issue) begin
+        pipe_bank                     <= rd_bank;
+        pipe_point                    <= '0;
+        pipe_point.slot               <= issue_slot;
+        pipe_point.slot_pos           <= pos;
+        pipe_point.step               <= issue_step;
+        pipe_point.freq               <= row_freq + offset[issue_slot[SLOT_BITS-1:0]];
+        pipe_point.last               <= ({1'b0, issue_step} == points - 1'b1);
+        pipe_point.sweep_last         <= ({1'b0, issue_step} == points - 1'b1) && row_end;
+        pipe_point.word.flags.retried <= bank_retried[rd_bank];
+        pipe_point.word.flags.flagged <= bank_flagged[rd_bank];
+      end
+    end
+  end
+
+  always_comb begin
+    stored = point_word_t'(rdata[pipe_bank]);
+    out_point = pipe_point;
+    out_point.word = stored;
+    out_point.word.flags.retried = stored.flags.retried || pipe_point.word.flags.retried;
+    out_point.word.flags.flagged = stored.flags.flagged || pipe_point.word.flags.flagged;
+  end
+  assign out_push = pipe_valid;
+
+  // BANKS
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    logic              bank_write;
+    logic              bank_read;
+    logic [ADDR_W-1:0] addr;
+
+    assign bank_write = write && (wr_bank == 1'(bank));
+    assign bank_read = issue && (rd_bank == 1'(bank));
+    assign addr = bank_write ? write_addr : {row, issue_slot[SLOT_BITS-1:0]};
+
+    lr_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(64)
+    ) u_ram (
+        .clk  (clk),
+        .cs   (bank_write || bank_read),
+        .we   (bank_write),
+        .addr (addr),
+        .wdata(write_word),
+        .rdata(rdata[bank])
+    );
+  end
+
+endmodule

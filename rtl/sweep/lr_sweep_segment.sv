@@ -1,0 +1,330 @@
+// Segment state machine of the sweep sequencer: steps, verdicts, retries and release.
+module lr_sweep_segment
+  import lr_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 16
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              flush,
+    input logic              start,
+    input logic [FREQ_W-1:0] start_freq,
+    input logic [FREQ_W-1:0] step_freq_word,
+
+    // Job constants
+    input logic                               setup_done,
+    input logic                               setup_error,
+    input logic [  NUM_SLOTS-1:0]             slots,
+    input logic [  NUM_SLOTS-1:0][FREQ_W-1:0] offset,
+    input logic [SEG_INDEX_W-1:0]             last_segment,
+    input logic [            4:0]             last_steps,
+
+    // Surroundings
+    input logic quiet,
+    input logic lo_locked,
+
+    // Step timer
+    output logic launch,
+    output logic cancel,
+    input  logic timer_measuring,
+    input  logic timer_dump,
+
+    // Tones
+    output logic [NUM_SLOTS-1:0]             tone_on,
+    output logic [NUM_SLOTS-1:0][FREQ_W-1:0] tone_freq,
+    output logic [  ATTEN_W-1:0]             atten,
+
+    // Measure side of the segment buffer
+    output logic       seg_begin,
+    output logic       write_en,
+    output logic       wr_bank,
+    output logic       step_unlock,   // LO unlocked during the step being dumped
+    input  logic [4:0] rows_written,
+    input  logic       seg_clipped,
+    input  logic       seg_gap,
+    input  logic [1:0] bank_free,
+
+    // Release to the drain side
+    output logic                   release_seg,
+    output logic [            4:0] release_steps,
+    output logic                   release_retried,
+    output logic                   release_flagged,
+    output logic [SEG_INDEX_W-1:0] release_index,
+
+    // Verdict
+    output logic       verdict_req,
+    output seg_state_t verdict_seg,
+    input  logic       verdict_ack,
+    input  verdict_e   verdict,
+
+    // Segment record
+    input  logic        record_free,
+    output logic        record_push,
+    output logic [63:0] record_body
+);
+
+  typedef enum logic [3:0] {
+    SEG_IDLE,
+    SEG_SETUP,
+    SEG_WAIT_BANK,
+    SEG_NEXT_STEP,
+    SEG_STEP,
+    SEG_COLLECT,
+    SEG_VERDICT,
+    SEG_WAIT_LOCK,
+    SEG_RELEASE,
+    SEG_FINISH,
+    SEG_STOP
+  } seg_state_e;
+
+  seg_state_e                   state;
+  logic       [SEG_INDEX_W-1:0] seg_index;
+  logic       [            4:0] step_in_seg;
+  logic       [            4:0] seg_steps;
+  logic       [     FREQ_W-1:0] seg_freq;  // position 0 at the first step of the segment
+  logic       [     FREQ_W-1:0] step_freq;  // position 0 at the current step
+  logic       [            1:0] retries;
+  logic       [            1:0] gap_retries;
+  logic                         remeasured;
+  logic                         seg_unlock;
+  logic                         unlock_latch;
+  logic                         clipped_seen;
+  logic                         unlock_seen;
+  logic                         gap_seen;
+  verdict_e                     final_verdict;
+  logic                         tones;
+  logic                         last_seg;
+  logic                         unlocked;
+  logic                         retry;
+
+  assign last_seg = (seg_index == last_segment);
+  assign seg_steps = last_seg ? last_steps : 5'(SEG_STEPS);
+  assign unlocked = !lo_locked;
+  assign wr_bank = seg_index[0];
+
+  // STEP CONTROL
+  assign launch = (state == SEG_NEXT_STEP) && quiet;
+  assign cancel = (state == SEG_STEP) && timer_measuring && !quiet;
+  assign write_en = (state == SEG_NEXT_STEP) || (state == SEG_STEP) || (state == SEG_COLLECT);
+
+  // Verdicts that measure the same segment again
+  assign retry = verdict_ack && ((verdict == VERDICT_RETRY_LOWER) ||
+      (verdict == VERDICT_REMEASURE));
+  assign seg_begin = ((state == SEG_WAIT_BANK) && bank_free[seg_index[0]]) ||
+      ((state == SEG_VERDICT) && retry) || ((state == SEG_WAIT_LOCK) && lo_locked);
+
+  // VERDICT REQUEST
+  assign verdict_req = (state == SEG_VERDICT);
+  always_comb begin
+    verdict_seg = '0;
+    verdict_seg.index = seg_index;
+    verdict_seg.atten = atten;
+    verdict_seg.retries = retries;
+    verdict_seg.gap_retries = gap_retries;
+    verdict_seg.flags.clipped = seg_clipped;
+    verdict_seg.flags.unlock = seg_unlock;
+    verdict_seg.flags.gap = seg_gap;
+  end
+
+  // RELEASE AND RECORD
+  assign release_seg = (state == SEG_RELEASE) && record_free;
+  assign record_push = release_seg;
+  assign release_steps = seg_steps;
+  assign release_index = seg_index;
+  assign release_retried = remeasured;
+  assign release_flagged = (final_verdict == VERDICT_RELEASE_CLIPPED) ||
+      (final_verdict == VERDICT_RELEASE_GAP);
+  always_comb begin
+    record_body = '0;
+    record_body[1:0] = atten;
+    record_body[3:2] = retries;
+    record_body[5:4] = gap_retries;
+    record_body[8:6] = final_verdict;
+    record_body[9] = clipped_seen;
+    record_body[10] = unlock_seen;
+    record_body[11] = gap_seen;
+  end
+
+  // TONES
+  assign tone_on = tones ? slots : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      tone_freq <= '0;
+    end else if (launch) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        tone_freq[slot] <= step_freq + offset[slot];
+      end
+    end
+  end
+
+  // SEGMENT STATE
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state <= SEG_IDLE;
+      seg_index <= '0;
+      step_in_seg <= '0;
+      seg_freq <= '0;
+      step_freq <= '0;
+      atten <= '0;
+      retries <= '0;
+      gap_retries <= '0;
+      remeasured <= 1'b0;
+      seg_unlock <= 1'b0;
+      unlock_latch <= 1'b0;
+      step_unlock <= 1'b0;
+      clipped_seen <= 1'b0;
+      unlock_seen <= 1'b0;
+      gap_seen <= 1'b0;
+      final_verdict <= VERDICT_RELEASE;
+      tones <= 1'b0;
+    end else if (start) begin
+      state <= SEG_SETUP;
+      seg_index <= '0;
+      step_in_seg <= '0;
+      seg_freq <= start_freq;
+      step_freq <= start_freq;
+      atten <= '0;
+      retries <= '0;
+      gap_retries <= '0;
+      remeasured <= 1'b0;
+      seg_unlock <= 1'b0;
+      unlock_latch <= 1'b0;
+      step_unlock <= 1'b0;
+      clipped_seen <= 1'b0;
+      unlock_seen <= 1'b0;
+      gap_seen <= 1'b0;
+      final_verdict <= VERDICT_RELEASE;
+      tones <= 1'b0;
+    end else begin
+      // LO unlock anywhere in the segment and in each step
+      if (write_en && unlocked) begin
+        seg_unlock <= 1'b1;
+      end
+      if (launch) begin
+        unlock_latch <= unlocked;
+      end else if ((state == SEG_STEP) && unlocked) begin
+        unlock_latch <= 1'b1;
+      end
+      if (timer_dump) begin
+        step_unlock <= unlock_latch || unlocked;
+      end
+
+      if (seg_begin) begin
+        step_in_seg <= '0;
+        step_freq   <= seg_freq;
+        seg_unlock  <= 1'b0;
+      end
+
+      case (state)
+        SEG_SETUP: begin
+          if (setup_error) begin
+            state <= SEG_STOP;
+          end else if (setup_done) begin
+            state <= SEG_WAIT_BANK;
+          end
+        end
+
+        SEG_WAIT_BANK: begin
+          if (bank_free[seg_index[0]]) begin
+            state <= SEG_NEXT_STEP;
+          end
+        end
+
+        SEG_NEXT_STEP: begin
+          if (quiet) begin
+            state <= SEG_STEP;
+            tones <= 1'b1;
+          end
+        end
+
+        SEG_STEP: begin
+          if (cancel) begin
+            state <= SEG_NEXT_STEP;
+          end else if (timer_dump) begin
+            step_in_seg <= step_in_seg + 1'b1;
+            step_freq   <= step_freq + step_freq_word;
+            if (step_in_seg == seg_steps - 1'b1) begin
+              state <= SEG_COLLECT;
+            end else begin
+              state <= SEG_NEXT_STEP;
+            end
+          end
+        end
+
+        SEG_COLLECT: begin
+          if (rows_written == seg_steps) begin
+            state <= SEG_VERDICT;
+          end
+        end
+
+        SEG_VERDICT: begin
+          if (verdict_ack) begin
+            clipped_seen <= clipped_seen || seg_clipped;
+            unlock_seen <= unlock_seen || seg_unlock;
+            gap_seen <= gap_seen || seg_gap;
+            final_verdict <= verdict;
+            case (verdict)
+              VERDICT_RELEASE, VERDICT_RELEASE_CLIPPED, VERDICT_RELEASE_GAP: begin
+                state <= SEG_RELEASE;
+              end
+
+              VERDICT_RETRY_LOWER: begin
+                state <= SEG_NEXT_STEP;
+                remeasured <= 1'b1;
+                retries <= retries + 1'b1;
+                if (atten != ATTEN_W'(MAX_ATTEN)) begin
+                  atten <= atten + 1'b1;
+                end
+              end
+
+              VERDICT_REMEASURE: begin
+                state <= SEG_NEXT_STEP;
+                remeasured <= 1'b1;
+                gap_retries <= gap_retries + 1'b1;
+              end
+
+              VERDICT_WAIT_LOCK: begin
+                state <= SEG_WAIT_LOCK;
+                remeasured <= 1'b1;
+              end
+
+              default: state <= SEG_STOP;
+            endcase
+          end
+        end
+
+        SEG_WAIT_LOCK: begin
+          if (lo_locked) begin
+            state <= SEG_NEXT_STEP;
+          end
+        end
+
+        SEG_RELEASE: begin
+          if (record_free) begin
+            seg_freq <= step_freq;
+            atten <= '0;
+            retries <= '0;
+            gap_retries <= '0;
+            remeasured <= 1'b0;
+            clipped_seen <= 1'b0;
+            unlock_seen <= 1'b0;
+            gap_seen <= 1'b0;
+            if (last_seg) begin
+              state <= SEG_FINISH;
+              tones <= 1'b0;
+            end else begin
+              state <= SEG_WAIT_BANK;
+              seg_index <= seg_index + 1'b1;
+            end
+          end
+        end
+
+        SEG_STOP: tones <= 1'b0;
+
+        default: ;
+      endcase
+    end
+  end
+
+endmodule

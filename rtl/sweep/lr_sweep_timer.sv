@@ -1,0 +1,87 @@
+// Settle, dwell and dump timing of one sweep step in ADC port time.
+module lr_sweep_timer
+  import lr_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                flush,
+    input  logic                launch,         // first cycle of the step follows
+    input  logic                cancel,         // drop the step before its dump
+    input  logic [SETTLE_W-1:0] settle_cycles,
+    input  logic [        15:0] dwell_cycles,   // repeats times dwell over lanes
+    output logic                flag_first,
+    output logic                flag_en,
+    output logic                acc_first,
+    output logic                acc_en,
+    output logic                dump,
+    output logic                measuring       // settle or dwell in progress
+);
+
+  typedef enum logic [1:0] {
+    TIMER_IDLE,
+    TIMER_SETTLE,
+    TIMER_DWELL,
+    TIMER_DUMP
+  } timer_state_e;
+
+  timer_state_e        state;
+  logic         [15:0] count;
+  logic                step_first;
+  logic                dwell_first;
+
+  assign measuring = (state == TIMER_SETTLE) || (state == TIMER_DWELL);
+  assign flag_first = step_first;
+  assign flag_en = measuring;
+  assign acc_en = (state == TIMER_DWELL);
+  assign acc_first = dwell_first;
+  assign dump = (state == TIMER_DUMP);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state       <= TIMER_IDLE;
+      count       <= '0;
+      step_first  <= 1'b0;
+      dwell_first <= 1'b0;
+    end else if (cancel) begin
+      state       <= TIMER_IDLE;
+      step_first  <= 1'b0;
+      dwell_first <= 1'b0;
+    end else if (launch) begin
+      step_first <= 1'b1;
+      if (settle_cycles != '0) begin
+        state       <= TIMER_SETTLE;
+        count       <= settle_cycles - 1'b1;
+        dwell_first <= 1'b0;
+      end else begin
+        state       <= TIMER_DWELL;
+        count       <= dwell_cycles - 1'b1;
+        dwell_first <= 1'b1;
+      end
+    end else begin
+      step_first  <= 1'b0;
+      dwell_first <= 1'b0;
+      case (state)
+        TIMER_SETTLE: begin
+          count <= count - 1'b1;
+          if (count == '0) begin
+            state       <= TIMER_DWELL;
+            count       <= dwell_cycles - 1'b1;
+            dwell_first <= 1'b1;
+          end
+        end
+
+        TIMER_DWELL: begin
+          count <= count - 1'b1;
+          if (count == '0) begin
+            state <= TIMER_DUMP;
+          end
+        end
+
+        TIMER_DUMP: state <= TIMER_IDLE;
+
+        default: ;
+      endcase
+    end
+  end
+
+endmodule
