@@ -3,7 +3,6 @@ from collections import deque
 import numpy as np
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from model.feedline import quantize
 
 from .tracker import ToneTracker
 

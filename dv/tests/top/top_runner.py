@@ -8,7 +8,7 @@ BUILD_ROOT = ROOT / "build" / "verif"
 
 def run_top(test_module, small, seed=None, testcase=None, timeout=900.0):
     """Run one top-level test module on one build."""
-    name = f"{test_module}_{'small' if small else 'large'}"
+    name = f"{test_module}_{'small' if small else 'large'}" + (f"_{seed}" if seed is not None else "")
     return run(
         toplevel="lr_vna_top",
         sources=SOURCES,

@@ -1,0 +1,167 @@
+import math
+from dataclasses import dataclass, field
+
+from cocotb.triggers import ClockCycles
+
+from model import registers as regs
+from model.dips import reference_dips
+from model.dsp import savgol_q15
+from model.records import TYPE_DIP, TYPE_SEGMENT, TYPE_TRACE
+
+from . import coverage
+from .plan import SearchPlan
+from .sweep_check import (
+    SweepModel,
+    check_job_end,
+    compare_normalized,
+    compare_raw,
+    dip_frequency,
+    expected_trace,
+    normalized_values,
+    split_report,
+)
+
+
+@dataclass
+class SearchResult:
+    name: str
+    trace: list = field(default_factory=list)
+    report: list = field(default_factory=list)
+    rows: dict = field(default_factory=dict)
+    values: dict = field(default_factory=dict)
+    magnitudes: dict = field(default_factory=dict)
+    model_dips: dict = field(default_factory=dict)
+    dut_dips: list = field(default_factory=list)
+    done: dict = None
+    norm_error: tuple = None
+
+
+def sweep_amplitude_register(slot):
+    """The sweep drives each slot at its tone table amplitude."""
+    return regs.TONE_STAGE + 0x10 * slot + 4
+
+
+async def set_sweep_amplitude(test, descriptor, amplitude):
+    mask = 0
+    for slot in descriptor.slots(test.build):
+        await test.apb.write(sweep_amplitude_register(slot), amplitude)
+        mask |= 1 << slot
+    await test.apb.write(regs.TONE_COMMIT, mask)
+
+
+def magnitude_shift(expected_peak, target_bits=28):
+    return int(round(math.log2(max(expected_peak, 1.0)))) + 24 - target_bits
+
+
+async def write_config(test, config):
+    await test.apb.write(regs.DELAY, config["delay"])
+    clamp_exponent, clamp_mantissa = config.get("clamp_code", (0, 1))
+    await test.apb.write(regs.CLAMP, (clamp_mantissa & 0xFFFFFF) | ((clamp_exponent & 0xFF) << 24))
+    await test.apb.write(regs.MAG_SHIFT, config["mag_shift"] & 0xFF)
+    half = config["half_taps"]
+    coefficients = savgol_q15(half)
+    await test.apb.write(regs.SG_TAPS, half)
+    packed = coefficients + [0] * (8 - len(coefficients))
+    for index in range(4):
+        await test.apb.write(regs.SG_COEF + 4 * index, (packed[2 * index] & 0xFFFF) | ((packed[2 * index + 1] & 0xFFFF) << 16))
+    await test.apb.write(regs.HYSTERESIS, config["hysteresis"])
+    await test.apb.write(regs.PROMINENCE, config["prominence"])
+
+
+def default_config(test, descriptor, amplitude, divide, half_taps=3):
+    """Configuration scaled to the expected magnitude of the measurement."""
+    loop_delay_samples = test.loop.loop_delay * test.build.lanes + test.feedline.cable_delay * test.build.sample_rate
+    peak_tone = amplitude * 8 * 32767 / 2**18
+    if divide:
+        peak = 1.0
+    else:
+        peak = descriptor.dwell * abs(test.feedline.gain) * peak_tone * 32767
+    mag_shift = magnitude_shift(peak)
+    baseline = peak * 2.0 ** (24 - mag_shift)
+    return {
+        "delay": int(round(loop_delay_samples * 256)),
+        "mag_shift": mag_shift,
+        "half_taps": half_taps,
+        "hysteresis": int(baseline * 0.004),
+        "prominence": int(baseline * 0.15),
+        "clamp": 2.0**0 * 1,
+        "baseline": baseline,
+    }
+
+
+async def run_search(test, descriptor, config, name, references=None, timeout_cycles=None, stalls=None):
+    """Push one search, wait for its end, and check its records against the model."""
+    board = test.scoreboard
+    build = test.build
+    test.loop.tracker.plan = SearchPlan(descriptor, build, None)
+    await test.host.push(descriptor)
+    expected_cycles = descriptor.points * descriptor.step_cycles(build) * 4 + 20_000
+    await test.host.wait_sweep_idle(timeout_cycles or expected_cycles)
+    await ClockCycles(test.dut.clk, 50)
+
+    result = SearchResult(name)
+    result.trace = await test.host.collect(regs.RING_TRACE)
+    result.report = await test.host.collect(regs.RING_REPORT)
+    kinds = split_report(result.report)
+    positions = len(descriptor.slots(build))
+    result.done = check_job_end(board, result.report, descriptor.tag, 0, descriptor.points * positions, name)
+
+    # trace records: one per step, in order, K points each
+    traces = [record for record in result.trace if record.kind == TYPE_TRACE]
+    if descriptor.trace:
+        board.check([record.header.info for record in traces] == list(range(descriptor.points)), f"{name}: trace steps {[r.header.info for r in traces][:10]}...")
+        board.check(all(record.header.length == positions + 1 and record.header.tag == descriptor.tag for record in traces), f"{name}: trace record length or tag")
+
+    # model of the measurement
+    model = SweepModel(descriptor, build, test.loop, config)
+    segments = model.attempts(test.loop.tracker.events)
+    rows, words = expected_trace(model, segments)
+    result.rows = rows
+    board.check(len(rows) == descriptor.points, f"{name}: model saw {len(rows)} released steps of {descriptor.points} on the DAC port")
+    segment_records = kinds.get(TYPE_SEGMENT, [])
+    board.check(len(segment_records) == len(descriptor.segments()), f"{name}: {len(segment_records)} segment records, expected {len(descriptor.segments())}")
+    for record in segment_records:
+        index = record.header.info
+        coverage.sample_segment(record.body[0])
+        if index in words:
+            board.check(record.body[0] == words[index], f"{name}: segment {index} word {record.body[0]:#x}, model {words[index]:#x}")
+
+    values = normalized_values(rows, descriptor, config, references or {})
+    result.values = values
+    if descriptor.trace and not descriptor.trace_normalized:
+        compare_raw(board, rows, traces, name)
+    elif descriptor.trace:
+        result.norm_error = compare_normalized(board, values, traces, name)
+
+    # dips: model floating point against the reported candidates
+    result.dut_dips = [record.dip() for record in kinds.get(TYPE_DIP, [])]
+    for position, slot in enumerate(descriptor.slots(build)):
+        mags = [abs(values[(step, position)][0]) * 2.0 ** (24 - config["mag_shift"]) for step in range(descriptor.points) if (step, position) in values]
+        result.magnitudes[position] = mags
+        result.model_dips[position] = reference_dips(mags, config["half_taps"], config["hysteresis"], config["prominence"])
+    return result
+
+
+def match_dips(descriptor, result, tolerance_steps):
+    """Pairs of model and reported dips within a tolerance, in steps. Returns (matched, missed, extra)."""
+    step = descriptor.step if descriptor.step < 1 << 31 else descriptor.step - (1 << 32)
+    reported = [(dip_frequency(descriptor, dip) - (descriptor.start if descriptor.start < 1 << 31 else descriptor.start - (1 << 32))) / step for dip in result.dut_dips]
+    used = set()
+    matched = []
+    missed = []
+    for position, dips in result.model_dips.items():
+        for dip in dips:
+            target = dip.position + position * descriptor.points
+            best = None
+            for index, value in enumerate(reported):
+                if index in used:
+                    continue
+                if best is None or abs(value - target) < abs(reported[best] - target):
+                    best = index
+            if best is not None and abs(reported[best] - target) <= tolerance_steps:
+                used.add(best)
+                matched.append((target, reported[best]))
+            else:
+                missed.append(target)
+    extra = [value for index, value in enumerate(reported) if index not in used]
+    return matched, missed, extra

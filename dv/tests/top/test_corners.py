@@ -1,0 +1,381 @@
+import pytest
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from pyuvm import test
+
+from env import coverage
+from env.env import LurioTest
+from env.scenario import match_dips, run_search
+from env.plan import SearchPlan
+from env.sweep_check import SweepModel, check_job_end, compare_raw, expected_trace
+from model import registers as regs
+from model.point import FLAG_ADC_OVER, FLAG_RETRIED, FLAG_UNLOCK
+from model.records import CAUSE_ABORT, CAUSE_AXI, CAUSE_WATCHDOG, STATUS_ABORT, STATUS_AXI, STATUS_WATCHDOG, TYPE_ERROR
+from model.sweep import VERDICT_RELEASE
+from tests.top.search_common import (
+    REFERENCE_BASE,
+    comb,
+    prepare,
+    quiet_feedline,
+    resonator_at,
+    single_tone,
+    through_reference,
+)
+from tests.top.top_runner import run_top
+
+SLVERR = 2
+DECERR = 3
+
+
+def on_step(test, step, attenuation, action):
+    """Call action(event) when the DAC port first shows the given step at the given level."""
+    fired = []
+
+    def listener(event):
+        if event.label == (step, attenuation) and not fired:
+            fired.append(event)
+            action(event)
+
+    test.loop.tracker.listeners.append(listener)
+    return fired
+
+
+async def abnormal_end(test, descriptor, status, cause, name):
+    """Wait for an abnormal end and check records, status registers and the interrupt."""
+    board = test.scoreboard
+    await test.host.wait_sweep_idle(descriptor.points * descriptor.step_cycles(test.build) * 4 + 20_000)
+    await ClockCycles(test.dut.clk, 20)
+    records = await test.host.collect(regs.RING_REPORT)
+    check_job_end(board, records, descriptor.tag, status, None, name)
+    errors = [record for record in records if record.kind == TYPE_ERROR]
+    if errors:
+        causes = errors[-1].error()["causes"]
+        board.check(causes & cause, f"{name}: error record causes {causes:#x}, expected bit {cause:#x}")
+    abort = await test.apb.read(regs.SWEEP_ABORT)
+    board.check((abort & 0xF) == status and (abort >> 16) & 1 and ((abort >> 8) & 0xFF) == descriptor.tag, f"{name}: SWEEP_ABORT {abort:#x}")
+    irq_status = await test.apb.read(regs.IRQ_STATUS)
+    board.check(irq_status & regs.IRQ_SWEEP_ABNORMAL, f"{name}: IRQ_STATUS {irq_status:#x} lacks the abnormal-end bit")
+    await test.apb.write(regs.IRQ_STATUS, 0x1F)
+    return records, abort
+
+
+async def clean_search_after(test, name, tag):
+    """A short clean search must still run and match the model."""
+    quiet_feedline(test)
+    test.feedline.resonators = [resonator_at(40.3)]
+    descriptor = single_tone(test.build, tag, points=64)
+    config = await prepare(test, descriptor)
+    result = await run_search(test, descriptor, config, name)
+    return result
+
+
+# OVERRANGE IN THE MIDDLE OF A DWELL
+@test(timeout_time=30, timeout_unit="ms")
+class OverrangeMidDwell(LurioTest):
+    async def body(self):
+        board = self.scoreboard
+        quiet_feedline(self)
+        self.feedline.resonators = [resonator_at(60.2)]
+        await self.host.setup_rings()
+        descriptor = single_tone(self.build, 3, points=64)
+        config = await prepare(self, descriptor)
+        middle = descriptor.settle_cycles(self.build) + descriptor.dwell_cycles(self.build) // 2
+
+        def force(event):
+            self.loop.forced_over[event.cycle + middle] = 1
+
+        fired = on_step(self, 21, 0, force)
+        result = await run_search(self, descriptor, config, "overrange")
+        board.check(bool(fired), "step 21 never reached the DAC port")
+        rows = result.rows
+        board.check(all(point.flags & FLAG_RETRIED for step in range(16, 32) if step in rows for point in rows[step]), "segment 1 points not flagged retried")
+        board.check(not any(point.flags & FLAG_ADC_OVER for step in range(16, 32) if step in rows for point in rows[step]), "released points of segment 1 still carry adc_over")
+        words = [record.segment() for record in result.report if record.kind == 0x04 and record.header.info == 1]
+        board.check(words and words[0]["clip_retries"] == 1 and words[0]["verdict"] == VERDICT_RELEASE and words[0]["attenuation"] == 1, f"segment 1 state {words}")
+
+
+# NEAR-ZERO REFERENCE
+@test(timeout_time=40, timeout_unit="ms")
+class NearZeroReference(LurioTest):
+    async def body(self):
+        board = self.scoreboard
+        quiet_feedline(self)
+        self.feedline.resonators = [resonator_at(30.4)]
+        await self.host.setup_rings()
+        descriptor = single_tone(self.build, 4, points=64, divide=True, trace_normalized=True, reference_base=REFERENCE_BASE)
+        references = await through_reference(self, descriptor)
+        for step in (10, 50):
+            self.memory.write_word(REFERENCE_BASE + 8 * step, 0)
+            references[(step, 0)] = 0j
+        coverage.sample_event("near_zero_reference")
+        config = await prepare(self, descriptor, divide=True)
+        result = await run_search(self, descriptor, config, "near-zero reference", references)
+        clamped = [record.header.info for record in result.trace if record.kind == 0x01 and record.points()[0].flags & (1 << 3)]
+        board.check(clamped == [10, 50], f"clamp flag on steps {clamped}, expected [10, 50]")
+
+
+# TWO RESONANCES CLOSER THAN ONE STEP
+@test(timeout_time=30, timeout_unit="ms")
+class CloseResonances(LurioTest):
+    async def body(self):
+        board = self.scoreboard
+        quiet_feedline(self)
+        self.feedline.resonators = [resonator_at(50.2), resonator_at(50.8, loaded_q=12_000)]
+        coverage.sample_event("close_resonances")
+        await self.host.setup_rings()
+        descriptor = single_tone(self.build, 5, points=128)
+        config = await prepare(self, descriptor)
+        result = await run_search(self, descriptor, config, "close resonances")
+        matched, missed, extra = match_dips(descriptor, result, 0.1)
+        board.check(not missed and not extra, f"close resonances: missed {missed}, extra {extra}")
+        board.check(len(result.dut_dips) == 1, f"close resonances reported as {len(result.dut_dips)} dips, the model sees one")
+
+
+# RESET DURING AN AXI BURST
+@test(timeout_time=30, timeout_unit="ms")
+class ResetDuringBurst(LurioTest):
+    async def body(self):
+        board = self.scoreboard
+        dut = self.dut
+        quiet_feedline(self)
+        await self.host.setup_rings()
+        descriptor = single_tone(self.build, 6, points=128)
+        await prepare(self, descriptor)
+        self.memory.set_backpressure(0.5)
+        await self.host.push(descriptor)
+        for _ in range(100_000):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.m_axi_wvalid.value) and not int(dut.m_axi_wlast.value):
+                break
+        else:
+            board.fail("no multi-beat write burst seen")
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        coverage.sample_event("reset_mid_axi")
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            valids = [int(getattr(dut, name).value) for name in ("m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid")]
+            board.check(not any(valids), f"AXI valid during reset {valids}")
+            board.check(int(dut.pready.value) == 0, "pready during reset")
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.apb.restart()
+        self.memory.set_backpressure(0.0)
+        status = await self.apb.read(regs.STATUS)
+        board.check(status == 0, f"STATUS {status:#x} after reset")
+        for ring in (regs.RING_TRACE, regs.RING_REPORT):
+            head = await self.apb.read(regs.ring_base(ring) + 8)
+            board.check(head == 0, f"ring {ring} head {head:#x} after reset")
+        await self.host.setup_rings()
+        await clean_search_after(self, "search after reset", 7)
+
+
+# LO UNLOCK IN THE MIDDLE OF A SEGMENT
+@test(timeout_time=30, timeout_unit="ms")
+class LoUnlockMidSegment(LurioTest):
+    async def body(self):
+        board = self.scoreboard
+        quiet_feedline(self)
+        self.feedline.resonators = [resonator_at(45.5)]
+        await self.host.setup_rings()
+        descriptor = single_tone(self.build, 8, points=64)
+        config = await prepare(self, descriptor)
+
+        def unlock(event):
+            self.loop.lock_low.update(range(event.cycle + 5, event.cycle + 400))
+            coverage.sample_event("lo_unlock")
+
+        on_step(self, 38, 0, unlock)
+        result = await run_search(self, descriptor, config, "lo unlock")
+        words = [record.segment() for record in result.report if record.kind == 0x04 and record.header.info == 2]
+        board.check(words and words[0]["unlock_seen"] == 1 and words[0]["verdict"] == VERDICT_RELEASE and words[0]["attenuation"] == 0, f"segment 2 state {words}")
+        rows = result.rows
+        board.check(all(point.flags & FLAG_UNLOCK for step in range(32, 48) if step in rows for point in rows[step]), "segment 2 points not flagged unlock")
+        labels = [event.label for event in self.loop.tracker.events]
+        board.check(labels.count((32, 0)) == 2, f"segment 2 was started {labels.count((32, 0))} times, expected 2 (re-measure after relock)")
+
+
+# AXI ERROR RESPONSES
+class AxiErrorTest(LurioTest):
+    response = SLVERR
+    direction = "write"
+
+    async def body(self):
+        board = self.scoreboard
+        quiet_feedline(self)
+        await self.host.setup_rings()
+        trace = self.host.rings[regs.RING_TRACE]
+        if self.direction == "write":
+            descriptor = single_tone(self.build, 9, points=64)
+            fault = self.memory.add_fault(trace.base + 0x100, trace.base + 0x200, self.response, reads=False)
+        else:
+            descriptor = single_tone(self.build, 9, points=64, divide=True, reference_base=REFERENCE_BASE)
+            await through_reference(self, descriptor)
+            fault = self.memory.add_fault(REFERENCE_BASE + 0x100, REFERENCE_BASE + 0x200, self.response, writes=False)
+        await prepare(self, descriptor, divide=self.direction != "write")
+        self.loop.tracker.plan = None
+        await self.host.push(descriptor)
+        records, abort = await abnormal_end(self, descriptor, STATUS_AXI, CAUSE_AXI, f"{self.direction} {self.response}")
+        board.check(fault.hits > 0, "the faulty range was never accessed")
+        failed = [error for error in self.memory.errors]
+        board.check(((abort >> 4) & 3) == self.response, f"SWEEP_ABORT response field {(abort >> 4) & 3}, expected {self.response}")
+        address = await self.apb.read(regs.SWEEP_FAIL_ADDR)
+        board.check(failed and address == failed[0][1], f"SWEEP_FAIL_ADDR {address:#x}, first failed transaction {failed[:1]}")
+        for write, _, response in failed:
+            coverage.sample_axi(write, response)
+        self.memory.faults.clear()
+        await clean_search_after(self, "search after AXI error", 10)
+
+
+@test(timeout_time=30, timeout_unit="ms")
+class AxiWriteSlverr(AxiErrorTest):
+    response = SLVERR
+
+
+@test(timeout_time=30, timeout_unit="ms")
+class AxiWriteDecerr(AxiErrorTest):
+    response = DECERR
+
+
+@test(timeout_time=40, timeout_unit="ms")
+class AxiReferenceReadSlverr(AxiErrorTest):
+    response = SLVERR
+    direction = "read"
+
+
+# FULL TRACE RING
+class FullRingTest(LurioTest):
+    comb_slots = 0
+
+    async def body(self):
+        board = self.scoreboard
+        quiet_feedline(self)
+        self.feedline.resonators = [resonator_at(20.5), resonator_at(70.3)]
+        small_trace = 0x400
+        await self.host.setup_rings(trace_size=small_trace)
+        if self.comb_slots:
+            descriptor = comb(self.build, 11, min(self.comb_slots, self.build.num_slots))
+        else:
+            descriptor = single_tone(self.build, 11, points=128)
+        config = await prepare(self, descriptor)
+        self.loop.tracker.plan = SearchPlan(descriptor, self.build, None)
+        await self.host.push(descriptor)
+        stalled = await self._hold_full(descriptor)
+        board.check(stalled, "the sweep never stalled on the full trace ring")
+        if stalled:
+            coverage.sample_event("trace_ring_full")
+        traces = []
+        while True:
+            traces += await self.host.collect(regs.RING_TRACE)
+            status = await self.host.status()
+            if not status & regs.STATUS_SWEEP_ACTIVE:
+                break
+            await ClockCycles(self.dut.clk, 200)
+        traces += await self.host.collect(regs.RING_TRACE)
+        self.host.rings[regs.RING_TRACE].records = traces
+        model = SweepModel(descriptor, self.build, self.loop, config)
+        rows, _ = expected_trace(model, model.attempts(self.loop.tracker.events))
+        board.check(len(rows) == descriptor.points, f"model saw {len(rows)} steps")
+        compare_raw(board, rows, [record for record in traces if record.kind == 0x01], "full ring")
+        report = await self.host.collect(regs.RING_REPORT)
+        check_job_end(board, report, descriptor.tag, 0, descriptor.points * len(descriptor.slots(self.build)), "full ring")
+
+    async def _hold_full(self, descriptor):
+        """Leave the tail alone until the head stops moving for a long time with the job active."""
+        last = None
+        still = 0
+        for _ in range(400):
+            await ClockCycles(self.dut.clk, 100)
+            head = await self.apb.read(regs.ring_base(regs.RING_TRACE) + 8)
+            status = await self.host.status()
+            if not status & regs.STATUS_SWEEP_ACTIVE:
+                return False
+            still = still + 1 if head == last else 0
+            last = head
+            if still >= 20:
+                return True
+        return False
+
+
+@test(timeout_time=60, timeout_unit="ms")
+class TraceRingFullSingleTone(FullRingTest):
+    comb_slots = 0
+
+
+@test(timeout_time=60, timeout_unit="ms")
+class TraceRingFullComb(FullRingTest):
+    comb_slots = 4
+
+
+# HOST ABORT AND WATCHDOG
+@test(timeout_time=30, timeout_unit="ms")
+class HostAbort(LurioTest):
+    async def body(self):
+        quiet_feedline(self)
+        await self.host.setup_rings()
+        descriptor = single_tone(self.build, 12, points=256)
+        await prepare(self, descriptor)
+        self.loop.tracker.plan = None
+        await self.host.push(descriptor)
+        await ClockCycles(self.dut.clk, 2000)
+        await self.apb.write(regs.CMD, regs.CMD_SWEEP_ABORT)
+        coverage.sample_event("host_abort")
+        await abnormal_end(self, descriptor, STATUS_ABORT, CAUSE_ABORT, "host abort")
+        await clean_search_after(self, "search after abort", 13)
+
+
+@test(timeout_time=30, timeout_unit="ms")
+class Watchdog(LurioTest):
+    async def body(self):
+        quiet_feedline(self)
+        await self.host.setup_rings()
+        descriptor = single_tone(self.build, 14, points=256, watchdog=3000)
+        await prepare(self, descriptor)
+        self.loop.tracker.plan = None
+        await self.host.push(descriptor)
+        coverage.sample_event("watchdog")
+        await abnormal_end(self, descriptor, STATUS_WATCHDOG, CAUSE_WATCHDOG, "watchdog")
+        await clean_search_after(self, "search after watchdog", 15)
+
+
+# CLIPPED SEGMENT RETRIED THREE TIMES
+@test(timeout_time=40, timeout_unit="ms")
+class ClippedSegmentJoinsNeighbours(LurioTest):
+    async def body(self):
+        board = self.scoreboard
+        quiet_feedline(self, noise=0.5)
+        await self.host.setup_rings()
+        descriptor = single_tone(self.build, 16, points=64, divide=True, trace_normalized=True, reference_base=REFERENCE_BASE)
+        references = await through_reference(self, descriptor)
+        self.feedline.resonators = [resonator_at(8.5)]
+
+        def gain_for(event):
+            if isinstance(event.label, tuple):
+                step, attenuation = event.label
+                self.loop.extra_gain = 16.0 if 16 <= step < 32 and attenuation < 3 else 1.0
+
+        self.loop.tracker.listeners.append(gain_for)
+        config = await prepare(self, descriptor, divide=True)
+        result = await run_search(self, descriptor, config, "clipped segment", references)
+        words = [record.segment() for record in result.report if record.kind == 0x04 and record.header.info == 1]
+        board.check(words and words[0]["clip_retries"] == 3 and words[0]["attenuation"] == 3 and words[0]["verdict"] == VERDICT_RELEASE, f"segment 1 state {words}")
+        worst = result.norm_error
+        self.logger.info(f"clipped segment: normalization error {worst}")
+
+
+# MAXIMUM DWELL AND REPEATS AT FULL SCALE (long)
+@test(timeout_time=200, timeout_unit="ms")
+class MaximumDwellFullScale(LurioTest):
+    async def body(self):
+        quiet_feedline(self, noise=0.0)
+        self.feedline.gain = 0.999
+        await self.host.setup_rings()
+        descriptor = single_tone(self.build, 17, points=2, dwell=4096, repeats_log2=4)
+        config = await prepare(self, descriptor, amplitude=32767)
+        await run_search(self, descriptor, config, "full-scale dwell", timeout_cycles=2_000_000)
+
+
+@pytest.mark.parametrize("small", [0, 1])
+def test_corners(small):
+    run_top("test_corners", small)

@@ -1,0 +1,113 @@
+import math
+
+import numpy as np
+import pytest
+from pyuvm import test
+
+from env.env import LurioTest
+from env.scenario import match_dips, run_search
+from model.feedline import Resonator, random_resonators
+from tests.top.search_common import REFERENCE_BASE, prepare, single_tone, through_reference
+from tests.top.top_runner import run_top
+
+# Specification targets, never adjusted from results
+DIP_ACCURACY_STEPS = 0.1
+DIP_ACCURACY_SHARE = 0.95
+DETECTION_SHARE = 0.98
+FALSE_SHARE = 0.01
+NORMALIZATION_DB = 0.05
+NORMALIZATION_DEG = 0.2
+DYNAMIC_RANGE_DB = 60
+
+START_HZ = 10e6
+STEP_HZ = 40e3
+POINTS = 512
+SWEEPS = 12
+
+
+def target_line(logger, test_name, what, value, target, met):
+    logger.info(f"TARGET {test_name}: {what} {value} (target {target}) {'met' if met else 'MISSED'}")
+
+
+@test(timeout_time=400, timeout_unit="ms")
+class DipTargets(LurioTest):
+    """Dip accuracy and detection over seeded notch resonators (long)."""
+
+    async def body(self):
+        board = self.scoreboard
+        generator = np.random.default_rng(self.seed)
+        await self.host.setup_rings(trace_size=0x10000)
+        accurate = total_model = found = truth_total = false = reported_total = 0
+        for sweep in range(SWEEPS):
+            self.feedline.gain = 0.5 * np.exp(1j * generator.uniform(-3, 3))
+            self.feedline.cable_delay = generator.uniform(0, 30e-9)
+            self.feedline.noise_rms = 2.0
+            resonators = random_resonators(
+                generator, 4, START_HZ + 20 * STEP_HZ, START_HZ + (POINTS - 20) * STEP_HZ, 60 * STEP_HZ, q_range=(5_000, 50_000), depth_db=(6.0, 20.0)
+            )
+            self.feedline.resonators = resonators
+            descriptor = single_tone(self.build, 0x40 + sweep, points=POINTS, dwell=16, start_hz=START_HZ, step_hz=STEP_HZ, trace=False)
+            config = await prepare(self, descriptor)
+            result = await run_search(self, descriptor, config, f"dip sweep {sweep}")
+            matched, missed, extra = match_dips(descriptor, result, DIP_ACCURACY_STEPS)
+            accurate += len(matched)
+            total_model += len(matched) + len(missed)
+
+            # detection against the seeded resonators
+            reported = [(dip["left_step"] + dip["fraction"]) for dip in result.dut_dips]
+            reported_total += len(reported)
+            truth = [(resonator.frequency - START_HZ) / STEP_HZ for resonator in resonators]
+            truth_total += len(truth)
+            found += sum(any(abs(value - position) <= 2 for value in reported) for position in truth)
+            false += sum(not any(abs(value - position) <= 2 for position in truth) for value in reported)
+
+        accuracy = accurate / total_model if total_model else 0.0
+        detection = found / truth_total if truth_total else 0.0
+        false_share = false / reported_total if reported_total else 0.0
+        name = type(self).__name__
+        target_line(self.logger, name, "dip accuracy", f"{accuracy:.3f} of {total_model} within {DIP_ACCURACY_STEPS} step", f">= {DIP_ACCURACY_SHARE}", accuracy >= DIP_ACCURACY_SHARE)
+        target_line(self.logger, name, "detection", f"{detection:.3f} of {truth_total}", f">= {DETECTION_SHARE}", detection >= DETECTION_SHARE)
+        target_line(self.logger, name, "false detections", f"{false_share:.3f} of {reported_total}", f"<= {FALSE_SHARE}", false_share <= FALSE_SHARE)
+        board.check(total_model > 0 and accuracy >= DIP_ACCURACY_SHARE, f"dip accuracy {accuracy:.3f} below {DIP_ACCURACY_SHARE}")
+        board.check(detection >= DETECTION_SHARE, f"detection {detection:.3f} below {DETECTION_SHARE}")
+        board.check(false_share <= FALSE_SHARE, f"false detections {false_share:.3f} above {FALSE_SHARE}")
+
+
+@test(timeout_time=200, timeout_unit="ms")
+class NormalizationTarget(LurioTest):
+    """Normalized points against double precision over 60 dB: a 20 dB notch at three feedline levels."""
+
+    async def body(self):
+        board = self.scoreboard
+        await self.host.setup_rings(trace_size=0x10000)
+        worst_db = worst_deg = 0.0
+        count = 0
+        levels_db = (0, -20, -40)
+        self.feedline.gain = 0.9
+        self.feedline.cable_delay = 15e-9
+        self.feedline.noise_rms = 0.5
+        descriptor = single_tone(self.build, 0x60, points=128, dwell=64, start_hz=START_HZ, step_hz=STEP_HZ, divide=True, trace_normalized=True, reference_base=REFERENCE_BASE)
+        references = await through_reference(self, descriptor)
+        ratio = 1 - 10 ** (-20 / 20)
+        for level in levels_db:
+            self.feedline.gain = 0.9 * 10 ** (level / 20)
+            self.feedline.resonators = [Resonator(frequency=START_HZ + 64.3 * STEP_HZ, loaded_q=8_000, coupling_q=8_000 / ratio)]
+            descriptor.tag = 0x61 - level
+            config = await prepare(self, descriptor, divide=True)
+            result = await run_search(self, descriptor, config, f"normalization at {level} dB", references)
+            if result.norm_error:
+                level_db, level_deg, level_count = result.norm_error
+                worst_db = max(worst_db, level_db)
+                worst_deg = max(worst_deg, level_deg)
+                count += level_count
+        span = -min(levels_db) + 20
+        name = type(self).__name__
+        met = count > 0 and worst_db <= NORMALIZATION_DB and worst_deg <= NORMALIZATION_DEG
+        target_line(self.logger, name, "normalization error", f"{worst_db:.4f} dB, {worst_deg:.4f} deg over {count} points and {span} dB", f"<= {NORMALIZATION_DB} dB, {NORMALIZATION_DEG} deg over {DYNAMIC_RANGE_DB} dB", met)
+        board.check(span >= DYNAMIC_RANGE_DB, f"normalization case covers {span} dB only")
+        board.check(met, f"normalization error {worst_db:.4f} dB, {worst_deg:.4f} deg")
+
+
+@pytest.mark.parametrize("small", [0, 1])
+def test_targets(small):
+    run_top("test_targets", small)
