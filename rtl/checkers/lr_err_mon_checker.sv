@@ -1,0 +1,30 @@
+// Verdict handshake of the error monitor.
+module lr_err_mon_checker
+  import lr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic req,
+    input logic ack
+);
+
+  ack_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> ack)
+  else $error("verdict not acknowledged in the next cycle");
+
+  ack_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> $past(req))
+  else $error("verdict acknowledged without a request");
+
+  ack_single_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) ack |=> !ack)
+  else $error("verdict acknowledge longer than one cycle");
+
+endmodule
+
+bind lr_err_mon lr_err_mon_checker u_lr_err_mon_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .req  (verdict.req),
+    .ack  (verdict.ack)
+);

@@ -1,0 +1,80 @@
+// Job end rules of one error monitor side.
+module lr_err_side_checker
+  import lr_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input logic      start,
+    input logic      active,
+    input logic      halt,
+    input logic      done,
+    input logic      bus_fault,
+    input logic      rec_valid,
+    input logic      rec_ready,
+    input rec_beat_t rec_data
+);
+
+  logic job_open;
+  logic halt_seen;
+
+  // JOB TRACKING
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_open  <= 1'b0;
+      halt_seen <= 1'b0;
+    end else begin
+      if (start) begin
+        job_open  <= 1'b1;
+        halt_seen <= 1'b0;
+      end else if (done) begin
+        job_open <= 1'b0;
+      end
+      if (halt) begin
+        halt_seen <= 1'b1;
+      end
+    end
+  end
+
+  // END
+  done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> job_open && active)
+  else $error("job done twice or while idle");
+
+  halt_while_active :
+  assert property (@(posedge clk) disable iff (!rst_n) halt |-> active)
+  else $error("halt while no job is active");
+
+  halt_once :
+  assert property (@(posedge clk) disable iff (!rst_n) halt |-> !halt_seen || bus_fault)
+  else $error("halt pulsed twice in one job");
+
+  // RECORD STREAM
+  record_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) rec_valid && !rec_ready |=>
+      rec_valid)
+  else $error("end record valid dropped before ready");
+
+  record_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) rec_valid && !rec_ready |=> $stable(
+      rec_data
+  ))
+  else $error("end record beat changed while waiting");
+
+  records_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> active && !done)
+  else $error("end record outside its job");
+
+endmodule
+
+bind lr_err_side lr_err_side_checker u_lr_err_side_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .start    (start),
+    .active   (active),
+    .halt     (halt),
+    .done     (done),
+    .bus_fault(bus_fault),
+    .rec_valid(rec_valid),
+    .rec_ready(rec_ready),
+    .rec_data (rec_data)
+);

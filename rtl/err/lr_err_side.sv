@@ -1,0 +1,335 @@
+// Job end sequencing, error counters and end records of one side.
+module lr_err_side
+  import lr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Job
+    input  logic                     start,
+    input  logic                     active,
+    input  logic         [TAG_W-1:0] tag,
+    input  logic         [     31:0] watchdog,
+    input  logic                     abort,
+    output logic                     halt,
+    output logic                     done,
+    output done_status_e             status,
+    output logic                     halted,
+
+    // End conditions
+    input logic                       chain_done,
+    input logic                       desc_error,
+    input logic                       rings_idle,        // every ring the side writes
+    input logic                       record_ring_idle,
+    input logic                       axi_error,
+    input axi_resp_e                  axi_resp,
+    input logic      [AXI_ADDR_W-1:0] axi_addr,
+    input logic                       bus_fault,
+    input logic                       fifo_overflow,
+    input logic                       cand_overflow,
+
+    // Counted events
+    input logic         point_accepted,
+    input point_flags_t point_flags,
+    input logic         cand_accepted,
+    input logic         segment_retry,
+    input logic         segment_flagged,
+
+    // End records
+    output logic      rec_valid,
+    input  logic      rec_ready,
+    output rec_beat_t rec_data
+);
+
+  localparam int unsigned GUARD_CYCLES = 16;
+  localparam int unsigned GUARD_W = $clog2(GUARD_CYCLES + 1);
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned CAND_COUNT_W = 8;
+  localparam int unsigned END_BEATS = REC_ERROR_WORDS + REC_DONE_WORDS;
+  localparam logic [2:0] LAST_ERROR_BEAT = 3'(REC_ERROR_WORDS - 1);
+  localparam logic [2:0] LAST_DONE_BEAT = 3'(END_BEATS - 1);
+
+  typedef enum logic [2:0] {
+    STATE_IDLE,
+    STATE_RUN,
+    STATE_DRAIN,
+    STATE_WAIT_RINGS,
+    STATE_RECORDS,
+    STATE_SETTLE,
+    STATE_WAIT_WRITTEN
+  } state_e;
+
+  state_e               state;
+  logic   [GUARD_W-1:0] guard;
+  logic                 guard_done;
+  logic   [        2:0] beat;
+  logic                 collecting;
+  logic                 running;
+
+  assign guard_done = (guard == '0);
+  assign collecting = (state == STATE_RUN) || (state == STATE_DRAIN) || (state == STATE_WAIT_RINGS);
+  assign running = (state == STATE_RUN);
+
+  // CYCLES AND WATCHDOG
+  logic [31:0] cycles;
+  logic        watchdog_fired;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles <= '0;
+    end else if (start) begin
+      cycles <= 32'd1;
+    end else if (active && (cycles != '1)) begin
+      cycles <= cycles + 32'd1;
+    end
+  end
+
+  assign watchdog_fired = running && (watchdog != '0) && (cycles == watchdog);
+
+  // END CAUSES
+  // Bus fault first, because the DMA can no longer write anything. A host
+  // abort or watchdog in the cycle of the normal end is ignored, as is any
+  // abort after it.
+  logic         fault_now;
+  logic         cause_now;
+  done_status_e cause_status;
+
+  assign fault_now = !halted && collecting && (bus_fault || axi_error);
+  assign cause_now = fault_now ||
+      (running && !chain_done && (desc_error || watchdog_fired || abort));
+
+  always_comb begin
+    if (bus_fault) begin
+      cause_status = DONE_BUS_FAULT;
+    end else if (axi_error) begin
+      cause_status = DONE_AXI_ERROR;
+    end else if (desc_error) begin
+      cause_status = DONE_DESC_ERROR;
+    end else if (watchdog_fired) begin
+      cause_status = DONE_WATCHDOG;
+    end else begin
+      cause_status = DONE_HOST_ABORT;
+    end
+  end
+
+  // STATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state  <= STATE_IDLE;
+      guard  <= '0;
+      beat   <= '0;
+      halt   <= 1'b0;
+      halted <= 1'b0;
+      done   <= 1'b0;
+      status <= DONE_OK;
+    end else begin
+      halt <= 1'b0;
+      done <= 1'b0;
+      if (!guard_done) begin
+        guard <= guard - 1'b1;
+      end
+
+      if (cause_now) begin
+        halt   <= 1'b1;
+        halted <= 1'b1;
+        status <= cause_status;
+        guard  <= GUARD_W'(GUARD_CYCLES);
+        state  <= STATE_DRAIN;
+      end else begin
+        case (state)
+          STATE_IDLE: begin
+            if (start) begin
+              halted <= 1'b0;
+              status <= DONE_OK;
+              state  <= STATE_RUN;
+            end
+          end
+          STATE_RUN: begin
+            if (chain_done) begin
+              guard <= GUARD_W'(GUARD_CYCLES);
+              state <= STATE_DRAIN;
+            end
+          end
+          STATE_DRAIN: begin
+            if (guard_done) begin
+              state <= STATE_WAIT_RINGS;
+            end
+          end
+          STATE_WAIT_RINGS: begin
+            if (bus_fault) begin
+              done  <= 1'b1;
+              state <= STATE_IDLE;
+            end else if (rings_idle) begin
+              beat  <= '0;
+              state <= STATE_RECORDS;
+            end
+          end
+          STATE_RECORDS: begin
+            if (bus_fault) begin
+              halt  <= 1'b1;
+              done  <= 1'b1;
+              state <= STATE_IDLE;
+            end else if (rec_ready) begin
+              if (beat == LAST_DONE_BEAT) begin
+                guard <= GUARD_W'(GUARD_CYCLES);
+                state <= STATE_SETTLE;
+              end else begin
+                beat <= beat + 3'd1;
+              end
+            end
+          end
+          STATE_SETTLE: begin
+            if (guard_done) begin
+              state <= STATE_WAIT_WRITTEN;
+            end
+          end
+          default: begin
+            if (record_ring_idle || bus_fault) begin
+              done  <= 1'b1;
+              state <= STATE_IDLE;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // COUNTERS
+  logic [COUNT_W-1:0] count_adc_over;
+  logic [COUNT_W-1:0] count_dac_clip;
+  logic [COUNT_W-1:0] count_gap;
+  logic [COUNT_W-1:0] count_unlock;
+  logic [COUNT_W-1:0] count_clamp;
+  logic [COUNT_W-1:0] count_retries;
+  logic [COUNT_W-1:0] count_flagged;
+  logic [COUNT_W-1:0] count_cand_overflow;
+  logic [COUNT_W-1:0] count_points;
+  logic [CAND_COUNT_W-1:0] count_cands;
+  logic [31:0] end_cycles;
+
+  function automatic logic [COUNT_W-1:0] bump(logic [COUNT_W-1:0] value, logic event_seen);
+    return (event_seen && (value != '1)) ? value + 1'b1 : value;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      count_adc_over      <= '0;
+      count_dac_clip      <= '0;
+      count_gap           <= '0;
+      count_unlock        <= '0;
+      count_clamp         <= '0;
+      count_retries       <= '0;
+      count_flagged       <= '0;
+      count_cand_overflow <= '0;
+      count_points        <= '0;
+      count_cands         <= '0;
+    end else if (collecting) begin
+      count_adc_over      <= bump(count_adc_over, point_accepted && point_flags.adc_over);
+      count_dac_clip      <= bump(count_dac_clip, point_accepted && point_flags.dac_clip);
+      count_gap           <= bump(count_gap, point_accepted && point_flags.gap);
+      count_unlock        <= bump(count_unlock, point_accepted && point_flags.unlock);
+      count_clamp         <= bump(count_clamp, point_accepted && point_flags.clamp);
+      count_retries       <= bump(count_retries, segment_retry);
+      count_flagged       <= bump(count_flagged, segment_flagged);
+      count_cand_overflow <= bump(count_cand_overflow, cand_overflow);
+      count_points        <= bump(count_points, point_accepted);
+      if (cand_accepted && (count_cands != '1)) begin
+        count_cands <= count_cands + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_cycles <= '0;
+    end else if (state == STATE_WAIT_RINGS) begin
+      end_cycles <= cycles;
+    end
+  end
+
+  // SEEN FLAGS
+  logic                       seen_host_abort;
+  logic                       seen_cand_overflow;
+  logic                       seen_fifo_overflow;
+  logic                       seen_desc_error;
+  logic                       seen_watchdog;
+  logic                       seen_bus_fault;
+  logic                       seen_axi_error;
+  axi_resp_e                  first_axi_resp;
+  logic      [AXI_ADDR_W-1:0] first_axi_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      seen_host_abort    <= 1'b0;
+      seen_cand_overflow <= 1'b0;
+      seen_fifo_overflow <= 1'b0;
+      seen_desc_error    <= 1'b0;
+      seen_watchdog      <= 1'b0;
+      seen_bus_fault     <= 1'b0;
+      seen_axi_error     <= 1'b0;
+      first_axi_resp     <= AXI_OKAY;
+      first_axi_addr     <= '0;
+    end else if (collecting) begin
+      seen_host_abort    <= seen_host_abort || (running && !chain_done && abort);
+      seen_cand_overflow <= seen_cand_overflow || cand_overflow;
+      seen_fifo_overflow <= seen_fifo_overflow || fifo_overflow;
+      seen_desc_error    <= seen_desc_error || (running && desc_error);
+      seen_watchdog      <= seen_watchdog || (watchdog_fired && !chain_done);
+      seen_bus_fault     <= seen_bus_fault || bus_fault;
+      seen_axi_error     <= seen_axi_error || axi_error;
+      if (axi_error && !seen_axi_error) begin
+        first_axi_resp <= axi_resp;
+        first_axi_addr <= axi_addr;
+      end
+    end
+  end
+
+  // RECORD BEATS
+  rec_header_t error_header;
+  rec_header_t done_header;
+  logic [63:0] beat_word;
+
+  always_comb begin
+    error_header        = '0;
+    error_header.kind   = REC_ERROR;
+    error_header.length = 8'(REC_ERROR_WORDS);
+    error_header.tag    = tag;
+    done_header         = '0;
+    done_header.kind    = REC_DONE;
+    done_header.length  = 8'(REC_DONE_WORDS);
+    done_header.tag     = tag;
+  end
+
+  always_comb begin
+    case (beat)
+      3'd0: beat_word = error_header;
+      3'd1: beat_word = {count_unlock, count_gap, count_dac_clip, count_adc_over};
+      3'd2: beat_word = {count_cand_overflow, count_flagged, count_retries, count_clamp};
+      3'd3: begin
+        beat_word = {
+          23'b0,
+          seen_host_abort,
+          seen_cand_overflow,
+          seen_fifo_overflow,
+          seen_desc_error,
+          seen_watchdog,
+          seen_bus_fault,
+          seen_axi_error,
+          first_axi_resp,
+          first_axi_addr
+        };
+      end
+      3'd4: beat_word = done_header;
+      default: beat_word = {end_cycles, count_points, count_cands, 4'b0, status};
+    endcase
+  end
+
+  assign rec_valid     = (state == STATE_RECORDS);
+  assign rec_data.data = beat_word;
+  assign rec_data.last = (beat == LAST_ERROR_BEAT) || (beat == LAST_DONE_BEAT);
+
+  // UNUSED
+  logic unused_flags;
+  assign unused_flags = ^{point_flags.retried, point_flags.flagged, point_flags.reserved};
+
+endmodule
