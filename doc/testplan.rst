@@ -1,0 +1,175 @@
+Test plan
+=========
+
+The top-level testbench drives ``lr_vna_top`` through its ports only. A
+cocotb 2.1 environment built on pyuvm holds an APB agent on cocotbext-apb,
+an AXI memory on cocotbext-axi, a sample loop and a scoreboard. Every
+expected value comes from the NumPy model in ``dv/model``, which is written
+from *Interface specification* and *Register map*, never from the RTL.
+
+Environment
+-----------
+
+We close the sample loop in the testbench. Each cycle the loop reads the DAC
+beat, and a tone tracker predicts it with the exact integer tone formulas of
+*Interface specification*, section *Tone generation*. A beat that neither
+the current settings nor the next settings of the job explain is a DAC
+mismatch and fails the test. The tracker's per-slot tones then pass through
+the feedline model, which is quasi-static:
+
+- each resonator is a notch, S21 = 1 - (Ql/Qc) e^(j phi) / (1 + 2j Ql (f - f0)/f0),
+  at an LO of 6 GHz plus the tone's baseband frequency,
+- a complex gain and a cable delay are applied,
+- seeded Gaussian noise is added per quadrature,
+- the sum is rounded to 16 bits, and a lane outside the range sets ``adc_over``,
+- the ADC beat of cycle c answers the DAC beat of cycle c - L (L is 4).
+
+The loop also drops ``adc_valid`` and ``lo_lock`` on chosen cycles and can
+force ``adc_over``. Every fed beat is logged, so the model demodulates the
+same stream and predicts leakage between tones instead of assuming none.
+
+The model groups the tracker's step events into segment attempts, applies
+the verdict table, converts the released accumulators to block floating
+point and predicts the trace records, segment words, flags and the job's
+end records. Normalization is computed in double precision. The
+floating-point dip positions come from SciPy's ``savgol_filter`` and the
+zero crossings of its derivative, and ``find_peaks`` gives an independent
+check of the model's dip detector.
+
+The AXI memory checks every burst (INCR, size 3, at most 16 beats, no 4 KB
+crossing, cache, lock and protection values), applies random backpressure on
+all five channels, answers chosen address ranges with SLVERR or DECERR, and
+is reset with the block.
+
+Model self-tests in ``dv/model/tests`` check the tone tables against their
+formulas, the tracker against a reference tone generator (single tone with
+an unknown amplitude, comb with a retry), descriptor rules, block floating
+point, ring walking, the Savitzky-Golay coefficients against SciPy and the
+float dip detector against ``find_peaks``.
+
+Features and tests
+------------------
+
+Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Feature or corner
+     - Test
+     - Checks
+   * - ``ID``, ``BUILD``, reset value of every register
+     - ``test_apb`` IdentificationAndResetValues
+     - Each register against *Register map*
+   * - Access types, strobes, ``SG_TAPS`` limits, W1C
+     - ``test_apb`` AccessTypes
+     - RW read-back with stored bits, RO writes refused, WO reads zero
+   * - ``pslverr`` cases and queue full
+     - ``test_apb`` ErrorResponses
+     - Unmapped, slots above ``NUM_SLOTS``, push to a full queue, ring
+       ``BASE`` and ``SIZE`` during a sweep, abort with flush
+   * - Access in the first cycle after reset, reset during traffic
+     - ``test_apb`` ResetBehaviour
+     - ``pready`` low in reset, zero-wait first access, reset values
+   * - Single-tone search, raw trace
+     - ``test_search`` SingleToneRawSearch
+     - DAC stream, raw points exactly, segment and end records, dips
+       within 0.1 step of the model, done interrupt
+   * - Single-tone search with reference division
+     - ``test_search`` SingleToneDividedSearch
+     - Normalized points within the normalization target, dips
+   * - Overrange in the middle of a dwell
+     - ``test_corners`` OverrangeMidDwell
+     - Segment retried 6 dB lower, points flagged retried
+   * - Near-zero reference point
+     - ``test_corners`` NearZeroReference
+     - Clamp flag on exactly the zeroed entries
+   * - Two resonances closer than one step
+     - ``test_corners`` CloseResonances
+     - One dip, at the model's position
+   * - Reset during an AXI burst
+     - ``test_corners`` ResetDuringBurst
+     - No AXI valid and no ``pready`` in reset, clean search afterwards
+   * - LO unlock in the middle of a segment
+     - ``test_corners`` LoUnlockMidSegment
+     - Segment measured again after relock at the same level, unlock flag
+   * - SLVERR and DECERR on writes, SLVERR on reference reads
+     - ``test_corners`` AxiWriteSlverr, AxiWriteDecerr,
+       AxiReferenceReadSlverr
+     - Only the issuing job ends (status 4), ``SWEEP_ABORT``,
+       ``SWEEP_FAIL_ADDR``, interrupt, next job clean
+   * - Trace ring held full mid-sweep
+     - ``test_corners`` TraceRingFullSingleTone, TraceRingFullComb
+     - Sweep stalls, raw points unchanged after the ring is freed
+   * - Host abort and watchdog
+     - ``test_corners`` HostAbort, Watchdog
+     - End status, error cause, next job clean
+   * - Clipped segment retried three times
+     - ``test_corners`` ClippedSegmentJoinsNeighbours
+     - Three retries, normalized points within the target
+   * - Maximum dwell and repeats at full scale (long)
+     - ``test_corners`` MaximumDwellFullScale
+     - Raw points exactly, so no accumulator overflow
+   * - Random jobs with backpressure and random initial state
+     - ``test_random`` RandomSeedA, RandomSeedB on two fixed seeds
+     - Single tones, combs and refused combs against the model
+   * - Dip accuracy and detection (long)
+     - ``test_targets`` DipTargets
+     - 12 sweeps of 512 points with 4 seeded resonators each
+   * - Normalization over 60 dB (long)
+     - ``test_targets`` NormalizationTarget
+     - A 20 dB notch at feedline levels of 0, -20 and -40 dB
+
+Targets
+-------
+
+The target tests print one line per target, starting with ``TARGET`` and
+the test's name. A miss fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Figure
+   * - Dip accuracy
+     - Within 0.1 step of the floating-point model on at least 95% of cases
+   * - Detection
+     - At least 98% found, at most 1% false
+   * - Normalization
+     - At most 0.05 dB and 0.2 degrees against double precision over 60 dB
+
+Cover points
+------------
+
+The cover points are written with cocotb-coverage, and each test run leaves
+``coverage.yml`` in its build folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - ``top.job.*``
+     - Job type, comb, division, normalized trace, repeats, points, dwell,
+       end status, type crossed with status
+   * - ``top.apb.*``
+     - Read or write, register group, ``pslverr``, and their cross
+   * - ``top.axi.*``
+     - Direction crossed with OKAY, SLVERR and DECERR
+   * - ``top.segment.*``
+     - Final verdict, clip retries 0 to 3, unlock seen, gap seen
+   * - ``top.point.flag``
+     - Each point flag and none
+   * - ``top.event``
+     - Ring wrap, full trace ring, full queue, host abort, watchdog, reset
+       during APB and AXI traffic, LO unlock, ADC gap, near-zero reference,
+       close resonances, bus fault
+
+Not covered yet
+---------------
+
+- Comb stitching, window re-search, tracking and the pulse side have no top
+  test, because those units are not built.
+- A missing ADC beat (``adc_valid`` low) and the bus time-out have cover
+  bins but no directed test yet.
