@@ -20,7 +20,8 @@ We follow these rules for every register:
 ``pslverr`` is asserted in the access cycle, and the write has no effect, in
 these cases:
 
-- an unmapped address (a read returns zero),
+- an unmapped address, including one with bits 1:0 not zero (a read returns
+  zero),
 - a write to a read-only register,
 - a push to a full queue (the queue is unchanged),
 - a write to a ring's ``BASE`` or ``SIZE`` while the ring's side is active or
@@ -161,8 +162,9 @@ Identification and control
      - 0
      - Same bits as ``IRQ_STATUS``
 
-``CMD`` bits are pulses. An abort bit pulses the abort of its side when a job
-of that side is active in the cycle of the write, and is ignored otherwise.
+``CMD`` bits are pulses. An abort bit pulses the abort of its side in the
+next cycle when a job of that side is active in the cycle of the write and
+does not end in it, and is ignored otherwise.
 A flush removes every queued descriptor that has not started. Flushed
 descriptors leave no record. Writing 0x5 aborts the sweep job and flushes the
 queue in the same cycle, so nothing queued starts in its place.
@@ -252,7 +254,8 @@ Shadowed configuration
 ----------------------
 
 Each job takes a copy of these registers in the cycle its dispatch is
-decided. A write during a job affects only later jobs.
+decided, which is the cycle before its start. A write completing in that
+cycle, or during the job, affects only later jobs.
 
 .. list-table::
    :header-rows: 1

@@ -1,0 +1,208 @@
+#ifndef LR_VNA_REGS_H
+#define LR_VNA_REGS_H
+
+#include <stdint.h>
+
+/* IDENTIFICATION AND CONTROL */
+#define LR_ID                    0x000u
+#define LR_BUILD                 0x004u
+#define LR_CMD                   0x008u
+#define LR_STATUS                0x00Cu
+#define LR_IRQ_STATUS            0x010u
+#define LR_IRQ_ENABLE            0x014u
+
+#define LR_ID_VALUE              0x4C525641u
+
+#define LR_BUILD_SLOTS_SHIFT     0u
+#define LR_BUILD_SLOTS_MASK      0x000000FFu
+#define LR_BUILD_LANES_SHIFT     8u
+#define LR_BUILD_LANES_MASK      0x0000FF00u
+#define LR_BUILD_DEPTH_SHIFT     16u
+#define LR_BUILD_DEPTH_MASK      0x00FF0000u
+#define LR_BUILD_VERSION_SHIFT   24u
+#define LR_BUILD_VERSION_MASK    0xFF000000u
+
+#define LR_CMD_SWEEP_ABORT       (1u << 0)
+#define LR_CMD_PULSE_ABORT       (1u << 1)
+#define LR_CMD_QUEUE_FLUSH       (1u << 2)
+
+#define LR_STATUS_COUNT_MASK     0x0000001Fu
+#define LR_STATUS_SWEEP_ACTIVE   (1u << 8)
+#define LR_STATUS_PULSE_ACTIVE   (1u << 9)
+#define LR_STATUS_BUS_FAULT      (1u << 10)
+#define LR_STATUS_QUEUE_FULL     (1u << 11)
+
+#define LR_IRQ_SWEEP_DONE        (1u << 0)
+#define LR_IRQ_PULSE_DONE        (1u << 1)
+#define LR_IRQ_SWEEP_ABNORMAL    (1u << 2)
+#define LR_IRQ_PULSE_ABNORMAL    (1u << 3)
+#define LR_IRQ_BUS_FAULT         (1u << 4)
+
+/* JOB QUEUE */
+#define LR_DESC(n)               (0x020u + 4u * (n))
+#define LR_PUSH                  0x040u
+#define LR_DESC_WORDS            8u
+#define LR_QUEUE_DEPTH           16u
+
+/* Descriptor word 0 */
+#define LR_DESC0_KIND_MASK       0x00000003u
+#define LR_DESC0_COMB            (1u << 2)
+#define LR_DESC0_DIVIDE          (1u << 3)
+#define LR_DESC0_TRACE_NORM      (1u << 4)
+#define LR_DESC0_TRACE_ENABLE    (1u << 5)
+#define LR_DESC0_IRQ_ON_DONE     (1u << 6)
+#define LR_DESC0_TAG_SHIFT       8u
+#define LR_DESC0_TAG_MASK        0x0000FF00u
+#define LR_DESC0_REPEATS_SHIFT   16u
+#define LR_DESC0_REPEATS_MASK    0x00070000u
+
+#define LR_JOB_SEARCH            0u
+#define LR_JOB_TRACK             1u
+#define LR_JOB_READOUT           2u
+#define LR_JOB_SEQUENCE          3u
+
+/* Descriptor word 1 */
+#define LR_DESC1_MASK_SHIFT      0u
+#define LR_DESC1_MASK_MASK       0x0000FFFFu
+#define LR_DESC1_POINTS_SHIFT    16u
+#define LR_DESC1_POINTS_MASK     0x07FF0000u
+
+/* Descriptor word 4 */
+#define LR_DESC4_SETTLE_SHIFT    0u
+#define LR_DESC4_SETTLE_MASK     0x0000FFFFu
+#define LR_DESC4_DWELL_SHIFT     16u
+#define LR_DESC4_DWELL_MASK      0x1FFF0000u
+
+/* Descriptor word 6, pulse side */
+#define LR_DESC6_SHOTS_SHIFT     0u
+#define LR_DESC6_SHOTS_MASK      0x0000FFFFu
+#define LR_DESC6_PC_SHIFT        16u
+#define LR_DESC6_PC_MASK         0x00FF0000u
+
+/* Descriptor word 7 */
+#define LR_DESC7_EXPECTED_MASK   0x0000007Fu
+#define LR_DESC7_DESIGN_LIST     (1u << 7)
+
+/* SIDE STATUS */
+#define LR_SWEEP_BASE            0x050u
+#define LR_PULSE_BASE            0x060u
+#define LR_SIDE_RUN              0x0u
+#define LR_SIDE_ABORT            0x4u
+#define LR_SIDE_FAIL_ADDR        0x8u
+#define LR_SWEEP_RUN             (LR_SWEEP_BASE + LR_SIDE_RUN)
+#define LR_SWEEP_ABORT           (LR_SWEEP_BASE + LR_SIDE_ABORT)
+#define LR_SWEEP_FAIL_ADDR       (LR_SWEEP_BASE + LR_SIDE_FAIL_ADDR)
+#define LR_PULSE_RUN             (LR_PULSE_BASE + LR_SIDE_RUN)
+#define LR_PULSE_ABORT           (LR_PULSE_BASE + LR_SIDE_ABORT)
+#define LR_PULSE_FAIL_ADDR       (LR_PULSE_BASE + LR_SIDE_FAIL_ADDR)
+
+#define LR_RUN_TAG_MASK          0x000000FFu
+#define LR_RUN_ACTIVE            (1u << 8)
+#define LR_RUN_LAST_TAG_SHIFT    16u
+#define LR_RUN_LAST_TAG_MASK     0x00FF0000u
+#define LR_RUN_LAST_STATUS_SHIFT 24u
+#define LR_RUN_LAST_STATUS_MASK  0x0F000000u
+
+#define LR_ABORT_STATUS_MASK     0x0000000Fu
+#define LR_ABORT_RESP_SHIFT      4u
+#define LR_ABORT_RESP_MASK       0x00000030u
+#define LR_ABORT_TAG_SHIFT       8u
+#define LR_ABORT_TAG_MASK        0x0000FF00u
+#define LR_ABORT_VALID           (1u << 16)
+
+#define LR_DONE_OK               0u
+#define LR_DONE_HOST_ABORT       1u
+#define LR_DONE_WATCHDOG         2u
+#define LR_DONE_DESC_ERROR       3u
+#define LR_DONE_AXI_ERROR        4u
+#define LR_DONE_BUS_FAULT        5u
+
+/* SHADOWED CONFIGURATION */
+#define LR_DELAY                 0x100u
+#define LR_CLAMP                 0x104u
+#define LR_MAG_SHIFT             0x108u
+#define LR_SG_TAPS               0x10Cu
+#define LR_SG_COEF(i)            (0x110u + 4u * (i))
+#define LR_HYSTERESIS            0x120u
+#define LR_PROMINENCE            0x124u
+#define LR_TOLERANCE             0x128u
+#define LR_MIN_SPACING           0x12Cu
+#define LR_RETUNE_THRESHOLD      0x130u
+#define LR_CAPTURE_RANGE         0x134u
+#define LR_BUS_TIMEOUT           0x138u
+
+#define LR_CLAMP_MANT_MASK       0x00FFFFFFu
+#define LR_CLAMP_EXP_SHIFT       24u
+#define LR_CLAMP_EXP_MASK        0xFF000000u
+#define LR_SG_TAPS_MIN           2u
+#define LR_SG_TAPS_MAX           7u
+
+/* RINGS */
+#define LR_RING_TRACE            0u
+#define LR_RING_REPORT           1u
+#define LR_RING_READOUT          2u
+#define LR_RING(r)               (0x200u + 0x20u * (r))
+#define LR_RING_BASE(r)          (LR_RING(r) + 0x0u)
+#define LR_RING_SIZE(r)          (LR_RING(r) + 0x4u)
+#define LR_RING_HEAD(r)          (LR_RING(r) + 0x8u)
+#define LR_RING_TAIL(r)          (LR_RING(r) + 0xCu)
+#define LR_RING_OFFSET_MASK      0x00FFFFF8u
+#define LR_SHOT_DROPS            0x260u
+
+/* TONE TABLE */
+#define LR_TONE_STAGE(s)         (0x400u + 0x10u * (s))
+#define LR_TONE_ACTIVE(s)        (0x600u + 0x10u * (s))
+#define LR_TONE_FREQ             0x0u
+#define LR_TONE_AMP              0x4u
+#define LR_TONE_ANGLE            0x8u
+#define LR_TONE_THRESHOLD        0xCu
+#define LR_TONE_COMMIT           0x500u
+#define LR_TONE_PENDING          0x504u
+
+/* PULSE-SIDE MEMORIES */
+#define LR_MEM_SELECT            0x800u
+#define LR_MEM_ADDR              0x804u
+#define LR_MEM_DATA              0x808u
+
+#define LR_MEM_ENVELOPE          0u
+#define LR_MEM_WEIGHT            1u
+#define LR_MEM_PROGRAM           2u
+#define LR_MEM_DESIGN_LIST       3u
+
+/* RECORDS */
+#define LR_REC_PAD               0x00u
+#define LR_REC_TRACE             0x01u
+#define LR_REC_DIP               0x02u
+#define LR_REC_ASSIGN            0x03u
+#define LR_REC_SEGMENT           0x04u
+#define LR_REC_ERROR             0x05u
+#define LR_REC_DONE              0x06u
+#define LR_REC_TRACK             0x07u
+#define LR_REC_SHOT              0x10u
+#define LR_REC_ACQ               0x11u
+
+#define LR_REC_KIND(h)           ((uint32_t)((h) & 0xFFu))
+#define LR_REC_LENGTH(h)         ((uint32_t)(((h) >> 8) & 0xFFu))
+#define LR_REC_TAG(h)            ((uint32_t)(((h) >> 16) & 0xFFu))
+#define LR_REC_AUX(h)            ((uint32_t)(((h) >> 24) & 0xFFu))
+#define LR_REC_SEQ(h)            ((uint32_t)(((h) >> 32) & 0xFFFFu))
+#define LR_REC_INFO(h)           ((uint32_t)(((h) >> 48) & 0xFFFFu))
+
+/* Error record word 3 */
+#define LR_ERR_AXI_ADDR(w)       ((uint32_t)((w) & 0xFFFFFFFFu))
+#define LR_ERR_AXI_RESP(w)       ((uint32_t)(((w) >> 32) & 0x3u))
+#define LR_ERR_AXI_ERROR         (1ull << 34)
+#define LR_ERR_BUS_FAULT         (1ull << 35)
+#define LR_ERR_WATCHDOG          (1ull << 36)
+#define LR_ERR_DESC_ERROR        (1ull << 37)
+#define LR_ERR_FIFO_OVERFLOW     (1ull << 38)
+#define LR_ERR_CAND_OVERFLOW     (1ull << 39)
+#define LR_ERR_HOST_ABORT        (1ull << 40)
+
+/* Done record word 1 */
+#define LR_DONE_STATUS(w)        ((uint32_t)((w) & 0xFu))
+#define LR_DONE_CANDIDATES(w)    ((uint32_t)(((w) >> 8) & 0xFFu))
+#define LR_DONE_POINTS(w)        ((uint32_t)(((w) >> 16) & 0xFFFFu))
+#define LR_DONE_CYCLES(w)        ((uint32_t)((w) >> 32))
+
+#endif
