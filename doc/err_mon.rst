@@ -1,0 +1,208 @@
+Error monitor
+=============
+
+The error monitor (``lr_err_mon``) ends every job. It judges each segment of
+a sweep, counts the error events of the running job, decides when a job has
+to stop early, and writes the job's error and done records to the ring of
+its side. It holds one small state machine per side (``lr_err_side``) and the
+segment judge.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Port
+     - Type
+     - Use
+   * - ``sweep_job``, ``pulse_job``
+     - ``lr_job_if.finisher``
+     - Start, abort and descriptor in, ``halt``, ``done`` and ``status`` out
+   * - ``verdict``
+     - ``lr_verdict_if.judge``
+     - Segment verdicts for the sweep sequencer
+   * - ``lo_locked``
+     - input
+     - LO lock, already synchronized
+   * - ``err_events``
+     - ``lr_err_event_if.monitor``
+     - AXI errors per side, bus fault, FIFO and candidate overflow
+   * - ``norm_points``
+     - ``lr_stream_if.monitor`` (``norm_point_t``)
+     - Normalizer output, counted per accepted transfer
+   * - ``cands``
+     - ``lr_stream_if.monitor`` (``cand_t``)
+     - Dip detector candidates, counted per accepted transfer
+   * - ``sweep_desc_error``
+     - input, pulse
+     - The sweep sequencer refused the descriptor
+   * - ``sweep_chain_done``
+     - input, pulse
+     - Every candidate of the last point was accepted downstream
+   * - ``ring_idle``
+     - input, one per ring
+     - The DMA holds no record of that ring
+   * - ``sweep_records``
+     - ``lr_stream_if.source`` (``rec_beat_t``)
+     - Error and done records to the report ring
+   * - ``pulse_records``
+     - ``lr_stream_if.source`` (``rec_beat_t``)
+     - Error and done records to the readout ring
+
+Normal end
+----------
+
+A sweep job ends normally after ``sweep_chain_done``. We then wait 16 cycles
+and then until the trace and report rings are both idle. The 16 cycles
+assume that the record of the last candidate reaches the DMA within that
+time of ``sweep_chain_done``, so that ``ring_idle`` already covers it. The error record
+(4 words) and the done record (2 words) follow back to back on
+``sweep_records``, each with ``last`` on its final word. After the done
+record has been accepted we wait another 16 cycles and then until the report
+ring is idle, which means that its head has moved past both records. Only
+then is ``done`` pulsed for one cycle, with ``status`` valid in the same
+cycle. The dispatcher drops ``active`` in the next cycle.
+
+The records have the layout given in *Interface specification*, section
+*Records and rings*. The monitor leaves the sequence number, the auxiliary
+and the information fields of both headers at zero.
+
+Abnormal end
+------------
+
+A running job stops early on any of these causes. When several arrive in the
+same cycle the status is taken from the first in this list:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Cause
+     - Status
+     - Detected
+   * - Bus fault
+     - 5
+     - ``err_events.bus_fault`` high
+   * - AXI error
+     - 4
+     - ``err_events.axi_error`` of the side high
+   * - Descriptor error
+     - 3
+     - ``sweep_desc_error`` (sweep side), or the job being on the pulse side
+   * - Watchdog
+     - 2
+     - Descriptor watchdog ``W`` not zero and ``W`` cycles passed since the
+       start cycle
+   * - Host abort
+     - 1
+     - ``abort`` from the dispatcher
+
+The monitor asserts ``halt`` for one cycle, in the cycle after the cause is
+seen (for the watchdog, ``W + 1`` cycles after the start cycle). Every unit
+of the side then has 16 cycles to drop its state. After those 16 cycles the
+monitor waits for idle rings and writes the records exactly as for a normal
+end, with the cause in the done record's status.
+
+A host abort or a watchdog expiry in the cycle of ``sweep_chain_done``, or
+later, is ignored and the job ends normally. An AXI error or a bus fault
+before the records are written still ends the job abnormally: if the job was
+ending normally, ``halt`` is asserted then, and the 16-cycle drain starts
+again. ``halt`` is therefore asserted at most once per job, with one
+exception below.
+
+A bus fault stops the DMA for good, so the monitor writes no records once it
+has seen one. A job halted by a bus fault ends with status 5 as soon as its
+drain time is over. A job that already halted for another cause keeps that
+status and also ends without records. If the fault arrives while the end records are being written,
+the monitor asserts ``halt`` again to drop the partial record and ends the
+job in the same cycle. Every later job ends the same way until reset.
+
+Pulse-side jobs
+---------------
+
+The pulse side is not built. A readout or sequence job is refused one cycle
+after its start, so ``halt`` on ``pulse_job`` is asserted two cycles after the
+start cycle. Its error record (descriptor error bit set, all counters zero)
+and done record (status 3) go to ``pulse_records`` and the readout ring, with
+the same waits as on the sweep side.
+
+Segment verdicts
+----------------
+
+The sequencer raises ``req`` with the segment state and holds both until
+``ack``. ``ack`` is high for exactly one cycle, the cycle after ``req`` was
+first seen high, and ``verdict`` is valid in that cycle. The sequencer must
+drop ``req`` in the cycle after ``ack``, so one verdict can be given every
+two cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Segment state, first match
+     - Verdict
+   * - The side has halted, or no sweep job is active
+     - ``VERDICT_ABORT``
+   * - ``flags.unlock`` set, or ``lo_locked`` low in the request cycle
+     - ``VERDICT_WAIT_LOCK``
+   * - ``flags.clipped`` set and ``retries`` below 3
+     - ``VERDICT_RETRY_LOWER``
+   * - ``flags.clipped`` set and ``retries`` 3
+     - ``VERDICT_RELEASE_CLIPPED``
+   * - ``flags.gap`` set and ``gap_retries`` 0
+     - ``VERDICT_REMEASURE``
+   * - ``flags.gap`` set and ``gap_retries`` 1 or more
+     - ``VERDICT_RELEASE_GAP``
+   * - Otherwise
+     - ``VERDICT_RELEASE``
+
+We check ``lo_locked`` at the request as well as the segment's own unlock
+flag, because a lock loss right at the end of the dwell may not have reached
+the sequencer's flag yet. Unlocked data is never released.
+
+Counters
+--------
+
+The counters and flags of a job are cleared at its start and collect from
+the cycle after the start until the cycle before the end records are
+written. Every 16-bit counter saturates at 65,535 and the candidate count at
+255.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Record field
+     - Counts
+   * - ``adc_over``, ``dac_clip``, ``gap``, ``unlock``, ``clamp``
+     - Accepted ``norm_points`` transfers with that flag set
+   * - segment retries
+     - Verdicts ``RETRY_LOWER``, ``WAIT_LOCK`` and ``REMEASURE``
+   * - flagged segments
+     - Verdicts ``RELEASE_CLIPPED`` and ``RELEASE_GAP``
+   * - candidate overflow
+     - Cycles with ``err_events.cand_overflow`` high
+   * - points (done record)
+     - Accepted ``norm_points`` transfers
+   * - candidates (done record)
+     - Accepted ``cands`` transfers
+   * - cycles (done record)
+     - Cycles from the start cycle to the cycle before the error record's
+       header is first presented
+
+The flag bits of the error record's last word are set when their event was
+seen in the same window. The host abort and descriptor error bits are only
+set while the job is still running, like the causes themselves. The AXI
+address and response are those of the first AXI error of the job. FIFO
+overflow and candidate overflow are recorded but do not stop the job.
+
+Not built yet
+-------------
+
+- The pulse side's own errors, because every pulse-side job is refused.
+- The recovery policy of tracking (retune, hold and lost) and the window
+  re-search of a missing resonance.
+- A record field for an LO unlock seen during the job. Unlocked points are
+  counted, and a segment measured while unlocked is re-measured.
