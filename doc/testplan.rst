@@ -74,8 +74,8 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``pready`` low in reset, zero-wait first access, reset values
    * - Single-tone search, raw trace
      - ``test_search`` SingleToneRawSearch
-     - DAC stream, raw points exactly, segment and end records, dips
-       within 0.1 step of the model, done interrupt
+     - DAC stream, raw points exactly, segment, error and done records,
+       dips within 0.1 step of the model, done interrupt
    * - Single-tone search with reference division
      - ``test_search`` SingleToneDividedSearch
      - Normalized points within the normalization target, dips
@@ -94,6 +94,13 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
    * - LO unlock in the middle of a segment
      - ``test_corners`` LoUnlockMidSegment
      - Segment measured again after relock at the same level, unlock flag
+   * - Missing ADC beats in one attempt, and in both
+     - ``test_corners`` AdcGapRemeasured, AdcGapReleasedFlagged
+     - Segment measured again once, then released or released flagged
+   * - Bus time-out
+     - ``test_corners`` BusTimeout
+     - Bus fault in ``STATUS`` and ``IRQ_STATUS``, end status 5 for this
+       and later jobs, cleared by reset
    * - SLVERR and DECERR on writes, SLVERR on reference reads
      - ``test_corners`` AxiWriteSlverr, AxiWriteDecerr,
        AxiReferenceReadSlverr
@@ -171,5 +178,5 @@ Not covered yet
 
 - Comb stitching, window re-search, tracking and the pulse side have no top
   test, because those units are not built.
-- A missing ADC beat (``adc_valid`` low) and the bus time-out have cover
-  bins but no directed test yet.
+- A dip on a comb sub-band boundary is not tested, because the stitch pass
+  is not built.

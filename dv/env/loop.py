@@ -79,6 +79,49 @@ class SampleLoop:
         self.dut.trigger_in.value = 0
 
     # CYCLE LOOP
+    def next_adc(self, cycle):
+        """ADC beat for this cycle from the tones of DAC beat cycle - L, with injected faults."""
+        for hook in self.cycle_hooks:
+            hook(cycle, self)
+        tones = self.pipe[0]
+        if tones:
+            scaled = [(word, values * self.extra_gain) for word, values in tones]
+            adc_i, adc_q, over = self.feedline.adc_beat(scaled)
+        else:
+            adc_i, adc_q, over = self.feedline.adc_beat([(0, np.zeros(self.lanes, dtype=complex))])
+        adc_i = np.broadcast_to(adc_i, (self.lanes,))
+        adc_q = np.broadcast_to(adc_q, (self.lanes,))
+        over = np.broadcast_to(over, (self.lanes,)).copy()
+        if cycle in self.forced_over:
+            mask = self.forced_over[cycle]
+            over |= np.array([(mask >> lane) & 1 for lane in range(self.lanes)], dtype=bool)
+        valid = cycle not in self.gaps
+        lock = cycle not in self.lock_low
+        return adc_i, adc_q, over, valid, lock
+
+    def take_dac(self, cycle, dac_i, dac_q, in_reset, beat):
+        """Track the DAC beat of this cycle and log the ADC beat that was driven with it."""
+        adc_i, adc_q, over, valid, lock = beat
+        if in_reset:
+            if not self.in_reset:
+                self.tracker.reset()
+            self.in_reset = True
+            clip = False
+            self.pipe.append([])
+        else:
+            self.in_reset = False
+            clip = self.tracker.observe(cycle, dac_i, dac_q, advance=False)
+            self.pipe.append(self.tracker.contributions())
+            self.tracker.advance()
+        if clip:
+            self.dac_clip_cycles.append(cycle)
+        self.log_i.append(adc_i.tolist())
+        self.log_q.append(adc_q.tolist())
+        self.log_over.append(bool(over.any()))
+        self.log_valid.append(valid)
+        self.log_lock.append(lock)
+        self.log_clip.append(clip)
+
     async def run(self):
         dut = self.dut
         self.drive_idle()
@@ -86,31 +129,14 @@ class SampleLoop:
             await RisingEdge(dut.clk)
             self.cycle += 1
             cycle = self.cycle
-            for hook in self.cycle_hooks:
-                hook(cycle, self)
-
-            # ADC beat for this cycle
-            tones = self.pipe[0]
-            if tones:
-                scaled = [(word, values * self.extra_gain) for word, values in tones]
-                adc_i, adc_q, over = self.feedline.adc_beat(scaled)
-            else:
-                adc_i, adc_q, over = self.feedline.adc_beat([(0, np.zeros(self.lanes, dtype=complex))])
-            adc_i = np.broadcast_to(adc_i, (self.lanes,))
-            adc_q = np.broadcast_to(adc_q, (self.lanes,))
-            over = np.broadcast_to(over, (self.lanes,)).copy()
-            if cycle in self.forced_over:
-                mask = self.forced_over[cycle]
-                over |= np.array([(mask >> lane) & 1 for lane in range(self.lanes)], dtype=bool)
-            valid = cycle not in self.gaps
-            lock = cycle not in self.lock_low
+            beat = self.next_adc(cycle)
+            adc_i, adc_q, over, valid, lock = beat
             dut.adc_i.value = pack_lanes(adc_i)
             dut.adc_q.value = pack_lanes(adc_q)
             dut.adc_over.value = int(sum(int(flag) << lane for lane, flag in enumerate(over)))
             dut.adc_valid.value = int(valid)
             dut.lo_lock.value = int(lock)
 
-            # DAC beat of this cycle
             await ReadOnly()
             try:
                 in_reset = not int(dut.rst_n.value)
@@ -120,22 +146,4 @@ class SampleLoop:
                 self.unknown_dac += 1
                 in_reset = True
                 dac_i = dac_q = None
-            if in_reset:
-                if not self.in_reset:
-                    self.tracker.reset()
-                self.in_reset = True
-                clip = False
-                self.pipe.append([])
-            else:
-                self.in_reset = False
-                clip = self.tracker.observe(cycle, dac_i, dac_q)
-                self.pipe.append(self.tracker.contributions())
-            if clip:
-                self.dac_clip_cycles.append(cycle)
-            self.log_i.append(adc_i.tolist())
-            self.log_q.append(adc_q.tolist())
-            self.log_over.append(bool(over.any()))
-            self.log_valid.append(valid)
-            self.log_lock.append(lock)
-            self.log_clip.append(clip)
-
+            self.take_dac(cycle, dac_i, dac_q, in_reset, beat)

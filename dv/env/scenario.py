@@ -6,7 +6,8 @@ from cocotb.triggers import ClockCycles
 from model import registers as regs
 from model.dips import reference_dips
 from model.dsp import savgol_q15
-from model.records import TYPE_DIP, TYPE_SEGMENT, TYPE_TRACE
+from model.records import TYPE_DIP, TYPE_ERROR, TYPE_SEGMENT, TYPE_TRACE
+from model.sweep import VERDICT_REMEASURE, VERDICT_RELEASED_CLIPPED, VERDICT_RELEASED_GAP, VERDICT_RETRY_LOWER, VERDICT_WAIT_LOCK
 
 from . import coverage
 from .plan import SearchPlan
@@ -133,6 +134,11 @@ async def run_search(test, descriptor, config, name, references=None, timeout_cy
     elif descriptor.trace:
         result.norm_error = compare_normalized(board, values, traces, name)
 
+    # error record counters
+    errors = kinds.get(TYPE_ERROR, [])
+    if errors:
+        check_counters(board, errors[-1].error(), rows, values, segments, name)
+
     # dips: model floating point against the reported candidates
     result.dut_dips = [record.dip() for record in kinds.get(TYPE_DIP, [])]
     for position, slot in enumerate(descriptor.slots(build)):
@@ -140,6 +146,22 @@ async def run_search(test, descriptor, config, name, references=None, timeout_cy
         result.magnitudes[position] = mags
         result.model_dips[position] = reference_dips(mags, config["half_taps"], config["hysteresis"], config["prominence"])
     return result
+
+
+def check_counters(board, seen, rows, values, segments, name):
+    """Error record counters against the released points and the segment verdicts."""
+    expected = {"adc_over": 0, "dac_clip": 0, "gap": 0, "unlock": 0, "clamp": 0, "retries": 0, "flagged_segments": 0}
+    bits = {"adc_over": 7, "dac_clip": 6, "gap": 5, "unlock": 4}
+    for step, row in rows.items():
+        for position, point in enumerate(row):
+            for field_name, bit in bits.items():
+                expected[field_name] += (point.flags >> bit) & 1
+            expected["clamp"] += int(values.get((step, position), (0, False))[1])
+    for segment in segments.values():
+        expected["retries"] += sum(verdict in (VERDICT_RETRY_LOWER, VERDICT_WAIT_LOCK, VERDICT_REMEASURE) for verdict in segment.verdicts)
+        expected["flagged_segments"] += int(bool(segment.verdicts) and segment.verdicts[-1] in (VERDICT_RELEASED_CLIPPED, VERDICT_RELEASED_GAP))
+    for field_name, count in expected.items():
+        board.check(seen[field_name] == min(count, 0xFFFF), f"{name}: error record {field_name} {seen[field_name]}, model {count}")
 
 
 def match_dips(descriptor, result, tolerance_steps):

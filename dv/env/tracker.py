@@ -42,6 +42,8 @@ class ToneTracker:
         self.atten = np.zeros(self.slots, dtype=np.int64)
         self.label = None
         self.events = []
+        self.offsets = []  # phase offsets that explained the first beat after silence equally well
+        self.offset_event = None
 
     # PREDICTION
     def phases(self, base, word):
@@ -65,16 +67,33 @@ class ToneTracker:
         return result
 
     # ONE BEAT
-    def observe(self, cycle, dac_i, dac_q):
+    def observe(self, cycle, dac_i, dac_q, advance=True):
         """Match one DAC beat. Returns the DAC clip flag of the beat."""
         out_i, out_q, clip = self.predict(self.base, self.word, self.amp, self.atten)
         if not (np.array_equal(out_i, dac_i) and np.array_equal(out_q, dac_q)):
-            clip = self._relock(cycle, dac_i, dac_q)
-        self._advance()
+            clip = self._try_offsets(dac_i, dac_q)
+            if clip is None:
+                clip = self._relock(cycle, dac_i, dac_q)
+        if advance:
+            self.advance()
         return clip
 
-    def _advance(self):
+    def advance(self):
         self.base = (self.base + self.lanes * self.word) & PHASE_MASK
+
+    def _try_offsets(self, dac_i, dac_q):
+        """Another phase hypothesis from the last search, applied back to its event."""
+        for index, offset in enumerate(self.offsets):
+            base = (self.base + offset) & PHASE_MASK
+            out_i, out_q, clip = self.predict(base, self.word, self.amp, self.atten)
+            if np.array_equal(out_i, dac_i) and np.array_equal(out_q, dac_q):
+                for event in self.events[self.offset_event :]:
+                    event.base = (event.base + offset) & PHASE_MASK
+                self.base = base
+                others = [other for position, other in enumerate(self.offsets) if position != index]
+                self.offsets = [(other - offset) & PHASE_MASK for other in others] + [(-offset) & PHASE_MASK]
+                return clip
+        return None
 
     def _candidates(self):
         silent = (self.word.copy(), np.zeros_like(self.amp), self.atten.copy(), "silence")
@@ -131,6 +150,8 @@ class ToneTracker:
                 hits = np.nonzero((out_i == dac_i).all(axis=1) & (out_q == dac_q).all(axis=1))[0]
                 if hits.size:
                     found = np.asarray(amps[hits[0]])
+                    self.offsets = [(bases[hit] - bases[hits[0]]) & PHASE_MASK for hit in hits[1:]]
+                    self.offset_event = len(self.events)
                     if self.plan is not None and self.plan.amplitude is None:
                         self.plan.amplitude = int(found[owned][0])
                         label = self.plan.relabel(label)

@@ -49,6 +49,15 @@ class Feedline:
             value = value * resonator.s21(frequency, self.lo_frequency)
         return value
 
+    def dip_frequencies(self, points=4001):
+        """Baseband frequency of the magnitude minimum near each resonator."""
+        found = []
+        for resonator in self.resonators:
+            half_span = 2 * (self.lo_frequency + resonator.frequency) / resonator.loaded_q
+            grid = np.linspace(resonator.frequency - half_span, resonator.frequency + half_span, points)
+            found.append(float(grid[np.argmin(np.abs(self.response(grid)))]))
+        return found
+
     def response_for_word(self, word):
         return complex(self.response(self.word_to_hz(word)))
 

@@ -165,4 +165,6 @@ def unmapped_offsets(build: Build):
     mapped = {reg.offset for reg in register_map(build)}
     candidates = [0x018, 0x01C, 0x044, 0x04C, 0x05C, 0x06C, 0x070, 0x0FC, 0x13C, 0x1FC, 0x264, 0x3FC,
                   0x508, 0x5FC, 0x700, 0x7FC, 0x80C, 0xFFC]
-    return [offset for offset in candidates if offset not in mapped and not slot_register_out_of_build(offset, build)]
+    unmapped = [offset for offset in candidates if offset not in mapped and not slot_register_out_of_build(offset, build)]
+    unaligned = [ID + 1, DELAY + 2, ring_base(RING_TRACE) + 3, TONE_STAGE + 1]
+    return unmapped + unaligned

@@ -1,3 +1,5 @@
+import itertools
+
 import pytest
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from pyuvm import test
@@ -194,6 +196,88 @@ class LoUnlockMidSegment(LurioTest):
         board.check(all(point.flags & FLAG_UNLOCK for step in range(32, 48) if step in rows for point in rows[step]), "segment 2 points not flagged unlock")
         labels = [event.label for event in self.loop.tracker.events]
         board.check(labels.count((32, 0)) == 2, f"segment 2 was started {labels.count((32, 0))} times, expected 2 (re-measure after relock)")
+
+
+# MISSING ADC BEATS
+class GapTest(LurioTest):
+    twice = False
+
+    async def body(self):
+        board = self.scoreboard
+        quiet_feedline(self)
+        self.feedline.resonators = [resonator_at(50.5)]
+        await self.host.setup_rings()
+        descriptor = single_tone(self.build, 18, points=64)
+        config = await prepare(self, descriptor)
+        middle = descriptor.settle_cycles(self.build) + 1
+
+        def drop(event):
+            self.loop.gaps.update(range(event.cycle + middle, event.cycle + middle + 2))
+            coverage.sample_event("adc_gap")
+
+        on_step(self, 5, 0, drop)
+        if self.twice:
+            labels = []
+
+            def second(event):
+                labels.append(event.label)
+                if event.label == (5, 0) and labels.count((5, 0)) == 2:
+                    drop(event)
+
+            self.loop.tracker.listeners.append(second)
+        result = await run_search(self, descriptor, config, "adc gap")
+        words = [record.segment() for record in result.report if record.kind == 0x04 and record.header.info == 0]
+        verdict = 5 if self.twice else VERDICT_RELEASE
+        board.check(words and words[0]["gap_retries"] == 1 and words[0]["gap_seen"] == 1 and words[0]["verdict"] == verdict, f"segment 0 state {words}")
+
+
+@test(timeout_time=30, timeout_unit="ms")
+class AdcGapRemeasured(GapTest):
+    twice = False
+
+
+@test(timeout_time=30, timeout_unit="ms")
+class AdcGapReleasedFlagged(GapTest):
+    twice = True
+
+
+# BUS TIME-OUT
+@test(timeout_time=30, timeout_unit="ms")
+class BusTimeout(LurioTest):
+    async def body(self):
+        board = self.scoreboard
+        quiet_feedline(self)
+        await self.host.setup_rings()
+        await self.apb.write(regs.BUS_TIMEOUT, 64)
+        await self.apb.write(regs.IRQ_ENABLE, regs.IRQ_BUS_FAULT)
+        self.memory.ram.write_if.b_channel.set_pause_generator(itertools.repeat(True))
+        descriptor = single_tone(self.build, 19, points=64)
+        await prepare(self, descriptor)
+        self.loop.tracker.plan = None
+        await self.host.push(descriptor)
+        await self.host.wait_sweep_idle(100_000)
+        status = await self.host.status()
+        board.check(status & regs.STATUS_BUS_FAULT, f"STATUS {status:#x} lacks the bus fault")
+        irq_status = await self.apb.read(regs.IRQ_STATUS)
+        board.check(irq_status & regs.IRQ_BUS_FAULT, f"IRQ_STATUS {irq_status:#x} lacks the bus fault")
+        board.check(int(self.dut.irq.value) == 1, "irq low with the bus fault enabled")
+        run = await self.apb.read(regs.SWEEP_RUN)
+        board.check(((run >> 24) & 0xF) == 5 and ((run >> 16) & 0xFF) == 19, f"SWEEP_RUN {run:#x} after the bus fault")
+        coverage.sample_event("bus_fault")
+
+        # later jobs end the same way until reset
+        descriptor.tag = 20
+        await self.host.push(descriptor)
+        await self.host.wait_sweep_idle(100_000)
+        run = await self.apb.read(regs.SWEEP_RUN)
+        board.check(((run >> 24) & 0xF) == 5 and ((run >> 16) & 0xFF) == 20, f"SWEEP_RUN {run:#x} for a job after the bus fault")
+        self.memory.ram.write_if.b_channel.set_pause_generator(None)
+        await self.reset()
+        self.apb.restart()
+        status = await self.host.status()
+        board.check(not status & regs.STATUS_BUS_FAULT, f"STATUS {status:#x} keeps the bus fault after reset")
+        await self.host.setup_rings()
+        await clean_search_after(self, "search after bus fault", 21)
 
 
 # AXI ERROR RESPONSES

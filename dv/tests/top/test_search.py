@@ -22,7 +22,7 @@ def report_dips(test, descriptor, result, resonators, step_hz, start_hz):
     board = test.scoreboard
     matched, missed, extra = match_dips(descriptor, result, 0.1)
     board.check(not missed and not extra, f"{result.name}: dips off the model by more than 0.1 step: missed {missed}, extra {extra}, matched {matched}")
-    truth = [(resonator.frequency - start_hz) / step_hz for resonator in resonators]
+    truth = [(frequency - start_hz) / step_hz for frequency in test.feedline.dip_frequencies()]
     for position in truth:
         board.check(any(abs(model.position - position) < 2 for model in result.model_dips.get(0, [])), f"{result.name}: model finds no dip near step {position:.1f}")
     test.logger.info(f"{result.name}: model dips {[round(d.position, 3) for d in result.model_dips.get(0, [])]}, reported {[round(a, 3) for _, a in matched]}")

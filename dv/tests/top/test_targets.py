@@ -56,7 +56,7 @@ class DipTargets(LurioTest):
             # detection against the seeded resonators
             reported = [(dip["left_step"] + dip["fraction"]) for dip in result.dut_dips]
             reported_total += len(reported)
-            truth = [(resonator.frequency - START_HZ) / STEP_HZ for resonator in resonators]
+            truth = [(frequency - START_HZ) / STEP_HZ for frequency in self.feedline.dip_frequencies()]
             truth_total += len(truth)
             found += sum(any(abs(value - position) <= 2 for value in reported) for position in truth)
             false += sum(not any(abs(value - position) <= 2 for position in truth) for value in reported)
