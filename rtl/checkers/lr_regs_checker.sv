@@ -37,13 +37,10 @@ module lr_regs_checker
   else $error("apb request changed between setup and access");
 
   // COMPLETER RULES
-  no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
-  else $error("apb access completes during reset");
-
-  zero_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n) pready)
-  else $error("apb wait state inserted");
+  // Sampled on both sides, so a reset released at a clock edge cannot race
+  ready_follows_reset :
+  assert property (@(posedge clk) pready == rst_n)
+  else $error("apb ready differs from reset: access in reset or wait state");
 
   error_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready)
