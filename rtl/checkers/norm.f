@@ -1,0 +1,1 @@
+checkers/lr_normalizer_checker.sv

@@ -1,0 +1,101 @@
+// Rotates a complex value by a phase angle with a quadrant step and a pipelined CORDIC.
+module lr_norm_rotate #(
+    parameter int unsigned IN_W = 24,
+    parameter int unsigned GUARD = 4,
+    localparam int unsigned OUT_W = IN_W + 2,  // CORDIC gain and the quadrant step
+    localparam int unsigned DATA_W = OUT_W + GUARD
+) (
+    input  logic                    clk,
+    input  logic signed [ IN_W-1:0] in_i,
+    input  logic signed [ IN_W-1:0] in_q,
+    input  logic        [     31:0] angle,  // turns times 2^32
+    output logic signed [OUT_W-1:0] out_i,
+    output logic signed [OUT_W-1:0] out_q
+);
+
+  localparam int unsigned ITERATIONS = 14;
+  localparam int unsigned STAGES = ITERATIONS / 2;
+
+  // atan(2^-n) in turns times 2^32
+  localparam logic [31:0] ATAN[ITERATIONS] = '{
+      32'd536870912,
+      32'd316933406,
+      32'd167458907,
+      32'd85004756,
+      32'd42667331,
+      32'd21354465,
+      32'd10679838,
+      32'd5340245,
+      32'd2670163,
+      32'd1335087,
+      32'd667544,
+      32'd333772,
+      32'd166886,
+      32'd83443
+  };
+
+  typedef struct packed {
+    logic signed [DATA_W-1:0] x;
+    logic signed [DATA_W-1:0] y;
+    logic signed [31:0]       rest;  // angle still to turn
+  } vector_t;
+
+  function automatic vector_t micro_rotate(vector_t v, int unsigned n);
+    vector_t result;
+    if (!v.rest[31]) begin
+      result.x    = v.x - (v.y >>> n);
+      result.y    = v.y + (v.x >>> n);
+      result.rest = v.rest - $signed(ATAN[n]);
+    end else begin
+      result.x    = v.x + (v.y >>> n);
+      result.y    = v.y - (v.x >>> n);
+      result.rest = v.rest + $signed(ATAN[n]);
+    end
+    return result;
+  endfunction
+
+  logic        [       1:0] quadrant;
+  vector_t                  pipe     [STAGES+1];
+  logic signed [DATA_W-1:0] wide_i;
+  logic signed [DATA_W-1:0] wide_q;
+
+  // QUADRANT STEP
+  // The angle is split into the nearest multiple of a quarter turn and a
+  // residue within an eighth of a turn, which the CORDIC covers.
+  assign quadrant = angle[31:30] + 2'(angle[29]);
+  assign wide_i   = DATA_W'(in_i) <<< GUARD;
+  assign wide_q   = DATA_W'(in_q) <<< GUARD;
+
+  always_ff @(posedge clk) begin
+    case (quadrant)
+      2'd0: begin
+        pipe[0].x <= wide_i;
+        pipe[0].y <= wide_q;
+      end
+      2'd1: begin
+        pipe[0].x <= -wide_q;
+        pipe[0].y <= wide_i;
+      end
+      2'd2: begin
+        pipe[0].x <= -wide_i;
+        pipe[0].y <= -wide_q;
+      end
+      default: begin
+        pipe[0].x <= wide_q;
+        pipe[0].y <= -wide_i;
+      end
+    endcase
+    pipe[0].rest <= 32'($signed(angle[29:0]));
+  end
+
+  // CORDIC STAGES
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    always_ff @(posedge clk) begin
+      pipe[stage+1] <= micro_rotate(micro_rotate(pipe[stage], 2 * stage), 2 * stage + 1);
+    end
+  end
+
+  assign out_i = OUT_W'(pipe[STAGES].x >>> GUARD);
+  assign out_q = OUT_W'(pipe[STAGES].y >>> GUARD);
+
+endmodule
