@@ -2,3 +2,13 @@ checkers/lr_stream_checker.sv
 checkers/lr_fifo_checker.sv
 checkers/lr_ram_2p_checker.sv
 checkers/lr_pacer_checker.sv
+checkers/lr_tone_gen_checker.sv
+checkers/lr_demod_checker.sv
+checkers/lr_regs_checker.sv
+checkers/lr_job_queue_checker.sv
+checkers/lr_tone_table_checker.sv
+checkers/lr_err_side_checker.sv
+checkers/lr_err_mon_checker.sv
+checkers/lr_sweep_seq_checker.sv
+checkers/lr_normalizer_checker.sv
+checkers/lr_vna_top_checker.sv

@@ -16,4 +16,50 @@ common/lr_ram_2p.sv
 common/lr_fifo.sv
 common/lr_pacer.sv
 common/lr_stream_fork.sv
+tone/lr_qtable.sv
+tone/lr_qsine.sv
+tone/lr_nco_lane.sv
+tone/lr_tone_scale.sv
+tone/lr_dac_sum.sv
+tone/lr_tone_gen.sv
+demod/lr_demod_mix.sv
+demod/lr_demod_weight.sv
+demod/lr_demod_dump.sv
+demod/lr_demod.sv
+regs/lr_tone_table.sv
+regs/lr_job_queue.sv
+regs/lr_side_status.sv
+regs/lr_regs.sv
+err/lr_err_side.sv
+err/lr_err_mon.sv
+sweep/lr_sweep_setup.sv
+sweep/lr_sweep_timer.sv
+sweep/lr_sweep_segment.sv
+sweep/lr_sweep_buffer.sv
+sweep/lr_sweep_release.sv
+sweep/lr_sweep_record.sv
+sweep/lr_sweep_seq.sv
+norm/lr_norm_mul.sv
+norm/lr_norm_delay.sv
+norm/lr_norm_align.sv
+norm/lr_norm_rotate.sv
+norm/lr_norm_vector.sv
+norm/lr_norm_divisor.sv
+norm/lr_norm_recip.sv
+norm/lr_norm_cmul.sv
+norm/lr_norm_bfp.sv
+norm/lr_norm_fixed.sv
+norm/lr_norm_buffer.sv
+norm/lr_normalizer.sv
+dip/lr_dip_divider.sv
+dip/lr_dip_queue.sv
+dip/lr_deriv_filter.sv
+dip/lr_dip_detect.sv
+dip/lr_cand_record.sv
+dma/lr_dma_ring.sv
+dma/lr_dma_write.sv
+dma/lr_dma_read.sv
+dma/lr_dma.sv
+dma/lr_trace_pack.sv
+dma/lr_rec_mux.sv
 lr_vna_top.sv

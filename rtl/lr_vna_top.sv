@@ -78,4 +78,355 @@ module lr_vna_top
     output logic                 irq
 );
 
+  // SYNCHRONIZERS
+  logic lo_locked;
+  logic trigger_seen;
+
+  lr_sync u_lo_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (lo_lock),
+      .q    (lo_locked)
+  );
+
+  lr_sync u_trigger_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (trigger_in),
+      .q    (trigger_seen)
+  );
+
+  // INTERFACES
+  lr_job_if sweep_job ();
+  lr_job_if pulse_job ();
+  lr_tone_src_if #(.NUM_SLOTS(NUM_SLOTS)) sweep_tone ();
+  lr_tone_src_if #(.NUM_SLOTS(NUM_SLOTS)) pulse_tone ();
+  lr_pulse_state_if #(.NUM_SLOTS(NUM_SLOTS)) pulse_state ();
+  lr_phasor_if #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .LANES    (LANES)
+  ) phasor ();
+  lr_demod_ctrl_if #(.NUM_SLOTS(NUM_SLOTS)) demod_ctrl ();
+  lr_acq_if #(.NUM_SLOTS(NUM_SLOTS)) acq ();
+  lr_verdict_if seg_verdict ();
+  lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) tone_table ();
+  lr_dma_csr_if dma_csr ();
+  lr_err_event_if err_events ();
+
+  lr_stream_if #(.T(dump_t)) dump ();
+  lr_stream_if #(.T(point_t)) points ();
+  lr_stream_if #(.T(ref_plan_t)) ref_plan ();
+  lr_stream_if #(.T(point_word_t)) ref_entries ();
+  lr_stream_if #(.T(norm_point_t)) norm_points ();
+  lr_stream_if #(.T(norm_point_t)) trace_points ();
+  lr_stream_if #(.T(norm_point_t)) filter_points ();
+  lr_stream_if #(.T(deriv_point_t)) deriv_points ();
+  lr_stream_if #(.T(cand_t)) cands ();
+  lr_stream_if #(.T(rec_beat_t)) seg_records ();
+  lr_stream_if #(.T(rec_beat_t)) dip_records ();
+  lr_stream_if #(.T(rec_beat_t)) sweep_end_records ();
+  lr_stream_if #(.T(rec_beat_t)) pulse_end_records ();
+  lr_stream_if #(.T(rec_beat_t)) trace_records ();
+  lr_stream_if #(.T(rec_beat_t)) report_records ();
+
+  logic sweep_desc_error;
+  logic sweep_chain_done;
+
+  // PULSE SIDE TIE-OFFS
+  // The readout engine and feedback sequencer are not built, so the pulse
+  // side is always quiet and owns no slot.
+  assign pulse_state.busy = '0;
+  assign pulse_state.quiet = 1'b1;
+  assign pulse_tone.on = '0;
+  assign pulse_tone.freq = '0;
+  assign pulse_tone.amp = '0;
+  assign pulse_tone.atten = '0;
+  assign acq.acc_en = '0;
+  assign acq.acc_first = '0;
+  assign acq.weight = '0;
+  assign acq.dump = '0;
+  assign trigger_out = 1'b0;
+  assign fb_mask = '0;
+  assign fb_valid = 1'b0;
+
+  // No assigner yet, so only the host writes the tone table.
+  assign tone_table.commit = 1'b0;
+  assign tone_table.commit_slot = '0;
+  assign tone_table.commit_entry = '0;
+
+
+  // REGISTERS AND JOB QUEUE
+  logic        host_mem_wr;
+  logic [ 1:0] host_mem_sel;
+  logic [15:0] host_mem_addr;
+  logic [31:0] host_mem_wdata;
+
+  lr_regs #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .LANES    (LANES)
+  ) u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .pready        (pready),
+      .prdata        (prdata),
+      .pslverr       (pslverr),
+      .sweep_job     (sweep_job),
+      .pulse_job     (pulse_job),
+      .tone_table    (tone_table),
+      .pulse_state   (pulse_state),
+      .dma_csr       (dma_csr),
+      .err_events    (err_events),
+      .host_mem_wr   (host_mem_wr),
+      .host_mem_sel  (host_mem_sel),
+      .host_mem_addr (host_mem_addr),
+      .host_mem_wdata(host_mem_wdata),
+      .irq           (irq)
+  );
+
+  // ERROR MONITOR
+  lr_err_mon #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_err_mon (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sweep_job       (sweep_job),
+      .pulse_job       (pulse_job),
+      .verdict         (seg_verdict),
+      .lo_locked       (lo_locked),
+      .err_events      (err_events),
+      .norm_points     (norm_points),
+      .cands           (cands),
+      .sweep_desc_error(sweep_desc_error),
+      .sweep_chain_done(sweep_chain_done),
+      .ring_idle       (dma_csr.ring_idle),
+      .sweep_records   (sweep_end_records),
+      .pulse_records   (pulse_end_records)
+  );
+
+  // TONE GENERATOR
+  lr_tone_gen #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .LANES    (LANES)
+  ) u_tone_gen (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sweep_tone (sweep_tone),
+      .pulse_tone (pulse_tone),
+      .pulse_state(pulse_state),
+      .phasor     (phasor),
+      .dac_i      (dac_i),
+      .dac_q      (dac_q),
+      .dac_valid  (dac_valid)
+  );
+
+  // DEMODULATOR ARRAY
+  lr_demod #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .LANES    (LANES)
+  ) u_demod (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (sweep_job.halt),
+      .adc_i    (adc_i),
+      .adc_q    (adc_q),
+      .adc_over (adc_over),
+      .adc_valid(adc_valid),
+      .phasor   (phasor),
+      .ctrl     (demod_ctrl),
+      .acq      (acq),
+      .dump     (dump)
+  );
+
+  // SWEEP SEQUENCER
+  lr_sweep_seq #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .LANES    (LANES)
+  ) u_sweep_seq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job        (sweep_job),
+      .tone       (sweep_tone),
+      .pulse_state(pulse_state),
+      .demod      (demod_ctrl),
+      .dump       (dump),
+      .lo_locked  (lo_locked),
+      .verdict    (seg_verdict),
+      .tone_table (tone_table),
+      .points     (points),
+      .seg_records(seg_records),
+      .ref_plan   (ref_plan),
+      .desc_error (sweep_desc_error)
+  );
+
+  // NORMALIZER
+  lr_normalizer #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_normalizer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job        (sweep_job),
+      .points     (points),
+      .ref_entries(ref_entries),
+      .out        (norm_points)
+  );
+
+  lr_stream_fork #(
+      .WIDTH($bits(norm_point_t))
+  ) u_norm_fork (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (sweep_job.halt),
+      .in_valid(norm_points.valid),
+      .in_ready(norm_points.ready),
+      .in_data (norm_points.data),
+      .a_valid (trace_points.valid),
+      .a_ready (trace_points.ready),
+      .a_data  (trace_points.data),
+      .b_valid (filter_points.valid),
+      .b_ready (filter_points.ready),
+      .b_data  (filter_points.data)
+  );
+
+  // DERIVATIVE FILTER AND DIP DETECTOR
+  lr_deriv_filter #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_deriv_filter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .job  (sweep_job),
+      .in   (filter_points),
+      .out  (deriv_points)
+  );
+
+  lr_dip_detect #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_dip_detect (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job       (sweep_job),
+      .in        (deriv_points),
+      .cands     (cands),
+      .err_events(err_events),
+      .chain_done(sweep_chain_done)
+  );
+
+  lr_cand_record u_cand_record (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .job    (sweep_job),
+      .cands  (cands),
+      .records(dip_records)
+  );
+
+  // RECORDS
+  lr_trace_pack #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_trace_pack (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .job    (sweep_job),
+      .points (trace_points),
+      .records(trace_records)
+  );
+
+  localparam int unsigned REPORT_INPUTS = 3;
+
+  logic      [REPORT_INPUTS-1:0] report_valid;
+  logic      [REPORT_INPUTS-1:0] report_ready;
+  rec_beat_t                     report_data  [REPORT_INPUTS];
+
+  assign report_valid = {sweep_end_records.valid, dip_records.valid, seg_records.valid};
+  assign report_data[0] = seg_records.data;
+  assign report_data[1] = dip_records.data;
+  assign report_data[2] = sweep_end_records.data;
+  assign seg_records.ready = report_ready[0];
+  assign dip_records.ready = report_ready[1];
+  assign sweep_end_records.ready = report_ready[2];
+
+  lr_rec_mux #(
+      .INPUTS(REPORT_INPUTS)
+  ) u_report_mux (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (sweep_job.halt),
+      .in_valid(report_valid),
+      .in_ready(report_ready),
+      .in_data (report_data),
+      .out     (report_records)
+  );
+
+  // DMA ENGINE
+  lr_dma u_dma (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awlock   (m_axi_awlock),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arlock   (m_axi_arlock),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .sweep_job      (sweep_job),
+      .pulse_job      (pulse_job),
+      .csr            (dma_csr),
+      .ref_plan       (ref_plan),
+      .ref_entries    (ref_entries),
+      .trace_records  (trace_records),
+      .report_records (report_records),
+      .readout_records(pulse_end_records),
+      .err_events     (err_events)
+  );
+
+  // These wait for the pulse side, which will consume them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pulse_side_unused;
+  assign pulse_side_unused = ^{
+    acq.result_valid,
+    acq.result_i,
+    acq.result_q,
+    trigger_seen,
+    phasor.valid,
+    phasor.sweep_owned,
+    host_mem_wr,
+    host_mem_sel,
+    host_mem_addr,
+    host_mem_wdata
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule

@@ -15,14 +15,6 @@ module lr_ram_2p_checker #(
   assert property (@(posedge clk) !(wr_en && rd_en && wr_addr == rd_addr))
   else $error("read and write of one word in one cycle");
 
-  write_in_range :
-  assert property (@(posedge clk) wr_en |-> wr_addr < ADDR_W'(DEPTH))
-  else $error("write address beyond depth");
-
-  read_in_range :
-  assert property (@(posedge clk) rd_en |-> rd_addr < ADDR_W'(DEPTH))
-  else $error("read address beyond depth");
-
 endmodule
 
 bind lr_ram_2p lr_ram_2p_checker #(

@@ -6,7 +6,10 @@ interface lr_job_if;
   logic         active;  // from start until done
   desc_t        desc;  // held while active
   cfg_t         cfg;  // configuration shadow, held while active
+  // The name clashes only with a C++ library word in the simulator's model.
+  /* verilator lint_off SYMRSVDWORD */
   logic         abort;  // host abort request
+  /* verilator lint_on SYMRSVDWORD */
   logic         halt;  // units stop at a point boundary and flush
   logic         done;  // completion record is in the ring
   done_status_e status;

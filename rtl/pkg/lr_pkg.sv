@@ -23,10 +23,8 @@ package lr_pkg;
   localparam int unsigned UNIT_W = 16;  // signed unit sine and cosine
   localparam int unsigned ATTEN_W = 2;  // retry attenuation, 6 dB a step
   localparam int unsigned MAX_ATTEN = 3;
-  localparam int unsigned QTABLE_DEPTH = 256;
   localparam int unsigned QTABLE_ADDR_W = 8;
   localparam int unsigned QCORR_W = 8;  // phase bits below the table index
-  localparam int unsigned ENV_W = 16;
   localparam int unsigned WEIGHT_W = 16;
   localparam int unsigned LANE_SUM_W = 24;  // readout lane sum before the weight multiply
 
@@ -48,8 +46,6 @@ package lr_pkg;
   localparam int unsigned SEG_STEPS = 16;
   localparam int unsigned SEG_INDEX_W = 6;
   localparam int unsigned MIN_COMB_POINTS = 64;
-  localparam int unsigned MAX_TRACK_POINTS = 512;
-  localparam int unsigned HEAD_WINDOW = 64;
   localparam int unsigned DECISION_LAG = 32;
   localparam int unsigned MAX_CANDIDATES = 64;
   localparam int unsigned CAND_INDEX_W = 6;
@@ -75,10 +71,6 @@ package lr_pkg;
   localparam int unsigned QUEUE_COUNT_W = 5;
   localparam int unsigned DESC_WORDS = 8;
   localparam int unsigned PC_W = 8;
-  localparam int unsigned PROGRAM_DEPTH = 256;
-  localparam int unsigned ENV_DEPTH = 1024;
-  localparam int unsigned ENV_ADDR_W = 10;
-  localparam int unsigned DESIGN_DEPTH = 64;
 
   typedef enum logic [1:0] {
     JOB_SEARCH   = 2'd0,
