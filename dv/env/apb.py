@@ -30,11 +30,18 @@ class ApbAgent:
 
     async def access(self, write, address, data=0, strobe=0xF):
         """One access that may or may not be refused, driven by hand. Returns (read data, pslverr)."""
+        await self.quiet()
         prdata, error, waits = await raw_access(self.dut, write, address, data, strobe)
         if waits:
             raise AssertionError(f"access to {address:#x} took {waits} wait states, expected none")
         self._note(write, address, data if write else prdata, bool(error))
         return (0 if write else prdata), bool(error)
+
+    async def quiet(self):
+        """Let the host finish its last access, which it closes on the edge after it returns."""
+        await self.host.wait()
+        await RisingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
 
     def _note(self, write, address, data, error):
         self.accesses.append((write, address, data, error))

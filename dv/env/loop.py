@@ -84,14 +84,9 @@ class SampleLoop:
         for hook in self.cycle_hooks:
             hook(cycle, self)
         tones = self.pipe[0]
-        if tones:
-            scaled = [(word, values * self.extra_gain) for word, values in tones]
-            adc_i, adc_q, over = self.feedline.adc_beat(scaled)
-        else:
-            adc_i, adc_q, over = self.feedline.adc_beat([(0, np.zeros(self.lanes, dtype=complex))])
-        adc_i = np.broadcast_to(adc_i, (self.lanes,))
-        adc_q = np.broadcast_to(adc_q, (self.lanes,))
-        over = np.broadcast_to(over, (self.lanes,)).copy()
+        if self.extra_gain != 1.0:
+            tones = [(word, [value * self.extra_gain for value in values]) for word, values in tones]
+        adc_i, adc_q, over = self.feedline.adc_beat(tones, self.lanes)
         if cycle in self.forced_over:
             mask = self.forced_over[cycle]
             over |= np.array([(mask >> lane) & 1 for lane in range(self.lanes)], dtype=bool)

@@ -2,10 +2,13 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from model.nco import PHASE_MASK, tone_sum, unit_phasor
+from model.nco import PHASE_MASK, SAMPLE_MAX, SAMPLE_MIN, phasor_int, tone_sum, unit_phasor
 
 # Largest number of silent cycles searched for the cycle in which a slot took its new word
 SEARCH_LIMIT = 200_000
+
+# Up to this many sounding slots a beat is predicted with plain integers, which is faster
+SCALAR_SLOTS = 4
 
 
 @dataclass
@@ -51,19 +54,45 @@ class ToneTracker:
         return (base[:, None] + lanes[None, :] * (word[:, None] & PHASE_MASK)) & PHASE_MASK
 
     def predict(self, base, word, amp, atten):
-        out_i, out_q, clip = tone_sum(self.phases(base, word)[None], amp[None], atten[None])
+        active = np.nonzero(amp)[0]
+        if active.size == 0:
+            zero = np.zeros(self.lanes, dtype=np.int64)
+            return zero, zero, False
+        if active.size <= SCALAR_SLOTS:
+            return self._predict_scalar(base, word, amp, atten, active)
+        out_i, out_q, clip = tone_sum(self.phases(base[active], word[active])[None], amp[active][None], atten[active][None])
         return out_i[0], out_q[0], bool(clip[0])
+
+    def _predict_scalar(self, base, word, amp, atten, active):
+        totals_i = [0] * self.lanes
+        totals_q = [0] * self.lanes
+        for slot in active:
+            slot_base = int(base[slot])
+            slot_word = int(word[slot]) & PHASE_MASK
+            scale = int(amp[slot]) << (3 - int(atten[slot]))
+            for lane in range(self.lanes):
+                cosine, sine = phasor_int((slot_base + lane * slot_word) & PHASE_MASK)
+                totals_i[lane] += scale * cosine
+                totals_q[lane] += scale * sine
+        out_i = [(value + (1 << 17)) >> 18 for value in totals_i]
+        out_q = [(value + (1 << 17)) >> 18 for value in totals_q]
+        clip = any(value > SAMPLE_MAX or value < SAMPLE_MIN for value in out_i + out_q)
+        out_i = np.array([min(max(value, SAMPLE_MIN), SAMPLE_MAX) for value in out_i], dtype=np.int64)
+        out_q = np.array([min(max(value, SAMPLE_MIN), SAMPLE_MAX) for value in out_q], dtype=np.int64)
+        return out_i, out_q, clip
 
     def contributions(self):
         """Per-slot complex lane values in DAC counts before the final rounding."""
-        active = np.nonzero(self.amp)[0]
         result = []
-        if active.size == 0:
-            return result
-        cosine, sine = unit_phasor(self.phases(self.base[active], self.word[active]))
-        scale = (self.amp[active] * (1 << (3 - self.atten[active]))).astype(float) / 2**18
-        for index, slot in enumerate(active):
-            result.append((int(self.word[slot]), scale[index] * (cosine[index] + 1j * sine[index])))
+        for slot in np.nonzero(self.amp)[0]:
+            slot_base = int(self.base[slot])
+            slot_word = int(self.word[slot]) & PHASE_MASK
+            scale = (int(self.amp[slot]) << (3 - int(self.atten[slot]))) / 2**18
+            values = []
+            for lane in range(self.lanes):
+                cosine, sine = phasor_int((slot_base + lane * slot_word) & PHASE_MASK)
+                values.append(complex(scale * cosine, scale * sine))
+            result.append((int(self.word[slot]), values))
         return result
 
     # ONE BEAT

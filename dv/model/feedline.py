@@ -38,6 +38,12 @@ class Feedline:
 
     def __post_init__(self):
         self.rng = np.random.default_rng(self.seed)
+        self._cache = {}
+
+    def __setattr__(self, name, value):
+        if name != "_cache":
+            self.__dict__["_cache"] = {}
+        super().__setattr__(name, value)
 
     def word_to_hz(self, word):
         return to_signed(int(word) & PHASE_MASK, 32) / 2**32 * self.sample_rate
@@ -59,33 +65,42 @@ class Feedline:
         return found
 
     def response_for_word(self, word):
-        return complex(self.response(self.word_to_hz(word)))
+        """Response at a frequency word, cached until the feedline changes."""
+        value = self._cache.get(word)
+        if value is None:
+            value = complex(self.response(self.word_to_hz(word)))
+            self._cache[word] = value
+        return value
 
-    def adc_beat(self, tones):
+    def adc_beat(self, tones, lanes):
         """ADC lanes from the per-slot tones of the DAC beat that reaches the ADC now.
 
         tones is a list of (word, complex lane values in DAC counts). Returns I, Q and the
         overrange flag per lane.
         """
-        total = None
+        total = [0j] * lanes
         for word, values in tones:
-            contribution = self.response_for_word(word) * values
-            total = contribution if total is None else total + contribution
-        if total is None:
-            total = np.zeros(1, dtype=complex)
+            response = self.response_for_word(word)
+            for lane in range(lanes):
+                total[lane] += response * values[lane]
         if self.noise_rms > 0:
-            total = total + self.noise_rms * (self.rng.standard_normal(total.shape) + 1j * self.rng.standard_normal(total.shape))
+            noise = self.rng.standard_normal(2 * lanes) * self.noise_rms
+            total = [value + complex(noise[2 * lane], noise[2 * lane + 1]) for lane, value in enumerate(total)]
         return quantize(total)
 
 
 def quantize(values):
     """16-bit ADC with an overrange flag where either quadrature leaves the range."""
-    real = np.floor(np.real(values) + 0.5)
-    imag = np.floor(np.imag(values) + 0.5)
-    over = (real > SAMPLE_MAX) | (real < SAMPLE_MIN) | (imag > SAMPLE_MAX) | (imag < SAMPLE_MIN)
-    real = np.clip(real, SAMPLE_MIN, SAMPLE_MAX).astype(np.int64)
-    imag = np.clip(imag, SAMPLE_MIN, SAMPLE_MAX).astype(np.int64)
-    return real, imag, over
+    out_i = []
+    out_q = []
+    over = []
+    for value in values:
+        real = math.floor(value.real + 0.5)
+        imag = math.floor(value.imag + 0.5)
+        over.append(real > SAMPLE_MAX or real < SAMPLE_MIN or imag > SAMPLE_MAX or imag < SAMPLE_MIN)
+        out_i.append(min(max(real, SAMPLE_MIN), SAMPLE_MAX))
+        out_q.append(min(max(imag, SAMPLE_MIN), SAMPLE_MAX))
+    return np.array(out_i, dtype=np.int64), np.array(out_q, dtype=np.int64), np.array(over, dtype=bool)
 
 
 def random_resonators(rng, count, low, high, min_spacing, q_range=(5_000, 50_000), depth_db=(6.0, 20.0)):

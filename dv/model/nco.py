@@ -18,6 +18,30 @@ SINE_TABLE = np.array([_round_half_up(32767 * math.sin((i + 0.5) * math.pi / 512
 SLOPE_TABLE = np.array([_round_half_up(int(SINE_TABLE[255 - i]) * math.pi / 512) for i in range(256)], dtype=np.int64)
 
 
+SINE_LIST = [int(value) for value in SINE_TABLE]
+SLOPE_LIST = [int(value) for value in SLOPE_TABLE]
+
+
+def _quarter_sine_int(x):
+    index = (x >> 22) & 0xFF
+    return SINE_LIST[index] + ((((x >> 14) & 0xFF) - 128) * SLOPE_LIST[index] >> 8)
+
+
+def phasor_int(phase):
+    """Scalar (cos, sin) of one 32-bit phase, the same as unit_phasor."""
+    quadrant = (phase >> 30) & 3
+    low = phase & 0x3FFFFFFF
+    direct = _quarter_sine_int(low)
+    mirrored = _quarter_sine_int(low ^ 0x3FFFFFFF)
+    if quadrant == 0:
+        return mirrored, direct
+    if quadrant == 1:
+        return -direct, mirrored
+    if quadrant == 2:
+        return -mirrored, -direct
+    return direct, -mirrored
+
+
 def quarter_sine(x):
     """s(x) for 30-bit quarter phases, scalar or array."""
     x = np.asarray(x, dtype=np.int64)
@@ -33,8 +57,9 @@ def unit_phasor(phase):
     low = phase & ((1 << 30) - 1)
     direct = quarter_sine(low)
     mirrored = quarter_sine(low ^ ((1 << 30) - 1))
-    sine = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [direct, mirrored, -direct], -mirrored)
-    cosine = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [mirrored, -direct, -mirrored], direct)
+    odd = (quadrant & 1).astype(bool)
+    sine = np.where(odd, mirrored, direct) * np.where(quadrant >= 2, -1, 1)
+    cosine = np.where(odd, direct, mirrored) * np.where((quadrant == 1) | (quadrant == 2), -1, 1)
     return cosine, sine
 
 

@@ -181,6 +181,7 @@ class ResetBehaviour(LurioTest):
                 reg = rng.choice(config)
                 await self.apb.write(reg.offset, rng.getrandbits(32))
             # reset lands inside an access
+            await self.apb.quiet()
             dut.psel.value = 1
             dut.pwrite.value = 1
             dut.paddr.value = regs.DELAY
