@@ -375,6 +375,60 @@ async def full_rate(dut):
     assert cycles <= len(points) + 40, f"{cycles} cycles for {len(points)} points"
 
 
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def credit_fill(dut):
+    """With the output held off exactly 64 points are taken, and they all come out in order."""
+    bench = Bench(dut)
+    rng = np.random.default_rng(9)
+    await bench.reset()
+    total = Scoreboard(dut._log)
+    cfg, points, refs = make_job(rng, bench.num_slots, 100, True, True)
+    expected = [normalize(p, refs[i], cfg) for i, p in enumerate(points)]
+    await bench.start_job(cfg)
+
+    # FILL
+    taken = 0
+    first_out = None
+    for cycle in range(200):
+        dut.points_data.value = points[taken].pack()
+        dut.ref_data.value = refs[taken].pack()
+        dut.points_valid.value = 1
+        dut.ref_valid.value = 1
+        dut.out_ready.value = 0
+        await ReadOnly()
+        if first_out is None and dut.out_valid.value:
+            first_out = cycle
+        if dut.points_ready.value:
+            assert dut.ref_ready.value, "point taken without its reference"
+            taken += 1
+        await RisingEdge(dut.clk)
+    dut._log.info(f"credit_fill: {taken} points taken, first result valid {first_out} cycles after the first point")
+    assert taken == 64, f"{taken} points taken with the output held off"
+    assert first_out == 31, f"first result after {first_out} cycles"
+
+    # DRAIN
+    # The waiting point stays offered until taken, then the rest follow.
+    received = 0
+    for _ in range(1000):
+        offering = taken < len(points)
+        if offering:
+            dut.points_data.value = points[taken].pack()
+            dut.ref_data.value = refs[taken].pack()
+        dut.points_valid.value = int(offering)
+        dut.ref_valid.value = int(offering)
+        dut.out_ready.value = int(rng.random() < 0.5)
+        await ReadOnly()
+        if offering and dut.points_ready.value:
+            taken += 1
+        if dut.out_valid.value and dut.out_ready.value:
+            total.check(expected[received], NormPoint.unpack(int(dut.out_data.value)), cfg)
+            received += 1
+        await RisingEdge(dut.clk)
+    await bench.end_job()
+    assert received == len(points), f"{received} of {len(points)} points drained"
+    assert not total.errors, total.errors[0]
+
+
 async def _check_quiet(bench, cycles):
     dut = bench.dut
     for _ in range(cycles):
@@ -435,6 +489,40 @@ async def halt_and_reset_mid_stream(dut):
     total.report("halt_and_reset_mid_stream")
     assert not total.errors, total.errors[0]
     assert total.checked == 240
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def exponent_limits(dut):
+    """Results beyond the 8-bit exponent keep their direction, clip the exponent and saturate or zero the magnitude."""
+    bench = Bench(dut)
+    rng = np.random.default_rng(5)
+    await bench.reset()
+    cfg = Config(True, True, int(rng.integers(0, 1 << 24)), 0, 0, 0)
+    cases = [
+        (Word(1 << 22, 12345, 120), Word(1, 0, -120), 127, MAG_MAX),
+        (Word(-3000001, 77, 127), Word(5, -9, -128), 127, MAG_MAX),
+        (Word(1, -1, -120), Word(1 << 22, 0, 100), -128, 0),
+        (Word(-70000, 123, -128), Word(-5000000, 4000000, 127), -128, 0),
+    ]
+    points = [Point(word=z, slot=index, freq=int(rng.integers(0, 1 << 32))) for index, (z, _, _, _) in enumerate(cases)]
+    refs = [r for _, r, _, _ in cases]
+    results = []
+
+    class Collector(Scoreboard):
+        def check(self, expected, got, cfg):
+            results.append((expected, got))
+
+    await bench.start_job(cfg)
+    await bench.stream(cfg, points, refs, Collector(dut._log), 1.0, 1.0, 1.0, rng)
+    await bench.end_job()
+    assert len(results) == len(cases)
+    for (expected, got), (_, _, want_exp, want_mag) in zip(results, cases):
+        word = got.word
+        assert bfp_normalized(word), f"not normalized: {word}"
+        assert word.exp == want_exp, f"exponent {word.exp}, expected {want_exp}"
+        assert got.mag == want_mag, f"magnitude {got.mag}, expected {want_mag}"
+        phase = math.degrees(math.atan2((word.value() / expected.z2).imag, (word.value() / expected.z2).real))
+        assert abs(phase) <= TARGET_DEG, f"phase error {phase} deg"
 
 
 # RUNNER
