@@ -196,6 +196,9 @@ module lr_sweep_seq_checker
   a_off_mute :
   assert property (@(posedge clk) disable iff (!rst_n) (tone_on == '0) |-> (tone_amp == '0));
 
+  a_quiet_start :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) !quiet |-> !flag_first);
+
   a_quiet_dwell :
   assert property (@(posedge clk) disable iff (!rst_n || halt)
       !quiet && flag_en |=> !flag_en || flag_first);
