@@ -1,0 +1,1 @@
+checkers/lr_tone_gen_checker.sv
