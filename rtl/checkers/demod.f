@@ -1,0 +1,1 @@
+checkers/lr_demod_checker.sv
