@@ -101,6 +101,16 @@ appears on ``out`` in cycle ``c + 31``. With ``out.ready`` held high the unit
 takes and hands out one point every cycle without a stall. When ``out`` is
 held off, 64 points are taken before ``points.ready`` drops.
 
+Timing
+~~~~~~
+
+A trial synthesis of the unit alone at the slow corner (1.08 V, 125 C), with
+the two RAMs as black boxes, met the 96 MHz clock by the synthesis tool's
+layout estimate with 0.29 ns to spare, in about 52,000 cells. The worst
+paths are the partial products of the complex multiply and of the reference
+gain, and a two-iteration CORDIC stage, all within 0.1 ns of each other. No
+layout of the unit has been run.
+
 Numeric rules
 -------------
 
