@@ -24,8 +24,8 @@ these cases:
   zero),
 - a write to a read-only register,
 - a push to a full queue (the queue is unchanged),
-- a write to a ring's ``BASE`` or ``SIZE`` while the ring's side is active or
-  starts a job in that cycle,
+- a write to a ring's ``BASE`` or ``SIZE`` while the ring's side is active,
+  or in the cycle in which a job of that side is dispatched,
 - any access to a per-slot register of a slot at or above ``NUM_SLOTS``.
 
 Overview
