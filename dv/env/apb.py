@@ -39,7 +39,8 @@ class ApbAgent:
 
     async def quiet(self):
         """Let the host finish its last access, which it closes on the edge after it returns."""
-        await self.host.wait()
+        if not self.host.empty_tx:
+            await self.host.wait()
         await RisingEdge(self.dut.clk)
         await RisingEdge(self.dut.clk)
 

@@ -1,4 +1,6 @@
 import math
+import pickle
+import re
 from dataclasses import dataclass, field
 
 from cocotb.triggers import ClockCycles
@@ -16,6 +18,7 @@ from .sweep_check import (
     check_job_end,
     compare_normalized,
     compare_raw,
+    diagnose_alignment,
     dip_frequency,
     expected_trace,
     normalized_values,
@@ -130,7 +133,9 @@ async def run_search(test, descriptor, config, name, references=None, timeout_cy
     values = normalized_values(rows, descriptor, config, references or {})
     result.values = values
     if descriptor.trace and not descriptor.trace_normalized:
-        compare_raw(board, rows, traces, name)
+        if not compare_raw(board, rows, traces, name):
+            dump_case(test, descriptor, traces, name)
+            board.note(f"{name}: model matches the first raw points with (window shift, phasor shift) in {diagnose_alignment(model, traces)}")
     elif descriptor.trace:
         result.norm_error = compare_normalized(board, values, traces, name)
 
@@ -162,6 +167,22 @@ def check_counters(board, seen, rows, values, segments, name):
         expected["flagged_segments"] += int(bool(segment.verdicts) and segment.verdicts[-1] in (VERDICT_RELEASED_CLIPPED, VERDICT_RELEASED_GAP))
     for field_name, count in expected.items():
         board.check(seen[field_name] == min(count, 0xFFFF), f"{name}: error record {field_name} {seen[field_name]}, model {count}")
+
+
+def dump_case(test, descriptor, traces, name):
+    """Keep the logged stream of a failing comparison in the run folder for diagnosis."""
+    loop = test.loop
+    case = {
+        "descriptor": descriptor,
+        "cycle_base": loop.cycle_base,
+        "log": (loop.log_i, loop.log_q, loop.log_over, loop.log_valid, loop.log_lock, loop.log_clip),
+        "events": loop.tracker.events,
+        "traces": [(record.header.info, record.body) for record in traces],
+        "lanes": test.build.lanes,
+        "small": test.build.small,
+    }
+    with open(re.sub(r"[^A-Za-z0-9]+", "_", name) + ".pkl", "wb") as handle:
+        pickle.dump(case, handle)
 
 
 def match_dips(descriptor, result, tolerance_steps):

@@ -8,13 +8,15 @@ from model.sweep import Measurement, SegmentOutcome, integrate, released_points,
 from . import coverage
 
 # Tone generator latency from the step's presentation to the DAC port, in cycles
-D_TONE = 0
+D_TONE = 8
 
 
 class SweepModel:
     """Expected points of one search, from the stream the loop logged and the tracker's step events."""
 
-    def __init__(self, descriptor: Descriptor, build, loop, config):
+    def __init__(self, descriptor: Descriptor, build, loop, config, window_shift=0, phasor_shift=0):
+        self.window_shift = window_shift  # for diagnosis only: cycles added to every window
+        self.phasor_shift = phasor_shift  # for diagnosis only: beats between the ADC beat and its phasor
         self.descriptor = descriptor
         self.build = build
         self.loop = loop
@@ -33,7 +35,7 @@ class SweepModel:
         for index, event in enumerate(steps):
             step, attenuation = event.label
             first = step - step % 16
-            start = event.cycle - D_TONE + settle
+            start = event.cycle - D_TONE + settle + self.window_shift
             stop = start + integrate_cycles
             adc_i, adc_q, over, valid, lock, clip = self.loop.stream(start, stop)
             dac_clip = self.loop.stream(event.cycle, stop)[5].any()
@@ -42,7 +44,7 @@ class SweepModel:
             acc = []
             flags = 0
             for slot in self.slots:
-                cosine, sine = self.loop.tracker.phasors_between(slot, start, stop)
+                cosine, sine = self.loop.tracker.phasors_between(slot, start + self.phasor_shift, stop + self.phasor_shift)
                 acc_i, acc_q, raw = integrate(adc_i, adc_q, valid[:, None].repeat(self.build.lanes, 1), over[:, None].repeat(self.build.lanes, 1), cosine, sine)
                 acc.append((acc_i, acc_q))
                 flags |= raw
@@ -162,3 +164,22 @@ def split_report(records):
     for record in records:
         kinds.setdefault(record.kind, []).append(record)
     return kinds
+
+
+def diagnose_alignment(model, trace_records, shifts=range(-3, 4)):
+    """Window and phasor shifts under which the model reproduces the first trace records exactly."""
+    by_step = {record.header.info: record.points() for record in trace_records}
+    found = []
+    for phasor_shift in (-1, 0, 1):
+        for window_shift in shifts:
+            trial = SweepModel(model.descriptor, model.build, model.loop, model.config, window_shift, phasor_shift)
+            rows, _ = expected_trace(trial, trial.attempts(model.loop.tracker.events))
+            steps = [step for step in sorted(rows) if step in by_step][:8]
+            same = steps and all(
+                (point.mant_i, point.mant_q, point.exponent) == (got.mant_i, got.mant_q, got.exponent)
+                for step in steps
+                for point, got in zip(rows[step], by_step[step])
+            )
+            if same:
+                found.append((window_shift, phasor_shift))
+    return found

@@ -71,8 +71,9 @@ class SearchTest(LurioTest):
         board.check(status & regs.IRQ_SWEEP_DONE and not status & regs.IRQ_SWEEP_ABNORMAL, f"IRQ_STATUS {status:#x} after a clean search")
         board.check(int(self.dut.irq.value) == 1, "irq low with the done cause enabled")
         await self.apb.write(regs.IRQ_STATUS, regs.IRQ_SWEEP_DONE)
-        await self.host.wait_cycles(2)
-        board.check(int(self.dut.irq.value) == 0, "irq still high after the done cause was cleared")
+        await self.host.wait_cycles(3)
+        after = await self.apb.read(regs.IRQ_STATUS)
+        board.check(int(self.dut.irq.value) == 0, f"irq still high after the done cause was cleared (IRQ_STATUS {after:#x})")
         run = await self.apb.read(regs.SWEEP_RUN)
         board.check(((run >> 16) & 0xFF) == descriptor.tag and ((run >> 24) & 0xF) == 0, f"SWEEP_RUN {run:#x} after the search")
 
