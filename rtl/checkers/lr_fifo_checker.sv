@@ -13,13 +13,24 @@ module lr_fifo_checker #(
     input logic [COUNT_W-1:0] count
 );
 
+  // Checks start after the first reset, which may follow a clock edge.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // OCCUPANCY
   count_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) count <= COUNT_W'(DEPTH))
   else $error("fifo count above depth");
 
   count_tracks_handshakes :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) ##1 !$past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) ##1 !$past(
       flush
   ) |-> count == $past(
       count
@@ -31,11 +42,11 @@ module lr_fifo_checker #(
   else $error("fifo count does not follow pushes and pops");
 
   full_refuses :
-  assert property (@(posedge clk) disable iff (!rst_n) count == COUNT_W'(DEPTH) |-> !in_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) count == COUNT_W'(DEPTH) |-> !in_ready)
   else $error("fifo ready while full");
 
   empty_is_invalid :
-  assert property (@(posedge clk) disable iff (!rst_n) count == '0 |-> !out_valid)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) count == '0 |-> !out_valid)
   else $error("fifo valid while empty");
 
 endmodule

@@ -27,9 +27,20 @@ module lr_pacer_checker #(
     end
   end
 
+  // Checks start after the first reset, which may follow a clock edge.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // SPACING
   slot_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
       accept |-> age[in_slot] >= 16'(SPACING - 1))
   else $error("two points of one slot closer than the spacing");
 
