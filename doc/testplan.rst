@@ -109,6 +109,14 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
    * - Trace ring held full mid-sweep
      - ``test_corners`` TraceRingFullSingleTone, TraceRingFullComb
      - Sweep stalls, raw points unchanged after the ring is freed
+   * - Dip on a comb sub-band boundary
+     - ``test_corners`` CombBoundaryDip
+     - One dip, stitched by the lower sub-band (fails until the stitch pass
+       is built)
+   * - Readout job while the pulse side is not built
+     - ``test_corners`` PulseJobRefused
+     - Descriptor error on the readout ring, ``PULSE_RUN``, interrupt,
+       feedback and trigger outputs low
    * - Host abort and watchdog
      - ``test_corners`` HostAbort, Watchdog
      - End status, error cause, next job clean
@@ -116,7 +124,7 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_corners`` ClippedSegmentJoinsNeighbours
      - Three retries, normalized points within the target
    * - Maximum dwell and repeats at full scale (long)
-     - ``test_corners`` MaximumDwellFullScale
+     - ``test_targets`` MaximumDwellFullScale
      - Raw points exactly, so no accumulator overflow
    * - Random jobs with backpressure and random initial state
      - ``test_random`` RandomSeedA, RandomSeedB on two fixed seeds
@@ -131,7 +139,9 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
 Targets
 -------
 
-The target tests print one line per target, starting with ``TARGET`` and
+``test_targets`` is marked ``long`` and can be left out with
+``-m "not long"``. Every other top test keeps to about a minute of
+simulation. The target tests print one line per target, starting with ``TARGET`` and
 the test's name. A miss fails the test.
 
 .. list-table::
@@ -176,7 +186,6 @@ The cover points are written with cocotb-coverage, and each test run leaves
 Not covered yet
 ---------------
 
-- Comb stitching, window re-search, tracking and the pulse side have no top
-  test, because those units are not built.
-- A dip on a comb sub-band boundary is not tested, because the stitch pass
-  is not built.
+- Window re-search, tracking, LO unlock during tracking and the pulse side
+  beyond the refused job have no top test, because those units are not
+  built.

@@ -11,7 +11,17 @@ from env.plan import SearchPlan
 from env.sweep_check import SweepModel, check_job_end, compare_raw, expected_trace
 from model import registers as regs
 from model.point import FLAG_ADC_OVER, FLAG_RETRIED, FLAG_UNLOCK
-from model.records import CAUSE_ABORT, CAUSE_AXI, CAUSE_WATCHDOG, STATUS_ABORT, STATUS_AXI, STATUS_WATCHDOG, TYPE_ERROR
+from model.records import (
+    CAUSE_ABORT,
+    CAUSE_AXI,
+    CAUSE_WATCHDOG,
+    DIP_STITCHED,
+    STATUS_ABORT,
+    STATUS_AXI,
+    STATUS_DESCRIPTOR,
+    STATUS_WATCHDOG,
+    TYPE_ERROR,
+)
 from model.sweep import VERDICT_RELEASE
 from tests.top.search_common import (
     REFERENCE_BASE,
@@ -392,6 +402,51 @@ class TraceRingFullComb(FullRingTest):
     comb_slots = 4
 
 
+# DIP ON A COMB SUB-BAND BOUNDARY
+@test(timeout_time=40, timeout_unit="ms")
+class CombBoundaryDip(LurioTest):
+    """Needs the stitch pass: the dip must be reported once, by the lower sub-band, as stitched."""
+
+    async def body(self):
+        board = self.scoreboard
+        quiet_feedline(self)
+        await self.host.setup_rings()
+        descriptor = comb(self.build, 22, 3, points=64, dwell=16)
+        start_hz = descriptor.start / 2**32 * self.build.sample_rate
+        step_hz = descriptor.step / 2**32 * self.build.sample_rate
+        boundary = descriptor.points  # first step of sub-band 1, counted from the comb start
+        self.feedline.resonators = [resonator_at(boundary + 0.4, loaded_q=5_000, start_hz=start_hz, step_hz=step_hz)]
+        config = await prepare(self, descriptor, amplitude=5000)
+        result = await run_search(self, descriptor, config, "comb boundary dip")
+        near = [dip for dip in result.dut_dips if abs(dip["left_step"] + 64 * (dip["slot"] - descriptor.slots(self.build)[0]) - boundary) < 8]
+        board.check(len(near) == 1, f"boundary dip reported {len(near)} times, expected once")
+        if near:
+            board.check(near[0]["flags"] & DIP_STITCHED and near[0]["slot"] == descriptor.slots(self.build)[0], f"boundary dip {near[0]} not stitched by the lower sub-band")
+
+
+# PULSE-SIDE JOBS
+@test(timeout_time=5, timeout_unit="ms")
+class PulseJobRefused(LurioTest):
+    """The pulse side is not built, so a readout job ends at once with a descriptor error."""
+
+    async def body(self):
+        board = self.scoreboard
+        await self.host.setup_rings()
+        descriptor = single_tone(self.build, 23, points=16, job_type=2)
+        await self.apb.write(regs.IRQ_ENABLE, regs.IRQ_PULSE_ABNORMAL)
+        await self.host.push(descriptor)
+        await self.host.wait_sweep_idle(20_000)
+        await ClockCycles(self.dut.clk, 200)
+        records = await self.host.collect(regs.RING_READOUT)
+        check_job_end(board, records, 23, STATUS_DESCRIPTOR, None, "readout job")
+        run = await self.apb.read(regs.PULSE_RUN)
+        board.check(((run >> 16) & 0xFF) == 23 and ((run >> 24) & 0xF) == STATUS_DESCRIPTOR, f"PULSE_RUN {run:#x}")
+        irq_status = await self.apb.read(regs.IRQ_STATUS)
+        board.check(irq_status & regs.IRQ_PULSE_ABNORMAL, f"IRQ_STATUS {irq_status:#x}")
+        board.check(int(self.dut.irq.value) == 1, "irq low with the pulse abnormal end enabled")
+        board.check(int(self.dut.fb_valid.value) == 0 and int(self.dut.trigger_out.value) == 0, "feedback or trigger output active")
+
+
 # HOST ABORT AND WATCHDOG
 @test(timeout_time=30, timeout_unit="ms")
 class HostAbort(LurioTest):
@@ -446,18 +501,6 @@ class ClippedSegmentJoinsNeighbours(LurioTest):
         board.check(words and words[0]["clip_retries"] == 3 and words[0]["attenuation"] == 3 and words[0]["verdict"] == VERDICT_RELEASE, f"segment 1 state {words}")
         worst = result.norm_error
         self.logger.info(f"clipped segment: normalization error {worst}")
-
-
-# MAXIMUM DWELL AND REPEATS AT FULL SCALE (long)
-@test(timeout_time=200, timeout_unit="ms")
-class MaximumDwellFullScale(LurioTest):
-    async def body(self):
-        quiet_feedline(self, noise=0.0)
-        self.feedline.gain = 0.999
-        await self.host.setup_rings()
-        descriptor = single_tone(self.build, 17, points=2, dwell=4096, repeats_log2=4)
-        config = await prepare(self, descriptor, amplitude=32767)
-        await run_search(self, descriptor, config, "full-scale dwell", timeout_cycles=2_000_000)
 
 
 @pytest.mark.parametrize("small", [0, 1])

@@ -7,7 +7,7 @@ from pyuvm import test
 from env.env import LurioTest
 from env.scenario import match_dips, run_search
 from model.feedline import Resonator, random_resonators
-from tests.top.search_common import REFERENCE_BASE, prepare, single_tone, through_reference
+from tests.top.search_common import REFERENCE_BASE, prepare, quiet_feedline, single_tone, through_reference
 from tests.top.top_runner import run_top
 
 # Specification targets, never adjusted from results
@@ -108,6 +108,19 @@ class NormalizationTarget(LurioTest):
         board.check(met, f"normalization error {worst_db:.4f} dB, {worst_deg:.4f} deg")
 
 
+# MAXIMUM DWELL AND REPEATS AT FULL SCALE
+@test(timeout_time=200, timeout_unit="ms")
+class MaximumDwellFullScale(LurioTest):
+    async def body(self):
+        quiet_feedline(self, noise=0.0)
+        self.feedline.gain = 0.999
+        await self.host.setup_rings()
+        descriptor = single_tone(self.build, 17, points=2, dwell=4096, repeats_log2=4)
+        config = await prepare(self, descriptor, amplitude=32767)
+        await run_search(self, descriptor, config, "full-scale dwell", timeout_cycles=2_000_000)
+
+
+@pytest.mark.long
 @pytest.mark.parametrize("small", [0, 1])
 def test_targets(small):
     run_top("test_targets", small)
