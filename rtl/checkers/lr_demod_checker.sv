@@ -7,6 +7,11 @@ module lr_demod_checker
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   flush,
+    input logic                                   phasor_valid,
+    input logic        [NUM_SLOTS-1:0]            sweep_owned,
+    input logic        [NUM_SLOTS-1:0]            ctrl_slots,
+    input logic                                   ctrl_acc_en,
+    input logic        [NUM_SLOTS-1:0]            acq_acc_en,
     input logic                                   ctrl_dump,
     input logic                                   ctrl_busy,
     input logic                                   dump_valid,
@@ -18,6 +23,18 @@ module lr_demod_checker
     input logic signed [NUM_SLOTS-1:0][ACC_W-1:0] addend_i,
     input logic signed [NUM_SLOTS-1:0][ACC_W-1:0] addend_q
 );
+
+  // PHASORS
+  a_phasor_valid_in_dwell :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (ctrl_acc_en || acq_acc_en != '0) |-> phasor_valid)
+  else $error("integration before the tone generator delivers phasors");
+
+  // A sweep dwell on a slot the sweep side does not own happens when a readout takes the slot,
+  // and the sequencer then measures the step again.
+  c_dwell_on_foreign_slot :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      ctrl_acc_en && (ctrl_slots & ~sweep_owned) != '0);
 
   // DUMP STREAM
   a_dump_not_held :
@@ -63,6 +80,11 @@ bind lr_demod lr_demod_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .flush(flush),
+    .phasor_valid(phasor.valid),
+    .sweep_owned(phasor.sweep_owned),
+    .ctrl_slots(ctrl.slots),
+    .ctrl_acc_en(ctrl.acc_en),
+    .acq_acc_en(acq.acc_en),
     .ctrl_dump(ctrl.dump),
     .ctrl_busy(ctrl.busy),
     .dump_valid(dump.valid),
