@@ -1,0 +1,3 @@
+checkers/lr_dma_ring_checker.sv
+checkers/lr_dma_write_checker.sv
+checkers/lr_dma_read_checker.sv
