@@ -9,6 +9,7 @@ module lr_sweep_seq_checker
     input logic                                  start,
     input logic                                  halt,
     input logic                                  comb,
+    input logic                                  track,
     input logic       [MAX_SLOTS-1:0]            slot_mask,
     input logic       [ POINTS_W-1:0]            points_desc,
     input logic                                  quiet,
@@ -43,9 +44,10 @@ module lr_sweep_seq_checker
   localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS);
 
   // JOB SHAPE
-  logic [SLOT_W:0] comb_slots;
-  logic [SLOT_W:0] slot_count;
-  logic [    15:0] total;
+  logic [  SLOT_W:0] comb_slots;
+  logic [  SLOT_W:0] slot_count;
+  logic [      15:0] total;
+  logic [SLOT_W-1:0] top_slot;
 
   always_comb begin
     comb_slots = '0;
@@ -53,8 +55,18 @@ module lr_sweep_seq_checker
       comb_slots = comb_slots + (SLOT_W + 1)'(slot_mask[slot]);
     end
   end
-  assign slot_count = comb ? comb_slots : (SLOT_W + 1)'(1);
-  assign total = 16'(slot_count) * 16'(points_desc);
+  // A track job runs one single-tone window of P points per masked slot
+  assign slot_count = (comb && !track) ? comb_slots : (SLOT_W + 1)'(1);
+  assign total = (track ? 16'(comb_slots) : 16'(slot_count)) * 16'(points_desc);
+
+  always_comb begin
+    top_slot = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (slot_mask[slot]) begin
+        top_slot = SLOT_W'(slot);
+      end
+    end
+  end
 
   // POINT ACCOUNTING
   logic                       accept;
@@ -66,10 +78,13 @@ module lr_sweep_seq_checker
   logic [         15:0]       released;
   logic [   STEP_W-1:0]       next_step;
   logic [   SLOT_W-1:0]       next_pos;
-  logic [SEG_INDEX_W:0]       segments_released;
+  logic [         15:0]       allowed;  // points of segments with a release verdict
+  logic [         15:0]       segment_steps;
   logic                       release_verdict;
 
   assign accept = points_valid && points_ready;
+  assign segment_steps = ((16'(verdict_seg.index) + 1'b1) * 16'(SEG_STEPS) > 16'(points_desc)) ?
+      16'(points_desc) - 16'(verdict_seg.index) * 16'(SEG_STEPS) : 16'(SEG_STEPS);
   assign release_verdict = verdict_ack && ((verdict == VERDICT_RELEASE) ||
       (verdict == VERDICT_RELEASE_CLIPPED) || (verdict == VERDICT_RELEASE_GAP));
 
@@ -83,11 +98,11 @@ module lr_sweep_seq_checker
       released <= '0;
       next_step <= '0;
       next_pos <= '0;
-      segments_released <= '0;
+      allowed <= '0;
     end else begin
       cycle <= cycle + 1'b1;
       if (release_verdict) begin
-        segments_released <= segments_released + 1'b1;
+        allowed <= allowed + 16'(slot_count) * segment_steps;
       end
       if (accept) begin
         released <= released + 1'b1;
@@ -99,7 +114,7 @@ module lr_sweep_seq_checker
         end
         if ({1'b0, next_pos} == slot_count - 1'b1) begin
           next_pos  <= '0;
-          next_step <= next_step + 1'b1;
+          next_step <= ({1'b0, next_step} == points_desc - 1'b1) ? '0 : next_step + 1'b1;
         end else begin
           next_pos <= next_pos + 1'b1;
         end
@@ -119,11 +134,11 @@ module lr_sweep_seq_checker
   a_last_flags :
   assert property (@(posedge clk) disable iff (!rst_n || halt)
       accept |-> (points_data.last == ({1'b0, points_data.step} == points_desc - 1'b1)) &&
-      (points_data.sweep_last == (points_data.last && ({1'b0, points_data.slot_pos} == slot_count - 1'b1))));
+      (points_data.sweep_last == (points_data.last && ({1'b0, points_data.slot_pos} == slot_count - 1'b1) &&
+      (!track || (points_data.slot == top_slot)))));
 
   a_after_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      accept |-> ((SEG_INDEX_W + 1)'(points_data.step >> 4) < segments_released));
+  assert property (@(posedge clk) disable iff (!rst_n || halt) accept |-> (released < allowed));
 
   a_slot_spacing :
   assert property (@(posedge clk) disable iff (!rst_n || halt)
@@ -228,6 +243,7 @@ bind lr_sweep_seq lr_sweep_seq_checker #(
     .start         (job.start),
     .halt          (job.halt),
     .comb          (job.desc.comb),
+    .track         (job.desc.kind == JOB_TRACK),
     .slot_mask     (job.desc.slot_mask),
     .points_desc   (job.desc.points),
     .quiet         (pulse_state.quiet),

@@ -13,7 +13,6 @@ module lr_sweep_buffer
     input logic                rst_n,
     input logic                flush,
     input logic                start,
-    input logic [  FREQ_W-1:0] start_freq,
     input logic [  FREQ_W-1:0] step_freq_word,
     input logic [POINTS_W-1:0] points,
 
@@ -21,6 +20,7 @@ module lr_sweep_buffer
     input logic [NUM_SLOTS-1:0][SLOT_W-1:0] pos_slot,
     input logic [     SLOT_W:0]             slot_count,
     input logic [NUM_SLOTS-1:0][FREQ_W-1:0] offset,
+    input logic                             track,
 
     // Measure side
     input  logic        seg_begin,
@@ -40,6 +40,9 @@ module lr_sweep_buffer
     input logic                   release_retried,
     input logic                   release_flagged,
     input logic [SEG_INDEX_W-1:0] release_index,
+    input logic [     SLOT_W-1:0] release_slot,
+    input logic [     FREQ_W-1:0] release_freq,
+    input logic                   release_final,
 
     // Drain towards the release stage
     input  logic   [OUT_W-1:0] out_count,
@@ -53,6 +56,9 @@ module lr_sweep_buffer
   logic        [       1:0][SEG_INDEX_W-1:0] bank_index;
   logic        [       1:0]                  bank_retried;
   logic        [       1:0]                  bank_flagged;
+  logic        [       1:0][     SLOT_W-1:0] bank_slot;
+  logic        [       1:0][     FREQ_W-1:0] bank_freq;
+  logic        [       1:0]                  bank_final;
 
   // MEASURE SIDE
   logic        [  SLOT_W:0]                  beats_in_row;
@@ -99,7 +105,8 @@ module lr_sweep_buffer
   logic                           rd_bank;
   logic        [       3:0]       row;
   logic        [SLOT_W-1:0]       pos;
-  logic        [FREQ_W-1:0]       row_freq;  // position 0 of the row being drained
+  logic        [FREQ_W-1:0]       row_freq;  // position 0 of the next row
+  logic        [FREQ_W-1:0]       row_base;  // position 0 of the row being drained
   logic                           issue;
   logic        [SLOT_W-1:0]       issue_slot;
   logic        [STEP_W-1:0]       issue_step;
@@ -111,7 +118,8 @@ module lr_sweep_buffer
   logic        [       1:0][63:0] rdata;
   point_word_t                    stored;
 
-  assign issue_slot = pos_slot[pos[SLOT_BITS-1:0]];
+  assign issue_slot = track ? bank_slot[rd_bank] : pos_slot[pos[SLOT_BITS-1:0]];
+  assign row_base = (row == '0) ? bank_freq[rd_bank] : row_freq;
   assign issue_step = {bank_index[rd_bank], row};
   assign row_end = (pos == SLOT_W'(slot_count - 1'b1));
   assign bank_end = row_end && ({1'b0, row} == bank_steps[rd_bank] - 1'b1);
@@ -127,23 +135,29 @@ module lr_sweep_buffer
       bank_index   <= '0;
       bank_retried <= '0;
       bank_flagged <= '0;
+      bank_slot    <= '0;
+      bank_freq    <= '0;
+      bank_final   <= '0;
       rd_bank      <= 1'b0;
       row          <= '0;
       pos          <= '0;
-      row_freq     <= start_freq;
+      row_freq     <= '0;
     end else begin
       if (release_seg) begin
-        full[release_index[0]]         <= 1'b1;
-        bank_steps[release_index[0]]   <= release_steps;
-        bank_index[release_index[0]]   <= release_index;
-        bank_retried[release_index[0]] <= release_retried;
-        bank_flagged[release_index[0]] <= release_flagged;
+        full[wr_bank]         <= 1'b1;
+        bank_steps[wr_bank]   <= release_steps;
+        bank_index[wr_bank]   <= release_index;
+        bank_retried[wr_bank] <= release_retried;
+        bank_flagged[wr_bank] <= release_flagged;
+        bank_slot[wr_bank]    <= release_slot;
+        bank_freq[wr_bank]    <= release_freq;
+        bank_final[wr_bank]   <= release_final;
       end
       if (issue) begin
         if (row_end) begin
           pos      <= '0;
           row      <= row + 1'b1;
-          row_freq <= row_freq + step_freq_word;
+          row_freq <= row_base + step_freq_word;
         end else begin
           pos <= pos + 1'b1;
         end
@@ -172,9 +186,9 @@ module lr_sweep_buffer
         pipe_point.slot               <= issue_slot;
         pipe_point.slot_pos           <= pos;
         pipe_point.step               <= issue_step;
-        pipe_point.freq               <= row_freq + offset[issue_slot[SLOT_BITS-1:0]];
+        pipe_point.freq               <= row_base + offset[issue_slot[SLOT_BITS-1:0]];
         pipe_point.last               <= ({1'b0, issue_step} == points - 1'b1);
-        pipe_point.sweep_last         <= ({1'b0, issue_step} == points - 1'b1) && row_end;
+        pipe_point.sweep_last         <= bank_final[rd_bank] && bank_end;
         pipe_point.word.flags.retried <= bank_retried[rd_bank];
         pipe_point.word.flags.flagged <= bank_flagged[rd_bank];
       end

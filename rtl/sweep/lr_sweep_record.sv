@@ -8,6 +8,7 @@ module lr_sweep_record
     input  logic                        push,
     input  logic      [      TAG_W-1:0] tag,
     input  logic      [SEG_INDEX_W-1:0] index,
+    input  logic      [            7:0] aux,
     input  logic      [           63:0] body,
     output logic                        free,
     output logic                        out_valid,
@@ -52,6 +53,7 @@ module lr_sweep_record
     header.kind   = REC_SEGMENT;
     header.length = 8'(REC_SEGMENT_WORDS);
     header.tag    = tag;
+    header.aux    = aux;
     header.info   = 16'(index);
   end
 

@@ -2,7 +2,8 @@
 module lr_sweep_segment
   import lr_pkg::*;
 #(
-    parameter int unsigned NUM_SLOTS = 16
+    parameter  int unsigned NUM_SLOTS = 16,
+    localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS)
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -16,6 +17,9 @@ module lr_sweep_segment
     input logic                               setup_error,
     input logic [  NUM_SLOTS-1:0]             slots,
     input logic [  NUM_SLOTS-1:0][FREQ_W-1:0] offset,
+    input logic                               track,
+    input logic [     FREQ_W-1:0]             half_span,
+    input logic [  NUM_SLOTS-1:0][FREQ_W-1:0] table_freq,    // active tone table
     input logic [SEG_INDEX_W-1:0]             last_segment,
     input logic [            4:0]             last_steps,
 
@@ -30,6 +34,7 @@ module lr_sweep_segment
     input  logic timer_dump,
 
     // Tones
+    output logic [NUM_SLOTS-1:0]             meas_slots,  // slots of the current step
     output logic [NUM_SLOTS-1:0]             tone_on,
     output logic [NUM_SLOTS-1:0][FREQ_W-1:0] tone_freq,
     output logic [  ATTEN_W-1:0]             atten,
@@ -37,7 +42,7 @@ module lr_sweep_segment
     // Measure side of the segment buffer
     output logic       seg_begin,
     output logic       write_en,
-    output logic       wr_bank,
+    output logic       wr_bank,       // bank of the segment being measured
     output logic       step_unlock,   // LO unlocked during the step being dumped
     input  logic [4:0] rows_written,
     input  logic       seg_clipped,
@@ -50,6 +55,9 @@ module lr_sweep_segment
     output logic                   release_retried,
     output logic                   release_flagged,
     output logic [SEG_INDEX_W-1:0] release_index,
+    output logic [     SLOT_W-1:0] release_slot,
+    output logic [     FREQ_W-1:0] release_freq,     // position 0 at the first step
+    output logic                   release_final,    // last segment of the job
 
     // Verdict
     output logic       verdict_req,
@@ -60,7 +68,8 @@ module lr_sweep_segment
     // Segment record
     input  logic        record_free,
     output logic        record_push,
-    output logic [63:0] record_body
+    output logic [63:0] record_body,
+    output logic [ 7:0] record_aux
 );
 
   typedef enum logic [3:0] {
@@ -96,11 +105,44 @@ module lr_sweep_segment
   logic                         last_seg;
   logic                         unlocked;
   logic                         retry;
+  logic       [     SLOT_W-1:0] window_slot;  // slot of the track window
+  logic       [     SLOT_W-1:0] first_slot;
+  logic       [     SLOT_W-1:0] next_slot;
+  logic                         more_windows;
+  logic       [     FREQ_W-1:0] first_freq;
+  logic       [     FREQ_W-1:0] next_freq;
 
-  assign last_seg = (seg_index == last_segment);
+  assign last_seg  = (seg_index == last_segment);
   assign seg_steps = last_seg ? last_steps : 5'(SEG_STEPS);
-  assign unlocked = !lo_locked;
-  assign wr_bank = seg_index[0];
+  assign unlocked  = !lo_locked;
+
+  // TRACK WINDOWS
+  // Windows run in ascending slot order, each centred on its slot's active frequency.
+  always_comb begin
+    first_slot = '0;
+    next_slot = '0;
+    more_windows = 1'b0;
+    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+      if (slots[slot]) begin
+        first_slot = SLOT_W'(slot);
+      end
+      if (slots[slot] && (SLOT_W'(slot) > window_slot)) begin
+        next_slot = SLOT_W'(slot);
+        more_windows = 1'b1;
+      end
+    end
+  end
+
+  assign first_freq = table_freq[first_slot[SLOT_BITS-1:0]] - half_span;
+  assign next_freq  = table_freq[next_slot[SLOT_BITS-1:0]] - half_span;
+
+  always_comb begin
+    meas_slots = slots;
+    if (track) begin
+      meas_slots = '0;
+      meas_slots[window_slot[SLOT_BITS-1:0]] = 1'b1;
+    end
+  end
 
   // STEP CONTROL
   assign launch = (state == SEG_NEXT_STEP) && quiet;
@@ -110,7 +152,7 @@ module lr_sweep_segment
   // Verdicts that measure the same segment again
   assign retry = verdict_ack && ((verdict == VERDICT_RETRY_LOWER) ||
       (verdict == VERDICT_REMEASURE));
-  assign seg_begin = ((state == SEG_WAIT_BANK) && bank_free[seg_index[0]]) ||
+  assign seg_begin = ((state == SEG_WAIT_BANK) && bank_free[wr_bank]) ||
       ((state == SEG_VERDICT) && retry) || ((state == SEG_WAIT_LOCK) && lo_locked);
 
   // VERDICT REQUEST
@@ -134,6 +176,10 @@ module lr_sweep_segment
   assign release_retried = remeasured;
   assign release_flagged = (final_verdict == VERDICT_RELEASE_CLIPPED) ||
       (final_verdict == VERDICT_RELEASE_GAP);
+  assign release_slot = window_slot;
+  assign release_freq = seg_freq;
+  assign release_final = last_seg && !(track && more_windows);
+  assign record_aux = track ? 8'(window_slot) : '0;
   always_comb begin
     record_body = '0;
     record_body[1:0] = atten;
@@ -146,7 +192,7 @@ module lr_sweep_segment
   end
 
   // TONES
-  assign tone_on = tones ? slots : '0;
+  assign tone_on = tones ? meas_slots : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -178,6 +224,8 @@ module lr_sweep_segment
       gap_seen <= 1'b0;
       final_verdict <= VERDICT_RELEASE;
       tones <= 1'b0;
+      wr_bank <= 1'b0;
+      window_slot <= '0;
     end else if (start) begin
       state <= SEG_SETUP;
       seg_index <= '0;
@@ -196,6 +244,8 @@ module lr_sweep_segment
       gap_seen <= 1'b0;
       final_verdict <= VERDICT_RELEASE;
       tones <= 1'b0;
+      wr_bank <= 1'b0;
+      window_slot <= '0;
     end else begin
       // LO unlock anywhere in the segment and in each step
       if (write_en && unlocked) begin
@@ -222,11 +272,15 @@ module lr_sweep_segment
             state <= SEG_STOP;
           end else if (setup_done) begin
             state <= SEG_WAIT_BANK;
+            if (track) begin
+              window_slot <= first_slot;
+              seg_freq <= first_freq;
+            end
           end
         end
 
         SEG_WAIT_BANK: begin
-          if (bank_free[seg_index[0]]) begin
+          if (bank_free[wr_bank]) begin
             state <= SEG_NEXT_STEP;
           end
         end
@@ -302,6 +356,7 @@ module lr_sweep_segment
 
         SEG_RELEASE: begin
           if (record_free) begin
+            wr_bank <= !wr_bank;
             seg_freq <= step_freq;
             atten <= '0;
             retries <= '0;
@@ -310,9 +365,14 @@ module lr_sweep_segment
             clipped_seen <= 1'b0;
             unlock_seen <= 1'b0;
             gap_seen <= 1'b0;
-            if (last_seg) begin
+            if (release_final) begin
               state <= SEG_FINISH;
               tones <= 1'b0;
+            end else if (last_seg) begin
+              state <= SEG_WAIT_BANK;
+              seg_index <= '0;
+              window_slot <= next_slot;
+              seg_freq <= next_freq;
             end else begin
               state <= SEG_WAIT_BANK;
               seg_index <= seg_index + 1'b1;

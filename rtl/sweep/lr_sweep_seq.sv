@@ -42,6 +42,8 @@ module lr_sweep_seq
   logic [           15:0]             dwell_cycles;
   logic [SEG_INDEX_W-1:0]             last_segment;
   logic [            4:0]             last_steps;
+  logic                               track;
+  logic [     FREQ_W-1:0]             half_span;
 
   lr_sweep_setup #(
       .NUM_SLOTS(NUM_SLOTS),
@@ -65,6 +67,8 @@ module lr_sweep_seq
       .slot_count   (slot_count),
       .pos_slot     (pos_slot),
       .offset       (offset),
+      .track        (track),
+      .half_span    (half_span),
       .total_points (total_points),
       .settle_cycles(settle_cycles),
       .dwell_cycles (dwell_cycles),
@@ -95,7 +99,13 @@ module lr_sweep_seq
   );
 
   // SEGMENT STATE
+  logic [  NUM_SLOTS-1:0]             meas_slots;
   logic [  NUM_SLOTS-1:0]             tone_on;
+  logic [  NUM_SLOTS-1:0][FREQ_W-1:0] table_freq;
+  logic [     SLOT_W-1:0]             release_slot;
+  logic [     FREQ_W-1:0]             release_freq;
+  logic                               release_final;
+  logic [            7:0]             record_aux;
   logic [  NUM_SLOTS-1:0][FREQ_W-1:0] tone_freq;
   logic [    ATTEN_W-1:0]             atten;
   logic                               seg_begin;
@@ -128,6 +138,9 @@ module lr_sweep_seq
       .setup_error    (desc_error),
       .slots          (slots),
       .offset         (offset),
+      .track          (track),
+      .half_span      (half_span),
+      .table_freq     (table_freq),
       .last_segment   (last_segment),
       .last_steps     (last_steps),
       .quiet          (pulse_state.quiet),
@@ -136,6 +149,7 @@ module lr_sweep_seq
       .cancel         (cancel),
       .timer_measuring(timer_measuring),
       .timer_dump     (timer_dump),
+      .meas_slots     (meas_slots),
       .tone_on        (tone_on),
       .tone_freq      (tone_freq),
       .atten          (atten),
@@ -152,13 +166,17 @@ module lr_sweep_seq
       .release_retried(release_retried),
       .release_flagged(release_flagged),
       .release_index  (release_index),
+      .release_slot   (release_slot),
+      .release_freq   (release_freq),
+      .release_final  (release_final),
       .verdict_req    (verdict.req),
       .verdict_seg    (verdict.seg),
       .verdict_ack    (verdict.ack),
       .verdict        (verdict.verdict),
       .record_free    (record_free),
       .record_push    (record_push),
-      .record_body    (record_body)
+      .record_body    (record_body),
+      .record_aux     (record_aux)
   );
 
   // SEGMENT BUFFER
@@ -174,12 +192,12 @@ module lr_sweep_seq
       .rst_n          (rst_n),
       .flush          (flush),
       .start          (start),
-      .start_freq     (job.desc.start),
       .step_freq_word (job.desc.step),
       .points         (job.desc.points),
       .pos_slot       (pos_slot),
       .slot_count     (slot_count),
       .offset         (offset),
+      .track          (track),
       .seg_begin      (seg_begin),
       .write_en       (write_en),
       .wr_bank        (wr_bank),
@@ -195,6 +213,9 @@ module lr_sweep_seq
       .release_retried(release_retried),
       .release_flagged(release_flagged),
       .release_index  (release_index),
+      .release_slot   (release_slot),
+      .release_freq   (release_freq),
+      .release_final  (release_final),
       .out_count      (out_count),
       .out_push       (out_push),
       .out_point      (out_point)
@@ -226,6 +247,7 @@ module lr_sweep_seq
       .push     (record_push),
       .tag      (job.desc.tag),
       .index    (release_index),
+      .aux      (record_aux),
       .body     (record_body),
       .free     (record_free),
       .out_valid(seg_records.valid),
@@ -249,6 +271,12 @@ module lr_sweep_seq
 
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      table_freq[slot] = tone_table.active[slot].freq;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       tone.on[slot]    = tone_on[slot];
       tone.freq[slot]  = tone_freq[slot];
       tone.amp[slot]   = (tone_on[slot] && pulse_state.quiet) ? amp[slot] : '0;
@@ -257,7 +285,7 @@ module lr_sweep_seq
   end
 
   // DEMODULATOR CONTROL
-  assign demod.slots = slots;
+  assign demod.slots = meas_slots;
   assign demod.dump = timer_dump;
   assign demod.exp_adjust = EXP_W'(atten) - EXP_W'(job.desc.repeats_log2);
 
@@ -270,7 +298,7 @@ module lr_sweep_seq
       plan           <= '0;
     end else if (start) begin
       ref_plan.valid <= 1'b0;
-    end else if (setup_done && job.desc.divide) begin
+    end else if (setup_done && job.desc.divide && !track) begin
       ref_plan.valid  <= 1'b1;
       plan            <= '0;
       plan.base       <= job.desc.ref_base;

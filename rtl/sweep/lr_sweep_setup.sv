@@ -23,6 +23,8 @@ module lr_sweep_setup
     output logic [SLOT_W:0] slot_count,
     output logic [NUM_SLOTS-1:0][SLOT_W-1:0] pos_slot,  // slot at each comb position
     output logic [NUM_SLOTS-1:0][FREQ_W-1:0] offset,  // frequency offset of each slot
+    output logic track,  // one window per masked slot
+    output logic [FREQ_W-1:0] half_span,  // P / 2 steps, a track window's centre
     output logic [15:0] total_points,
     output logic [SETTLE_W-1:0] settle_cycles,
     output logic [15:0] dwell_cycles,
@@ -33,6 +35,7 @@ module lr_sweep_setup
   localparam int unsigned LANES_LOG2 = $clog2(LANES);
   localparam int unsigned SPAN_STEPS = POINTS_W;
   localparam int unsigned COUNT_W = $clog2(NUM_SLOTS);
+  localparam int unsigned MAX_TRACK_POINTS = 512;
 
   typedef enum logic [2:0] {
     SETUP_IDLE,
@@ -45,6 +48,7 @@ module lr_sweep_setup
   setup_state_e                 state;
   logic         [          3:0] count;
   logic         [   FREQ_W-1:0] span;  // P * step, the comb sub-band width
+  logic                         track_bad;
   logic         [   FREQ_W-1:0] offset_acc;
   logic         [   SLOT_W-1:0] pos_acc;
   logic         [NUM_SLOTS-1:0] valid_mask;
@@ -104,10 +108,12 @@ module lr_sweep_setup
       (dwell[LANES_LOG2-1:0] != '0);
   assign repeats_bad = repeats_log2 > REPEAT_LOG2_W'(MAX_REPEAT_LOG2);
   assign mask_bad = (valid_mask == '0);
-  assign comb_bad = comb && ((points < POINTS_W'(MIN_COMB_POINTS)) || !dwell_pow2 ||
+  assign comb_bad = comb && !track && ((points < POINTS_W'(MIN_COMB_POINTS)) || !dwell_pow2 ||
       ((span & grid_mask) != '0));
-  assign kind_bad = (kind != JOB_SEARCH);
-  assign refuse = points_bad || dwell_bad || repeats_bad || mask_bad || comb_bad || kind_bad;
+  assign kind_bad = (kind != JOB_SEARCH) && (kind != JOB_TRACK);
+  assign track_bad = track && (points > POINTS_W'(MAX_TRACK_POINTS));
+  assign refuse = points_bad || dwell_bad || repeats_bad || mask_bad || comb_bad || kind_bad ||
+      track_bad;
 
   // SEQUENCE
   always_ff @(posedge clk) begin
@@ -115,6 +121,8 @@ module lr_sweep_setup
       state <= SETUP_IDLE;
       count <= '0;
       span <= '0;
+      half_span <= '0;
+      track <= 1'b0;
       offset_acc <= '0;
       pos_acc <= '0;
       slots <= '0;
@@ -135,9 +143,11 @@ module lr_sweep_setup
         state <= SETUP_SPAN;
         count <= '0;
         span <= '0;
+        half_span <= '0;
+        track <= (kind == JOB_TRACK);
         offset_acc <= '0;
         pos_acc <= '0;
-        slots <= comb ? valid_mask : lowest;
+        slots <= (comb || (kind == JOB_TRACK)) ? valid_mask : lowest;
         pos_slot <= '0;
         offset <= '0;
         total_points <= '0;
@@ -148,6 +158,9 @@ module lr_sweep_setup
             if (points_wide[count]) begin
               span <= span + (step << count);
             end
+            if (points_wide[count+1'b1]) begin
+              half_span <= half_span + (step << count);
+            end
             if ((count <= 4'(SLOT_W)) && popcount[count[$clog2(SLOT_W+1)-1:0]]) begin
               total_points <= total_points + (16'(points) << count);
             end
@@ -157,14 +170,14 @@ module lr_sweep_setup
             end else begin
               count <= count + 1'b1;
             end
-            slot_count   <= popcount;
+            slot_count   <= track ? (SLOT_W + 1)'(1) : popcount;
             dwell_cycles <= 16'(dwell >> LANES_LOG2) << repeats_log2;
             last_segment <= SEG_INDEX_W'((points - 1'b1) >> $clog2(SEG_STEPS));
             last_steps   <= {1'b0, tail_steps} + 5'd1;
           end
 
           SETUP_OFFSET: begin
-            offset[count[COUNT_W-1:0]] <= offset_acc;
+            offset[count[COUNT_W-1:0]] <= track ? '0 : offset_acc;
             if (slots[count[COUNT_W-1:0]]) begin
               offset_acc <= offset_acc + span;
               pos_slot[pos_acc[COUNT_W-1:0]] <= count;
