@@ -1,0 +1,60 @@
+// Output handshake and queue credit of the derivative filter.
+module lr_deriv_filter_checker
+  import lr_pkg::*;
+#(
+    parameter int unsigned OUT_DEPTH = 10,
+    parameter int unsigned COUNT_W   = 4
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            halt,
+    input logic                            out_valid,
+    input logic                            out_ready,
+    input logic [$bits(deriv_point_t)-1:0] out_data,
+    input logic [             COUNT_W-1:0] reserved,
+    input logic [             COUNT_W-1:0] queued,
+    input logic                            queue_room,
+    input logic                            push
+);
+
+  // HANDSHAKE
+  out_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) out_valid && !out_ready && !halt |=> out_valid)
+  else $error("derivative valid dropped before ready");
+
+  out_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) out_valid && !out_ready && !halt |=> $stable(
+      out_data
+  ))
+  else $error("derivative point changed while waiting");
+
+  // CREDIT
+  credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) reserved <= COUNT_W'(OUT_DEPTH))
+  else $error("more points reserved than the output queue holds");
+
+  credit_covers_queue :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) queued <= reserved)
+  else $error("output queue holds points nobody reserved");
+
+  no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) push |-> queue_room)
+  else $error("derivative output queue overflow");
+
+endmodule
+
+bind lr_deriv_filter lr_deriv_filter_checker #(
+    .OUT_DEPTH(OUT_DEPTH),
+    .COUNT_W  (OUT_COUNT_W)
+) u_lr_deriv_filter_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .halt      (job.halt),
+    .out_valid (out.valid),
+    .out_ready (out.ready),
+    .out_data  (out.data),
+    .reserved  (reserved),
+    .queued    (u_out_queue.count),
+    .queue_room(u_out_queue.in_ready),
+    .push      (out_push)
+);

@@ -1,0 +1,326 @@
+// Savitzky-Golay first derivative of every slot's magnitude sequence.
+module lr_deriv_filter
+  import lr_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 16
+) (
+    input logic               clk,
+    input logic               rst_n,
+          lr_job_if.unit      job,
+          lr_stream_if.sink   in,
+          lr_stream_if.source out
+);
+
+  localparam int unsigned SLOT_BITS = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
+  localparam int unsigned HIST_DEPTH = 2 * MAX_HALF_TAPS;  // previous points of a slot
+  localparam int unsigned DIFF_W = MAG_W + 1;
+  localparam int unsigned PROD_W = DIFF_W + COEF_W;
+  localparam int unsigned SUM_W = PROD_W + 3;
+  localparam int unsigned OUT_DEPTH = 8;  // a power of two keeps the queue read in range
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned POINT_W = $bits(deriv_point_t);
+
+  typedef struct packed {
+    logic [MAG_W-1:0] mag;
+    point_flags_t     flags;
+  } tap_t;
+
+  typedef struct packed {
+    logic [MAG_W-1:0]  mag;
+    point_flags_t      flags;
+    logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] slot_pos;
+    logic [STEP_W-1:0] step;
+    logic [FREQ_W-1:0] freq;
+    logic              last;
+    logic              sweep_last;
+    logic              zero;        // end marker of a slot too short for one centre
+  } meta_t;
+
+  logic flush;
+  assign flush = job.halt;
+
+  // CONFIGURATION
+  logic [3:0] half_taps;
+  logic [FREQ_W-1:0] half_span;  // frequency distance from centre to newest point
+  logic signed [MAX_HALF_TAPS-1:0][COEF_W-1:0] coef;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_taps <= 4'd2;
+      half_span <= '0;
+      coef      <= '0;
+    end else begin
+      half_taps <= (job.cfg.sg_half_taps < 4'd2) ? 4'd2 :
+                   (job.cfg.sg_half_taps > 4'(MAX_HALF_TAPS)) ? 4'(MAX_HALF_TAPS) :
+                   job.cfg.sg_half_taps;
+      half_span <= (half_taps[0] ? job.desc.step : '0) + (half_taps[1] ? (job.desc.step << 1) : '0) +
+          (half_taps[2] ? (job.desc.step << 2) : '0);
+      coef <= job.cfg.sg_coef;
+    end
+  end
+
+  // INPUT PACER AND CREDIT
+  logic                   slot_ready;
+  logic                   accept;
+  logic [  SLOT_BITS-1:0] in_slot;
+  logic [OUT_COUNT_W-1:0] reserved;
+  logic                   out_push;
+  logic                   out_pop;
+  logic                   emits;
+
+  assign in_slot = in.data.slot[SLOT_BITS-1:0];
+  assign slot_ready = (reserved < OUT_COUNT_W'(OUT_DEPTH)) && job.active;
+
+  lr_pacer #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .SPACING  (MIN_STEP_CYCLES)
+  ) u_pacer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .in_valid  (in.valid),
+      .in_slot   (in_slot),
+      .sink_ready(slot_ready),
+      .in_ready  (in.ready),
+      .accept    (accept)
+  );
+
+  // Every emitted point holds one output queue entry from acceptance until it
+  // leaves the queue, so the pipeline never needs to stall.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      reserved <= '0;
+    end else begin
+      reserved <= reserved + OUT_COUNT_W'(accept && emits) - OUT_COUNT_W'(out_pop);
+    end
+  end
+
+  // SLOT HISTORY
+  tap_t [NUM_SLOTS-1:0][HIST_DEPTH-1:0] history;
+  logic [NUM_SLOTS-1:0][3:0] seen;  // points so far, saturating at 2h
+  logic [3:0] window_points;
+
+  assign window_points = half_taps << 1;
+  assign emits = (seen[in_slot] >= window_points) || in.data.last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || job.start) begin
+      seen <= '0;
+    end else if (accept) begin
+      if (in.data.last) begin
+        seen[in_slot] <= '0;
+      end else if (seen[in_slot] < window_points) begin
+        seen[in_slot] <= seen[in_slot] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      history[in_slot] <= {
+        history[in_slot][HIST_DEPTH-2:0], tap_t'{in.data.mag, in.data.word.flags}
+      };
+    end
+  end
+
+  // STAGE 1 TAP CAPTURE
+  logic                         s1_valid;
+  tap_t        [HIST_DEPTH-1:0] s1_taps;
+  tap_t                         s1_new;
+  /* verilator lint_off UNUSEDSIGNAL */
+  norm_point_t                  s1_point;  // the point word itself is not needed past the capture
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         s1_zero;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= accept && emits;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_taps  <= history[in_slot];
+    s1_new   <= tap_t'{in.data.mag, in.data.word.flags};
+    s1_point <= in.data;
+    s1_zero  <= seen[in_slot] < window_points;
+  end
+
+  // STAGE 2 DIFFERENCES
+  // Tap j of the window is the point j places before the newest one, so the
+  // centre is tap h and m[n+k], m[n-k] are taps h-k and h+k.
+  function automatic logic [MAG_W-1:0] window_mag(
+      input tap_t [HIST_DEPTH-1:0] taps, input logic [MAG_W-1:0] newest, input int unsigned index);
+    if (index == 0) begin
+      return newest;
+    end
+    return taps[index-1].mag;
+  endfunction
+
+  logic                     s2_valid;
+  logic signed [DIFF_W-1:0] s2_diff  [MAX_HALF_TAPS];
+  meta_t                    s2_meta;
+  tap_t                     centre;
+
+  always_comb begin
+    centre = s1_taps[0];
+    for (int unsigned h = 2; h <= MAX_HALF_TAPS; h++) begin
+      if (half_taps == 4'(h)) begin
+        centre = s1_taps[h-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 1; k <= MAX_HALF_TAPS; k++) begin
+      s2_diff[k-1] <= '0;
+      for (int unsigned h = 2; h <= MAX_HALF_TAPS; h++) begin
+        if (half_taps == 4'(h) && k <= h) begin
+          s2_diff[k-1] <= $signed({1'b0, window_mag(s1_taps, s1_new.mag, h - k)}) -
+              $signed({1'b0, window_mag(s1_taps, s1_new.mag, h + k)});
+        end
+      end
+    end
+    s2_meta.mag        <= s1_zero ? s1_new.mag : centre.mag;
+    s2_meta.flags      <= s1_zero ? s1_new.flags : centre.flags;
+    s2_meta.slot       <= s1_point.slot;
+    s2_meta.slot_pos   <= s1_point.slot_pos;
+    s2_meta.step       <= s1_zero ? s1_point.step : s1_point.step - STEP_W'(half_taps);
+    s2_meta.freq       <= s1_zero ? s1_point.freq : s1_point.freq - half_span;
+    s2_meta.last       <= s1_point.last;
+    s2_meta.sweep_last <= s1_point.sweep_last;
+    s2_meta.zero       <= s1_zero;
+  end
+
+  // STAGES 3 AND 4 PRODUCTS
+  logic                     s3_valid;
+  logic                     s4_valid;
+  logic signed [PROD_W-1:0] s3_prod  [MAX_HALF_TAPS];
+  logic signed [PROD_W-1:0] s4_prod  [MAX_HALF_TAPS];
+  meta_t                    s3_meta;
+  meta_t                    s4_meta;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid;
+      s4_valid <= s3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < MAX_HALF_TAPS; k++) begin
+      s3_prod[k] <= PROD_W'(s2_diff[k] * $signed(coef[k]));
+    end
+    s4_prod <= s3_prod;
+    s3_meta <= s2_meta;
+    s4_meta <= s3_meta;
+  end
+
+  // STAGES 5 TO 7 ADDER TREE
+  logic                    s5_valid;
+  logic                    s6_valid;
+  logic                    s7_valid;
+  logic signed [SUM_W-1:0] s5_sum   [4];
+  logic signed [SUM_W-1:0] s6_sum   [2];
+  logic signed [SUM_W-1:0] s7_sum;
+  meta_t                   s5_meta;
+  meta_t                   s6_meta;
+  meta_t                   s7_meta;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s5_valid <= 1'b0;
+      s6_valid <= 1'b0;
+      s7_valid <= 1'b0;
+    end else begin
+      s5_valid <= s4_valid;
+      s6_valid <= s5_valid;
+      s7_valid <= s6_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s5_sum[0] <= SUM_W'(s4_prod[0]) + SUM_W'(s4_prod[1]);
+    s5_sum[1] <= SUM_W'(s4_prod[2]) + SUM_W'(s4_prod[3]);
+    s5_sum[2] <= SUM_W'(s4_prod[4]) + SUM_W'(s4_prod[5]);
+    s5_sum[3] <= SUM_W'(s4_prod[6]);
+    s6_sum[0] <= s5_sum[0] + s5_sum[1];
+    s6_sum[1] <= s5_sum[2] + s5_sum[3];
+    s7_sum    <= s6_sum[0] + s6_sum[1];
+    s5_meta   <= s4_meta;
+    s6_meta   <= s5_meta;
+    s7_meta   <= s6_meta;
+  end
+
+  // STAGE 8 SCALE AND SATURATE
+  localparam int unsigned SCALED_W = SUM_W - (COEF_W - 1);
+  localparam logic signed [SCALED_W-1:0] DERIV_MAX = SCALED_W'((64'sd1 <<< (DERIV_W - 1)) - 1);
+  localparam logic signed [SCALED_W-1:0] DERIV_MIN = -DERIV_MAX - 1;
+
+  logic signed  [SCALED_W-1:0] scaled;
+  logic signed  [ DERIV_W-1:0] deriv;
+  deriv_point_t                result;
+  deriv_point_t                out_word;
+
+  assign scaled = SCALED_W'(s7_sum >>> (COEF_W - 1));
+
+  always_comb begin
+    if (scaled > DERIV_MAX) begin
+      deriv = DERIV_W'(DERIV_MAX);
+    end else if (scaled < DERIV_MIN) begin
+      deriv = DERIV_W'(DERIV_MIN);
+    end else begin
+      deriv = DERIV_W'(scaled);
+    end
+    result.mag        = s7_meta.mag;
+    result.deriv      = s7_meta.zero ? '0 : deriv;
+    result.flags      = s7_meta.flags;
+    result.slot       = s7_meta.slot;
+    result.slot_pos   = s7_meta.slot_pos;
+    result.step       = s7_meta.step;
+    result.freq       = s7_meta.freq;
+    result.last       = s7_meta.last;
+    result.sweep_last = s7_meta.sweep_last;
+    result.stitch     = 1'b0;
+  end
+
+  // OUTPUT QUEUE
+  assign out_push = s7_valid;
+  assign out_pop  = out.valid && out.ready;
+
+  // The credit count keeps the queue from overflowing, so its ready and count
+  // are left open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  lr_fifo #(
+      .WIDTH(POINT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (out_push),
+      .in_ready (),
+      .in_data  (result),
+      .out_valid(out.valid),
+      .out_ready(out.ready),
+      .out_data (out_word),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign out.data = out_word;
+
+endmodule

@@ -1,0 +1,583 @@
+// Per-slot dip detection on the derivative stream, with candidate output.
+module lr_dip_detect
+  import lr_pkg::*;
+  import lr_dip_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 16
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+           lr_job_if.unit           job,
+           lr_stream_if.sink        in,
+           lr_stream_if.source      cands,
+           lr_err_event_if.detector err_events,
+    output logic                    chain_done
+);
+
+  localparam int unsigned SLOT_BITS = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
+  localparam int unsigned HIST = DECISION_LAG;  // magnitudes kept per slot
+  localparam int unsigned HIST_IDX_W = $clog2(HIST);
+  localparam int unsigned COUNT_W = HIST_COUNT_W;
+  localparam int unsigned DECISION_DEPTH = 4;
+  localparam int unsigned DECISION_COUNT_W = $clog2(DECISION_DEPTH + 1);
+  localparam logic [MAG_W-1:0] ONE_MAG = 1;
+
+  // Flags that make a candidate's window unreliable
+  localparam point_flags_t BAD_FLAGS = '{
+      adc_over: 1'b1,
+      dac_clip: 1'b1,
+      gap: 1'b1,
+      unlock: 1'b1,
+      clamp: 1'b1,
+      retried: 1'b0,
+      flagged: 1'b1,
+      reserved: 1'b0
+  };
+
+  typedef struct packed {
+    logic                      armed;
+    logic                      open;
+    logic signed [DERIV_W-1:0] deriv_prev;
+    logic [FREQ_W-1:0]         cross_freq;   // point left of the crossing
+    logic [STEP_W-1:0]         cross_step;
+    logic signed [DERIV_W-1:0] deriv_left;
+    logic signed [DERIV_W-1:0] deriv_right;
+    logic [MAG_W-1:0]          min_mag;
+    logic [MAG_W-1:0]          left_max;
+    logic [MAG_W-1:0]          right_max;
+    logic [MAG_W-1:0]          level;        // half-depth level
+    logic [COUNT_W-1:0]        left_k;       // left edge lies between points c-k and c-k+1
+    logic [MAG_W-1:0]          left_num;
+    logic [MAG_W-1:0]          left_den;
+    logic                      right_found;
+    logic [COUNT_W-1:0]        right_r;      // right edge lies between points c+r-1 and c+r
+    logic [MAG_W-1:0]          right_num;
+    logic [MAG_W-1:0]          right_den;
+    logic [COUNT_W-1:0]        lag;          // window points from the crossing on
+    logic                      unreliable;
+    logic                      short_left;
+  } slot_state_t;
+
+
+  logic flush;
+  assign flush = job.halt;
+
+  // PIPELINE ADVANCE
+  // The point pipeline moves as one and waits while the decision queue lacks
+  // room for the two decisions a slot's last point can make.
+  logic [DECISION_COUNT_W-1:0] queue_count;
+  logic                        advance;
+  logic                        accept;
+  logic [       SLOT_BITS-1:0] in_slot;
+  logic                        slot_in_flight;
+
+  assign advance = (queue_count <= DECISION_COUNT_W'(DECISION_DEPTH - 2));
+  assign in_slot = in.data.slot[SLOT_BITS-1:0];
+
+  lr_pacer #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .SPACING  (MIN_STEP_CYCLES)
+  ) u_pacer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .in_valid  (in.valid),
+      .in_slot   (in_slot),
+      .sink_ready(advance && job.active && !slot_in_flight),
+      .in_ready  (in.ready),
+      .accept    (accept)
+  );
+
+  // SLOT STATE AND HISTORY
+  slot_state_t  [NUM_SLOTS-1:0]                         state;
+  logic         [NUM_SLOTS-1:0][   HIST-1:0][MAG_W-1:0] history;  // index 0 is the newest
+  logic         [NUM_SLOTS-1:0][   HIST-1:0]            history_bad;
+  logic         [NUM_SLOTS-1:0][COUNT_W-1:0]            history_count;
+
+  // STAGE A INPUT
+  logic                                                 a_valid;
+  deriv_point_t                                         a_point;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      a_valid <= 1'b0;
+    end else if (advance) begin
+      a_valid <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      a_point <= in.data;
+    end
+  end
+
+  // STAGE B SLOT READ
+  logic                                    b_valid;
+  deriv_point_t                            b_point;
+  slot_state_t                             b_state;
+  logic         [     HIST-1:0][MAG_W-1:0] b_history;
+  logic                                    b_history_bad;
+  logic         [  COUNT_W-1:0]            b_count;
+  logic         [SLOT_BITS-1:0]            a_slot;
+
+  assign a_slot = a_point.slot[SLOT_BITS-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      b_valid <= 1'b0;
+    end else if (advance) begin
+      b_valid <= a_valid;
+    end
+  end
+
+  // Entries older than the slot's data read as zero, so they never win the
+  // maximum and never sit nearer the crossing than a real point.
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      b_point       <= a_point;
+      b_state       <= state[a_slot];
+      b_count       <= history_count[a_slot];
+      b_history_bad <= 1'b0;
+      for (int index = 0; index < HIST; index++) begin
+        if (COUNT_W'(index) < history_count[a_slot]) begin
+          b_history[index] <= history[a_slot][index];
+          if (history_bad[a_slot][index]) begin
+            b_history_bad <= 1'b1;
+          end
+        end else begin
+          b_history[index] <= '0;
+        end
+      end
+    end
+  end
+
+  // STAGE C CROSSING AND WINDOW UPDATE
+  logic signed [DERIV_W-1:0]            b_deriv;
+  logic        [  MAG_W-1:0]            b_mag;
+  logic        [  MAG_W-1:0]            b_prev_mag;
+  logic                                 b_bad;
+  logic                                 b_cross;
+  logic                                 b_below_arm;
+  logic        [COUNT_W-1:0]            b_lag;
+  logic                                 b_hits_level;
+  logic        [        3:0][MAG_W-1:0] b_group_max;
+
+  assign b_deriv = b_point.deriv;
+  assign b_mag = b_point.mag;
+  assign b_prev_mag = b_history[0];
+  assign b_bad = |(b_point.flags & BAD_FLAGS);
+  assign b_cross     = b_state.armed && (b_count != '0) && b_state.deriv_prev[DERIV_W-1] &&
+      !b_deriv[DERIV_W-1];
+  assign b_below_arm = $signed(
+      {b_deriv[DERIV_W-1], b_deriv}
+  ) < -$signed(
+      {1'b0, job.cfg.hysteresis}
+  );
+  assign b_lag = b_state.lag + 1'b1;
+  assign b_hits_level = !b_state.right_found && (b_mag >= b_state.level);
+
+  function automatic logic [MAG_W-1:0] larger(logic [MAG_W-1:0] first, logic [MAG_W-1:0] second);
+    return (second > first) ? second : first;
+  endfunction
+
+  // Balanced tree, three levels here and two in stage D
+  logic [15:0][MAG_W-1:0] b_max16;
+  logic [ 7:0][MAG_W-1:0] b_max8;
+
+  always_comb begin
+    for (int index = 0; index < 16; index++) begin
+      b_max16[index] = larger(b_history[2*index], b_history[2*index+1]);
+    end
+    for (int index = 0; index < 8; index++) begin
+      b_max8[index] = larger(b_max16[2*index], b_max16[2*index+1]);
+    end
+    for (int index = 0; index < 4; index++) begin
+      b_group_max[index] = larger(b_max8[2*index], b_max8[2*index+1]);
+    end
+  end
+
+  logic                                  c_valid;
+  deriv_point_t                          c_point;
+  slot_state_t                           c_state;  // old crossing with this point added
+  logic         [   HIST-1:0][MAG_W-1:0] c_history;
+  logic                                  c_history_bad;
+  logic         [COUNT_W-1:0]            c_count;
+  logic                                  c_bad;
+  logic                                  c_cross;
+  logic                                  c_armed;
+  logic                                  c_decide_old;
+  logic         [  MAG_W-1:0]            c_min;
+  logic         [        3:0][MAG_W-1:0] c_group_max;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      c_valid <= 1'b0;
+    end else if (advance) begin
+      c_valid <= b_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      c_point <= b_point;
+      c_history <= b_history;
+      c_history_bad <= b_history_bad;
+      c_count <= b_count;
+      c_bad <= b_bad;
+      c_cross <= b_cross;
+      c_armed <= !b_cross && (b_state.armed || b_below_arm);
+      c_decide_old  <= b_state.open && ((b_lag == COUNT_W'(DECISION_LAG)) || b_cross || b_point.last);
+      c_min <= (b_count != '0 && b_prev_mag < b_mag) ? b_prev_mag : b_mag;
+      c_group_max <= b_group_max;
+
+      c_state <= b_state;
+      c_state.right_max <= (b_mag > b_state.right_max) ? b_mag : b_state.right_max;
+      c_state.unreliable <= b_state.unreliable || b_bad;
+      c_state.lag <= b_lag;
+      if (b_hits_level) begin
+        c_state.right_found <= 1'b1;
+        c_state.right_r     <= b_state.lag;
+        c_state.right_num   <= b_state.level - b_prev_mag;
+        c_state.right_den   <= b_mag - b_prev_mag;
+      end else if (!b_state.right_found) begin
+        c_state.right_r   <= b_lag;
+        c_state.right_num <= '0;
+        c_state.right_den <= ONE_MAG;
+      end
+      // An edge candidate is one whose window was cut by the start or the end of the data.
+      c_state.short_left <= b_state.short_left ||
+          (b_point.last && !b_cross && b_lag != COUNT_W'(DECISION_LAG));
+    end
+  end
+
+  // STAGE D LEFT SHOULDER AND LEVEL
+  logic [MAG_W-1:0] c_left_max;
+
+  assign c_left_max = larger(
+      larger(c_group_max[0], c_group_max[1]), larger(c_group_max[2], c_group_max[3])
+  );
+
+  logic                                  d_valid;
+  deriv_point_t                          d_point;
+  slot_state_t                           d_state;
+  logic         [   HIST-1:0][MAG_W-1:0] d_history;
+  logic                                  d_history_bad;
+  logic         [COUNT_W-1:0]            d_count;
+  logic                                  d_bad;
+  logic                                  d_cross;
+  logic                                  d_armed;
+  logic                                  d_decide_old;
+  logic         [  MAG_W-1:0]            d_min;
+  logic         [  MAG_W-1:0]            d_left_max;
+  logic         [  MAG_W-1:0]            d_level;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      d_valid <= 1'b0;
+    end else if (advance) begin
+      d_valid <= c_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      d_point       <= c_point;
+      d_state       <= c_state;
+      d_history     <= c_history;
+      d_history_bad <= c_history_bad;
+      d_count       <= c_count;
+      d_bad         <= c_bad;
+      d_cross       <= c_cross;
+      d_armed       <= c_armed;
+      d_decide_old  <= c_decide_old;
+      d_min         <= c_min;
+      d_left_max    <= c_left_max;
+      d_level       <= MAG_W'(({1'b0, c_left_max} + {1'b0, c_min}) >> 1);
+    end
+  end
+
+  // STAGE E LEFT EDGE SEARCH
+  // The newest history entry at or above the level marks the left edge. The
+  // lowest set bit is isolated by a carry chain, not found by a priority loop.
+  logic [      HIST-1:0] d_above;
+  logic [      HIST-1:0] d_edge_onehot;
+  logic [HIST_IDX_W-1:0] d_edge_index;
+
+  always_comb begin
+    for (int index = 0; index < HIST; index++) begin
+      d_above[index] = d_history[index] >= d_level;
+    end
+    d_edge_onehot = d_above & (~d_above + 1'b1);
+    d_edge_index  = '0;
+    for (int index = 0; index < HIST; index++) begin
+      if (d_edge_onehot[index]) begin
+        d_edge_index = d_edge_index | HIST_IDX_W'(index);
+      end
+    end
+  end
+
+  logic                                     e_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  deriv_point_t                             e_point;  // slot position and stitch mark end here
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_state_t                              e_state;
+  logic         [      HIST-1:0][MAG_W-1:0] e_history;
+  logic                                     e_history_bad;
+  logic         [   COUNT_W-1:0]            e_count;
+  logic                                     e_bad;
+  logic                                     e_cross;
+  logic                                     e_armed;
+  logic                                     e_decide_old;
+  logic         [     MAG_W-1:0]            e_min;
+  logic         [     MAG_W-1:0]            e_left_max;
+  logic         [     MAG_W-1:0]            e_level;
+  logic         [HIST_IDX_W-1:0]            e_edge_index;
+  logic         [      HIST-1:0]            e_edge_onehot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      e_valid <= 1'b0;
+    end else if (advance) begin
+      e_valid <= d_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      e_point       <= d_point;
+      e_state       <= d_state;
+      e_history     <= d_history;
+      e_history_bad <= d_history_bad;
+      e_count       <= d_count;
+      e_bad         <= d_bad;
+      e_cross       <= d_cross;
+      e_armed       <= d_armed;
+      e_decide_old  <= d_decide_old;
+      e_min         <= d_min;
+      e_left_max    <= d_left_max;
+      e_level       <= d_level;
+      e_edge_index  <= d_edge_index;
+      e_edge_onehot <= d_edge_onehot;
+    end
+  end
+
+  // SLOT HAZARD
+  // A stall stretches the pipeline in cycles but not in stages, so the pacer
+  // alone cannot keep two points of one slot apart between read and write.
+  assign slot_in_flight = (a_valid && a_point.slot[SLOT_BITS-1:0] == in_slot) ||
+      (b_valid && b_point.slot[SLOT_BITS-1:0] == in_slot) ||
+      (c_valid && c_point.slot[SLOT_BITS-1:0] == in_slot) ||
+      (d_valid && d_point.slot[SLOT_BITS-1:0] == in_slot) ||
+      (e_valid && e_point.slot[SLOT_BITS-1:0] == in_slot);
+
+  // STAGE F NEW CROSSING AND SLOT WRITE
+  logic        [    MAG_W-1:0] e_above_mag;
+  logic        [    MAG_W-1:0] e_below_mag;
+  logic        [    MAG_W-1:0] e_mag;
+  logic        [    MAG_W-1:0] e_prev_mag;
+  logic        [SLOT_BITS-1:0] e_slot;
+  slot_state_t                 opened;
+  slot_state_t                 next_state;
+  decision_t                   old_decision;
+  decision_t                   new_decision;
+
+  assign e_mag      = e_point.mag;
+  assign e_prev_mag = e_history[0];
+  assign e_slot     = e_point.slot[SLOT_BITS-1:0];
+  logic [HIST-1:0][MAG_W-1:0] e_below_row;  // the point after each history entry
+  assign e_below_row = {e_history[HIST-2:0], e_mag};
+
+  always_comb begin
+    e_above_mag = '0;
+    e_below_mag = '0;
+    for (int index = 0; index < HIST; index++) begin
+      if (e_edge_onehot[index]) begin
+        e_above_mag = e_above_mag | e_history[index];
+        e_below_mag = e_below_mag | e_below_row[index];
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the window fields of the slot state make a decision
+  function automatic decision_t make_decision(slot_state_t window, logic [SLOT_W-1:0] slot);
+    decision_t decision;
+    decision.freq           = window.cross_freq;
+    decision.step           = window.cross_step;
+    decision.slot           = slot;
+    decision.min_mag        = window.min_mag;
+    decision.left_max       = window.left_max;
+    decision.right_max      = window.right_max;
+    decision.frac_num       = -window.deriv_left;
+    decision.frac_den       = window.deriv_right - window.deriv_left;
+    decision.left_k         = window.left_k;
+    decision.left_num       = window.left_num;
+    decision.left_den       = window.left_den;
+    decision.right_r        = window.right_r;
+    decision.right_num      = window.right_num;
+    decision.right_den      = window.right_den;
+    decision.edge_candidate = window.short_left;
+    decision.unreliable     = window.unreliable;
+    return decision;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    opened             = e_state;
+    opened.open        = 1'b1;
+    opened.cross_freq  = e_point.freq - job.desc.step;
+    opened.cross_step  = e_point.step - 1'b1;
+    opened.deriv_left  = e_state.deriv_prev;
+    opened.deriv_right = e_point.deriv;
+    opened.min_mag     = e_min;
+    opened.left_max    = e_left_max;
+    opened.right_max   = e_mag;
+    opened.level       = e_level;
+    opened.left_k      = COUNT_W'(e_edge_index) + 1'b1;
+    opened.left_num    = e_above_mag - e_level;
+    opened.left_den    = (e_above_mag > e_below_mag) ? e_above_mag - e_below_mag : '0;
+    opened.right_found = e_mag >= e_level;
+    opened.right_r     = (e_mag >= e_level) ? '0 : COUNT_W'(1);
+    opened.right_num   = (e_mag >= e_level && e_level > e_prev_mag) ? e_level - e_prev_mag : '0;
+    opened.right_den   = (e_mag >= e_level && e_mag > e_prev_mag) ? e_mag - e_prev_mag : ONE_MAG;
+    opened.lag         = COUNT_W'(1);
+    opened.unreliable  = e_history_bad || e_bad;
+    opened.short_left  = (e_count != COUNT_W'(HIST)) || e_point.last;
+
+    old_decision       = make_decision(e_state, e_point.slot);
+    new_decision       = make_decision(opened, e_point.slot);
+
+    if (e_cross) begin
+      next_state = opened;
+    end else begin
+      next_state = e_state;
+    end
+    if (e_decide_old && !e_cross) begin
+      next_state.open = 1'b0;
+    end
+    next_state.armed      = e_armed && !e_point.last;
+    next_state.deriv_prev = e_point.deriv;
+    if (e_point.last) begin
+      next_state.open = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || job.start) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        state[slot].armed <= 1'b0;
+        state[slot].open  <= 1'b0;
+      end
+      history_count <= '0;
+    end else if (advance && e_valid) begin
+      state[e_slot] <= next_state;
+      if (e_point.last) begin
+        history_count[e_slot] <= '0;
+      end else if (history_count[e_slot] != COUNT_W'(HIST)) begin
+        history_count[e_slot] <= history_count[e_slot] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && e_valid) begin
+      history[e_slot]     <= {history[e_slot][HIST-2:0], e_mag};
+      history_bad[e_slot] <= {history_bad[e_slot][HIST-2:0], e_bad};
+    end
+  end
+
+  logic      f_valid;
+  logic      f_old;
+  logic      f_new;
+  logic      f_sweep_last;
+  decision_t f_old_decision;
+  decision_t f_new_decision;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      f_valid <= 1'b0;
+    end else if (advance) begin
+      f_valid <= e_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      f_old          <= e_decide_old;
+      f_new          <= e_cross && e_point.last;
+      f_sweep_last   <= e_point.sweep_last;
+      f_old_decision <= old_decision;
+      f_new_decision <= new_decision;
+    end
+  end
+
+  // STAGE G PROMINENCE TEST
+
+  logic old_pass;
+  logic new_pass;
+
+  assign old_pass = f_valid && f_old && (prominence_of(
+      f_old_decision.left_max, f_old_decision.right_max, f_old_decision.min_mag
+  ) >= job.cfg.prominence);
+  assign new_pass = f_valid && f_new && (prominence_of(
+      f_new_decision.left_max, f_new_decision.right_max, f_new_decision.min_mag
+  ) >= job.cfg.prominence);
+
+  // DECISION QUEUE
+  decision_t queue_head;
+  logic      queue_valid;
+  logic      queue_pop;
+
+  lr_dip_queue #(
+      .WIDTH($bits(decision_t)),
+      .DEPTH(DECISION_DEPTH)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .push_first (advance && (old_pass || new_pass)),
+      .first_data (old_pass ? f_old_decision : f_new_decision),
+      .push_second(advance && old_pass && new_pass),
+      .second_data(f_new_decision),
+      .out_valid  (queue_valid),
+      .out_ready  (queue_pop),
+      .out_data   (queue_head),
+      .count      (queue_count)
+  );
+
+  // CANDIDATE OUTPUT
+  logic cand_busy;
+
+  lr_dip_cand_out u_cand_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .start        (job.start),
+      .in_valid     (queue_valid),
+      .in_ready     (queue_pop),
+      .decision     (queue_head),
+      .cands        (cands),
+      .cand_overflow(err_events.cand_overflow),
+      .busy         (cand_busy)
+  );
+
+  // END OF SWEEP
+  logic end_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || job.start) begin
+      end_seen   <= 1'b0;
+      chain_done <= 1'b0;
+    end else begin
+      chain_done <= 1'b0;
+      if (advance && f_valid && f_sweep_last) begin
+        end_seen <= 1'b1;
+      end else if (end_seen && !queue_valid && !cand_busy && !f_valid) begin
+        end_seen   <= 1'b0;
+        chain_done <= 1'b1;
+      end
+    end
+  end
+
+endmodule
