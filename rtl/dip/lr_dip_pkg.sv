@@ -1,4 +1,4 @@
-// Types and helpers shared by the parts of the dip detector.
+// Types and functions shared by the parts of the dip detector.
 package lr_dip_pkg;
   import lr_pkg::*;
 

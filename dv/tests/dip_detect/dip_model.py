@@ -1,0 +1,327 @@
+"""Reference model of the derivative filter and the dip detector.
+
+The detection rules run in two arithmetics. The integer mode follows the
+fixed-point definitions in doc/dip_detect.rst and doc/deriv_filter.rst bit for
+bit. The float mode applies the same rules with exact Savitzky-Golay
+coefficients and real-valued levels and fractions.
+"""
+
+from dataclasses import dataclass, field
+
+MAG_MASK = (1 << 32) - 1
+FREQ_MASK = (1 << 32) - 1
+STEP_MASK = (1 << 10) - 1
+DERIV_MAX = (1 << 31) - 1
+DERIV_MIN = -(1 << 31)
+HISTORY = 32
+DECISION_LAG = 32
+MAX_CANDIDATES = 64
+FRAC_BITS = 16
+EDGE_FRAC_BITS = 4
+
+# point_flags_t, MSB first
+FLAG_ADC_OVER = 0x80
+FLAG_DAC_CLIP = 0x40
+FLAG_GAP = 0x20
+FLAG_UNLOCK = 0x10
+FLAG_CLAMP = 0x08
+FLAG_RETRIED = 0x04
+FLAG_FLAGGED = 0x02
+BAD_FLAGS = FLAG_ADC_OVER | FLAG_DAC_CLIP | FLAG_GAP | FLAG_UNLOCK | FLAG_CLAMP | FLAG_FLAGGED
+
+# cand_flags_t, MSB first
+CAND_EDGE = 0x80
+CAND_UNRELIABLE = 0x40
+
+
+@dataclass
+class Point:
+    """One point of the normalizer output as the filter sees it."""
+
+    slot: int
+    step: int
+    freq: int
+    mag: int
+    flags: int = 0
+    slot_pos: int = 0
+    last: bool = False
+    sweep_last: bool = False
+
+
+@dataclass
+class DerivPoint:
+    slot: int
+    step: int
+    freq: int
+    mag: int
+    deriv: float
+    flags: int
+    slot_pos: int
+    last: bool
+    sweep_last: bool
+
+
+@dataclass
+class Candidate:
+    slot: int
+    step: int
+    freq: int
+    frac: float  # integer sixteenth-bit code in integer mode, fraction in float mode
+    depth: float
+    prominence: float
+    width: float  # sixteenths of a step in integer mode, steps in float mode
+    flags: int
+
+    def position(self, integer):
+        """Crossing position in steps from step 0 of the slot."""
+        return self.step + (self.frac / (1 << FRAC_BITS) if integer else self.frac)
+
+
+def sg_coefficients(half_taps):
+    """Exact first-derivative Savitzky-Golay weights c_1..c_h (quadratic fit)."""
+    norm = 2 * sum(k * k for k in range(1, half_taps + 1))
+    return [k / norm for k in range(1, half_taps + 1)]
+
+
+def sg_coefficients_q15(half_taps):
+    return [int(round(c * (1 << 15))) for c in sg_coefficients(half_taps)]
+
+
+def _saturate_deriv(value):
+    return max(DERIV_MIN, min(DERIV_MAX, value))
+
+
+def derivative_stream(points, half_taps, coef_q15, step_word, integer=True):
+    """Derivative filter over an arrival-ordered point list, in output order."""
+    exact = sg_coefficients(half_taps)
+    seen = {}
+    out = []
+    for point in points:
+        window = seen.setdefault(point.slot, [])
+        window.append(point)
+        if len(window) >= 2 * half_taps + 1:
+            centre = window[-1 - half_taps]
+            if integer:
+                total = 0
+                for k in range(1, half_taps + 1):
+                    total += coef_q15[k - 1] * (window[-1 - half_taps + k].mag - window[-1 - half_taps - k].mag)
+                deriv = _saturate_deriv(total >> 15)
+            else:
+                deriv = 0.0
+                for k in range(1, half_taps + 1):
+                    deriv += exact[k - 1] * (window[-1 - half_taps + k].mag - window[-1 - half_taps - k].mag)
+            out.append(
+                DerivPoint(
+                    slot=point.slot,
+                    step=(point.step - half_taps) & STEP_MASK,
+                    freq=(point.freq - half_taps * step_word) & FREQ_MASK,
+                    mag=centre.mag,
+                    deriv=deriv,
+                    flags=centre.flags,
+                    slot_pos=point.slot_pos,
+                    last=point.last,
+                    sweep_last=point.sweep_last,
+                )
+            )
+            del window[0]
+        elif point.last:
+            # A slot too short for one centre still ends with a marker point.
+            out.append(
+                DerivPoint(
+                    slot=point.slot,
+                    step=point.step,
+                    freq=point.freq,
+                    mag=point.mag,
+                    deriv=0,
+                    flags=point.flags,
+                    slot_pos=point.slot_pos,
+                    last=True,
+                    sweep_last=point.sweep_last,
+                )
+            )
+        if point.last:
+            seen[point.slot] = []
+    return out
+
+
+def _fraction(numerator, denominator, bits, integer):
+    if integer:
+        if numerator >= denominator:
+            return (1 << bits) - 1
+        return (numerator << bits) // denominator
+    if denominator <= 0 or numerator >= denominator:
+        return 1.0
+    return max(0.0, numerator / denominator)
+
+
+@dataclass
+class _Window:
+    freq: int
+    step: int
+    slot: int
+    deriv_left: float
+    deriv_right: float
+    min_mag: float
+    left_max: float
+    right_max: float
+    level: float
+    left_k: int
+    left_num: float
+    left_den: float
+    right_found: bool
+    right_r: int
+    right_num: float
+    right_den: float
+    lag: int
+    unreliable: bool
+    edge: bool
+
+
+@dataclass
+class _Slot:
+    armed: bool = False
+    window: _Window = None
+    deriv_prev: float = 0
+    history: list = field(default_factory=list)  # (mag, bad), newest first
+
+
+class DipDetector:
+    """Dip detection rules on a derivative stream, in either arithmetic."""
+
+    def __init__(self, hysteresis, prominence, step_word, integer=True):
+        self.hysteresis = hysteresis
+        self.prominence = prominence
+        self.step_word = step_word
+        self.integer = integer
+        self.slots = {}
+        self.decisions = []
+        self.candidates = []
+        self.overflow = 0
+
+    def _half(self, value):
+        return value >> 1 if self.integer else value / 2
+
+    def run(self, stream):
+        for point in stream:
+            self.push(point)
+        return self.candidates
+
+    def push(self, point):
+        slot = self.slots.setdefault(point.slot, _Slot())
+        bad = bool(point.flags & BAD_FLAGS)
+        mag = point.mag
+        deriv = point.deriv
+        have_prev = len(slot.history) > 0
+        prev_mag = slot.history[0][0] if have_prev else 0
+        cross = slot.armed and have_prev and slot.deriv_prev < 0 and deriv >= 0
+        armed_next = (not cross) and (slot.armed or deriv < -self.hysteresis)
+        decided = []
+
+        # Open window takes this point
+        window = slot.window
+        if window is not None:
+            window.right_max = max(window.right_max, mag)
+            window.unreliable = window.unreliable or bad
+            lag = window.lag + 1
+            if not window.right_found and mag >= window.level:
+                window.right_found = True
+                window.right_r = window.lag
+                window.right_num = window.level - prev_mag
+                window.right_den = mag - prev_mag
+            elif not window.right_found:
+                window.right_r = lag
+                window.right_num = 0
+                window.right_den = 1
+            window.lag = lag
+            if point.last and not cross and lag != DECISION_LAG:
+                window.edge = True
+            if lag == DECISION_LAG or cross or point.last:
+                decided.append(window)
+                slot.window = None
+
+        # New crossing
+        if cross:
+            valid = slot.history[:HISTORY]
+            min_mag = min(prev_mag, mag)
+            left_max = max(entry[0] for entry in valid)
+            level = self._half(left_max + min_mag)
+            index = next(i for i, entry in enumerate(valid) if entry[0] >= level)
+            above = valid[index][0]
+            below = mag if index == 0 else valid[index - 1][0]
+            found = mag >= level
+            opened = _Window(
+                freq=(point.freq - self.step_word) & FREQ_MASK,
+                step=(point.step - 1) & STEP_MASK,
+                slot=point.slot,
+                deriv_left=slot.deriv_prev,
+                deriv_right=deriv,
+                min_mag=min_mag,
+                left_max=left_max,
+                right_max=mag,
+                level=level,
+                left_k=index + 1,
+                left_num=above - level,
+                left_den=above - below if above > below else 0,
+                right_found=found,
+                right_r=0 if found else 1,
+                right_num=level - prev_mag if (found and level > prev_mag) else 0,
+                right_den=mag - prev_mag if (found and mag > prev_mag) else 1,
+                lag=1,
+                unreliable=any(entry[1] for entry in valid) or bad,
+                edge=len(valid) != HISTORY or point.last,
+            )
+            if point.last:
+                decided.append(opened)
+            else:
+                slot.window = opened
+
+        slot.armed = armed_next and not point.last
+        slot.deriv_prev = deriv
+        slot.history.insert(0, (mag, bad))
+        del slot.history[HISTORY:]
+        if point.last:
+            slot.history = []
+            slot.window = None
+
+        for window in decided:
+            self._decide(window)
+
+    def _decide(self, window):
+        prominence = min(window.left_max, window.right_max) - window.min_mag
+        depth = self._half(window.left_max + window.right_max) - window.min_mag
+        self.decisions.append((window, prominence))
+        if prominence < self.prominence:
+            return
+        if len(self.candidates) >= MAX_CANDIDATES:
+            self.overflow += 1
+            return
+        integer = self.integer
+        frac = _fraction(-window.deriv_left, window.deriv_right - window.deriv_left, FRAC_BITS, integer)
+        left_frac = _fraction(window.left_num, window.left_den, EDGE_FRAC_BITS, integer)
+        right_frac = _fraction(window.right_num, window.right_den, EDGE_FRAC_BITS, integer)
+        if integer:
+            width = max(0, 16 * (window.right_r + window.left_k - 1) + right_frac - left_frac)
+        else:
+            width = max(0.0, window.right_r + window.left_k - 1 + right_frac - left_frac)
+        flags = (CAND_EDGE if window.edge else 0) | (CAND_UNRELIABLE if window.unreliable else 0)
+        self.candidates.append(
+            Candidate(
+                slot=window.slot,
+                step=window.step,
+                freq=window.freq,
+                frac=frac,
+                depth=depth,
+                prominence=prominence,
+                width=width,
+                flags=flags,
+            )
+        )
+
+
+def dip_record(candidate, tag):
+    """The four 64-bit words of a DIP record for an integer-mode candidate."""
+    header = (candidate.step << 48) | (candidate.slot << 24) | (tag << 16) | (4 << 8) | 0x02
+    word1 = (candidate.width << 48) | (candidate.frac << 32) | candidate.freq
+    word2 = (candidate.prominence << 32) | candidate.depth
+    word3 = (candidate.flags << 24) | (candidate.slot << 16) | candidate.step
+    return [header, word1, word2, word3]

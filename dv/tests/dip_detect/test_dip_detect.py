@@ -1,0 +1,676 @@
+import random
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from scipy.signal import find_peaks, savgol_filter
+
+from common.runner import run, simulator
+from dip_model import (
+    CAND_EDGE,
+    CAND_UNRELIABLE,
+    FLAG_ADC_OVER,
+    FLAG_CLAMP,
+    FLAG_DAC_CLIP,
+    FLAG_RETRIED,
+    FLAG_UNLOCK,
+    MAX_CANDIDATES,
+    DipDetector,
+    Point,
+    derivative_stream,
+    dip_record,
+    sg_coefficients,
+    sg_coefficients_q15,
+)
+from notch import FULL_SCALE, Notch, interleave, make_sweep, random_notch, random_sweep
+
+# Targets from the requirements
+FREQ_TOLERANCE_STEPS = 0.1
+FREQ_CASES_MIN = 0.95
+FOUND_MIN = 0.98
+FALSE_MAX = 0.01
+
+# Settings of the testbench, not targets
+MATCH_STEPS = 2.0  # a candidate within this distance of a true minimum finds it
+PEAK_AGREEMENT_MIN = 0.95
+HALF_TAPS = 4
+HYSTERESIS = int(0.01 * FULL_SCALE)
+PROMINENCE = int(0.2 * FULL_SCALE)
+NOISE_RANGE = (0.003, 0.03)
+START_WORD = 0x1234_5678
+STEP_WORD = 0x0001_0000
+
+
+class Layout:
+    """Packed struct layout, first field in the most significant bits."""
+
+    def __init__(self, fields):
+        self.fields = fields
+        self.width = sum(width for _, width in fields)
+
+    def pack(self, **values):
+        word = 0
+        for name, width in self.fields:
+            word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
+        return word
+
+    def unpack(self, word):
+        values = {}
+        for name, width in reversed(self.fields):
+            values[name] = word & ((1 << width) - 1)
+            word >>= width
+        return values
+
+
+NORM_POINT = Layout(
+    [
+        ("mant_i", 24),
+        ("mant_q", 24),
+        ("exp", 8),
+        ("flags", 8),
+        ("mag", 32),
+        ("slot", 4),
+        ("slot_pos", 4),
+        ("step", 10),
+        ("freq", 32),
+        ("last", 1),
+        ("sweep_last", 1),
+    ]
+)
+DERIV_POINT = Layout(
+    [
+        ("mag", 32),
+        ("deriv", 32),
+        ("flags", 8),
+        ("slot", 4),
+        ("slot_pos", 4),
+        ("step", 10),
+        ("freq", 32),
+        ("last", 1),
+        ("sweep_last", 1),
+        ("stitch", 1),
+    ]
+)
+CAND = Layout(
+    [
+        ("freq", 32),
+        ("frac", 16),
+        ("depth", 32),
+        ("prominence", 32),
+        ("width", 16),
+        ("step", 10),
+        ("slot", 4),
+        ("flags", 8),
+    ]
+)
+
+
+def signed32(value):
+    return value - (1 << 32) if value & (1 << 31) else value
+
+
+class Settings:
+    def __init__(self, half_taps=HALF_TAPS, hysteresis=HYSTERESIS, prominence=PROMINENCE, tag=0x5A):
+        self.half_taps = half_taps
+        self.coef = sg_coefficients_q15(half_taps)
+        self.hysteresis = hysteresis
+        self.prominence = prominence
+        self.tag = tag
+
+    def integer_model(self, points):
+        stream = derivative_stream(points, self.half_taps, self.coef, STEP_WORD, integer=True)
+        detector = DipDetector(self.hysteresis, self.prominence, STEP_WORD, integer=True)
+        detector.run(stream)
+        return stream, detector
+
+    def float_model(self, points):
+        stream = derivative_stream(points, self.half_taps, self.coef, STEP_WORD, integer=False)
+        detector = DipDetector(float(self.hysteresis), float(self.prominence), STEP_WORD, integer=False)
+        detector.run(stream)
+        return detector
+
+
+class JobResult:
+    def __init__(self):
+        self.derivs = []
+        self.cands = []
+        self.beats = []
+        self.overflow = 0
+        self.done_count = 0
+        self.cycles = 0
+        self.stalls = 0
+        self.late_outputs = 0
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.num_slots = int(dut.NUM_SLOTS.value)
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.job_start.value = 0
+        dut.job_active.value = 0
+        dut.job_halt.value = 0
+        dut.in_valid.value = 0
+        dut.in_data.value = 0
+        dut.rec_ready.value = 0
+        dut.desc_step.value = STEP_WORD
+        dut.desc_tag.value = 0
+        dut.sg_half_taps.value = HALF_TAPS
+        dut.sg_coef.value = 0
+        dut.hysteresis.value = 0
+        dut.prominence.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    def configure(self, settings):
+        dut = self.dut
+        coef = 0
+        for index, value in enumerate(settings.coef):
+            coef |= (value & 0xFFFF) << (16 * index)
+        dut.sg_half_taps.value = settings.half_taps
+        dut.sg_coef.value = coef
+        dut.hysteresis.value = settings.hysteresis
+        dut.prominence.value = settings.prominence
+        dut.desc_step.value = STEP_WORD
+        dut.desc_tag.value = settings.tag
+
+    async def run_job(
+        self,
+        points,
+        settings,
+        ready_chance=0.7,
+        gap_chance=0.1,
+        halt_after=None,
+        drain=64,
+        count_stalls=False,
+        ready_hold=0,
+    ):
+        """Stream the points through one job and collect every output."""
+        dut = self.dut
+        self.configure(settings)
+        result = JobResult()
+        words = [
+            NORM_POINT.pack(
+                flags=p.flags,
+                mag=p.mag,
+                slot=p.slot,
+                slot_pos=p.slot_pos,
+                step=p.step,
+                freq=p.freq,
+                last=p.last,
+                sweep_last=p.sweep_last,
+            )
+            for p in points
+        ]
+        dut.job_active.value = 1
+        dut.job_start.value = 1
+        await RisingEdge(dut.clk)
+        dut.job_start.value = 0
+
+        index = 0
+        presenting = False
+        limit = len(points) * 40 + 4000
+        after_done = None
+        halted_at = None
+        cycle = 0
+        while True:
+            cycle += 1
+            if cycle > limit:
+                raise AssertionError(f"job did not finish within {limit} cycles ({index} of {len(points)} points in)")
+            if halt_after is not None and halted_at is None and index >= halt_after:
+                halted_at = cycle
+                dut.job_halt.value = 1
+            elif halted_at is not None:
+                dut.job_halt.value = 0
+            if halted_at is None and not presenting and index < len(words) and self.rng.random() >= gap_chance:
+                presenting = True
+                dut.in_data.value = words[index]
+            dut.in_valid.value = int(presenting and halted_at is None)
+            dut.rec_ready.value = int(cycle > ready_hold and self.rng.random() < ready_chance)
+
+            await ReadOnly()
+            if count_stalls and not dut.u_detect.advance.value:
+                result.stalls += 1
+            if halted_at is not None and cycle - halted_at > 16:
+                moving = (dut.deriv_valid.value and dut.deriv_ready.value) or (dut.cand_valid.value and dut.cand_ready.value)
+                if moving or (dut.rec_valid.value and dut.rec_ready.value):
+                    result.late_outputs += 1
+            if presenting and halted_at is None and dut.in_ready.value:
+                index += 1
+                presenting = False
+            if dut.deriv_valid.value and dut.deriv_ready.value:
+                result.derivs.append(DERIV_POINT.unpack(int(dut.deriv_data.value)))
+            if dut.cand_valid.value and dut.cand_ready.value:
+                result.cands.append(CAND.unpack(int(dut.cand_data.value)))
+            if dut.rec_valid.value and dut.rec_ready.value:
+                beat = int(dut.rec_data.value)
+                result.beats.append((beat >> 1, beat & 1))
+            if dut.cand_overflow.value:
+                result.overflow += 1
+            if dut.chain_done.value:
+                result.done_count += 1
+                if after_done is None:
+                    after_done = cycle
+                    assert index == len(words), "chain_done before every point was taken"
+            await RisingEdge(dut.clk)
+            if after_done is not None and cycle - after_done >= drain:
+                break
+            if halted_at is not None and cycle - halted_at >= drain:
+                break
+        dut.in_valid.value = 0
+        dut.job_active.value = 0
+        await RisingEdge(dut.clk)
+        result.cycles = cycle
+        return result
+
+
+# CHECKS AGAINST THE INTEGER MODEL
+
+
+def check_exact(dut, points, settings, result):
+    stream, detector = settings.integer_model(points)
+    assert len(result.derivs) == len(stream), f"{len(result.derivs)} derivative points, model {len(stream)}"
+    for number, (got, want) in enumerate(zip(result.derivs, stream)):
+        expected = {
+            "mag": want.mag,
+            "deriv": want.deriv & 0xFFFFFFFF,
+            "flags": want.flags,
+            "slot": want.slot,
+            "slot_pos": want.slot_pos,
+            "step": want.step,
+            "freq": want.freq,
+            "last": int(want.last),
+            "sweep_last": int(want.sweep_last),
+            "stitch": 0,
+        }
+        assert got == expected, f"derivative point {number}: got {got}, model {expected}"
+
+    assert len(result.cands) == len(detector.candidates), (
+        f"{len(result.cands)} candidates, model {len(detector.candidates)}"
+    )
+    for number, (got, want) in enumerate(zip(result.cands, detector.candidates)):
+        expected = {
+            "freq": want.freq,
+            "frac": want.frac,
+            "depth": want.depth,
+            "prominence": want.prominence,
+            "width": want.width,
+            "step": want.step,
+            "slot": want.slot,
+            "flags": want.flags,
+        }
+        assert got == expected, f"candidate {number}: got {got}, model {expected}"
+
+    beats = []
+    for want in detector.candidates:
+        record = dip_record(want, settings.tag)
+        beats += [(word, int(position == 3)) for position, word in enumerate(record)]
+    assert result.beats == beats, "DIP records differ from the model's candidates"
+    assert result.overflow == detector.overflow, f"{result.overflow} overflow events, model {detector.overflow}"
+    assert result.done_count == 1, f"chain_done pulsed {result.done_count} times"
+    return stream, detector
+
+
+def check_savgol(points, settings, result):
+    """Derivative against SciPy's Savitzky-Golay filter, within the coefficient rounding bound."""
+    exact = sg_coefficients(settings.half_taps)
+    error = [abs(q / 32768 - c) for q, c in zip(settings.coef, exact)]
+    by_slot = {}
+    for point in points:
+        by_slot.setdefault(point.slot, []).append(point.mag)
+    worst = 0.0
+    checked = 0
+    for slot, mags in by_slot.items():
+        mags = np.array(mags, dtype=float)
+        h = settings.half_taps
+        if len(mags) < 2 * h + 1:
+            continue
+        reference = savgol_filter(mags, 2 * h + 1, 2, deriv=1)
+        got = [d for d in result.derivs if d["slot"] == slot]
+        assert len(got) == len(mags) - 2 * h
+        for offset, entry in enumerate(got):
+            centre = offset + h
+            diffs = [abs(mags[centre + k] - mags[centre - k]) for k in range(1, h + 1)]
+            bound = 1.0 + sum(e * d for e, d in zip(error, diffs)) + 1e-9 * abs(reference[centre])
+            deviation = abs(signed32(entry["deriv"]) - reference[centre])
+            assert deviation <= bound, (
+                f"slot {slot} centre {centre}: derivative {signed32(entry['deriv'])}, savgol {reference[centre]:.1f}"
+            )
+            worst = max(worst, deviation)
+            checked += 1
+    return checked, worst
+
+
+class Score:
+    """Accuracy and detection counts over seeded cases."""
+
+    def __init__(self):
+        self.cases = 0
+        self.cases_within = 0
+        self.dips = 0
+        self.found = 0
+        self.candidates = 0
+        self.false = 0
+        self.peak_checked = 0
+        self.peak_agree = 0
+
+    def add(self, sweeps, points_per_slot, settings, rtl_cands, float_cands):
+        for sweep in sweeps:
+            rtl = [c for c in rtl_cands if c["slot"] == sweep.slot]
+            model = [c for c in float_cands if c.slot == sweep.slot]
+            truth = [notch.minimum(points_per_slot)[0] for notch in sweep.notches]
+            positions = [c["step"] + c["frac"] / 65536 for c in rtl]
+
+            # Detection against the true minima
+            used = set()
+            for position in positions:
+                matches = [i for i, t in enumerate(truth) if abs(position - t) <= MATCH_STEPS and i not in used]
+                if matches:
+                    used.add(matches[0])
+                else:
+                    self.false += 1
+            self.candidates += len(positions)
+            self.dips += len(truth)
+            self.found += len(used)
+
+            # Frequency against the floating-point model, one case per resonator
+            for t in truth:
+                self.cases += 1
+                near_rtl = [p for p in positions if abs(p - t) <= MATCH_STEPS]
+                near_model = [c.position(False) for c in model if abs(c.position(False) - t) <= MATCH_STEPS]
+                if near_rtl and near_model and abs(near_rtl[0] - near_model[0]) <= FREQ_TOLERANCE_STEPS:
+                    self.cases_within += 1
+
+            # Dip positions against SciPy's peak finder on the raw magnitudes
+            peaks, _ = find_peaks(-sweep.mags.astype(float), prominence=settings.prominence)
+            for position in positions:
+                self.peak_checked += 1
+                if any(abs(position - peak) <= MATCH_STEPS for peak in peaks):
+                    self.peak_agree += 1
+
+    def report(self, log):
+        within = self.cases_within / max(1, self.cases)
+        found = self.found / max(1, self.dips)
+        false = self.false / max(1, self.candidates)
+        agree = self.peak_agree / max(1, self.peak_checked)
+        log.info(
+            "frequency within %.1f step of the float model: %d of %d cases (%.2f %%, target >= %.0f %%)",
+            FREQ_TOLERANCE_STEPS,
+            self.cases_within,
+            self.cases,
+            100 * within,
+            100 * FREQ_CASES_MIN,
+        )
+        log.info("dips found: %d of %d (%.2f %%, target >= %.0f %%)", self.found, self.dips, 100 * found, 100 * FOUND_MIN)
+        log.info(
+            "false detections: %d of %d candidates (%.2f %%, target <= %.0f %%)",
+            self.false,
+            self.candidates,
+            100 * false,
+            100 * FALSE_MAX,
+        )
+        log.info("candidates next to a find_peaks minimum: %d of %d (%.2f %%)", self.peak_agree, self.peak_checked, 100 * agree)
+        return within, found, false, agree
+
+
+def seeded(dut, name):
+    return sum(map(ord, name)) * 1000 + int(dut.NUM_SLOTS.value)
+
+
+# TESTS
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def seeded_notches(dut):
+    """Random notch sweeps on every slot, checked bit for bit and for the accuracy targets."""
+    bench = Bench(dut, seeded(dut, "seeded_notches"))
+    rng = np.random.default_rng(seeded(dut, "seeded_notches"))
+    await bench.reset()
+    settings = Settings()
+    score = Score()
+    jobs = 160 // bench.num_slots
+    derivs_checked = 0
+    worst = 0.0
+    for job in range(jobs):
+        points_per_slot = int(rng.integers(128, 513))
+        slots = list(range(bench.num_slots))
+        sweeps = [random_sweep(rng, slot, points_per_slot, float(rng.uniform(*NOISE_RANGE))) for slot in slots]
+        points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings, ready_chance=0.4 + 0.5 * (job % 2))
+        check_exact(dut, points, settings, result)
+        checked, deviation = check_savgol(points, settings, result)
+        derivs_checked += checked
+        worst = max(worst, deviation)
+        float_cands = settings.float_model(points).candidates
+        score.add(sweeps, points_per_slot, settings, result.cands, float_cands)
+        dut._log.info("job %d: %d points per slot, %d candidates, %d cycles", job, points_per_slot, len(result.cands), result.cycles)
+    dut._log.info("derivative points against savgol_filter: %d, largest deviation %.2f", derivs_checked, worst)
+    within, found, false, agree = score.report(dut._log)
+    assert within >= FREQ_CASES_MIN, "frequency accuracy target missed"
+    assert found >= FOUND_MIN, "detection target missed"
+    assert false <= FALSE_MAX, "false detection target missed"
+    assert agree >= PEAK_AGREEMENT_MIN, "dip positions disagree with find_peaks"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def close_resonances(dut):
+    """Two resonances closer than one step show as one dip."""
+    bench = Bench(dut, seeded(dut, "close_resonances"))
+    rng = np.random.default_rng(seeded(dut, "close_resonances"))
+    await bench.reset()
+    settings = Settings()
+    points_per_slot = 256
+    sweeps = []
+    for slot in range(bench.num_slots):
+        centre = float(rng.uniform(60, 190))
+        first = random_notch(rng, centre)
+        second = random_notch(rng, centre + float(rng.uniform(0.1, 0.9)))
+        sweeps.append(make_sweep(rng, slot, points_per_slot, [first, second], 0.01))
+    points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+    result = await bench.run_job(points, settings)
+    check_exact(dut, points, settings, result)
+    for sweep in sweeps:
+        near = [
+            c
+            for c in result.cands
+            if c["slot"] == sweep.slot and abs(c["step"] + c["frac"] / 65536 - sweep.notches[0].centre) <= 3
+        ]
+        assert len(near) == 1, f"slot {sweep.slot}: {len(near)} candidates for a pair closer than one step"
+    dut._log.info("%d close pairs, one candidate each", len(sweeps))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def edge_dips(dut):
+    """Dips in the first and last 32 points are reported as edge candidates."""
+    bench = Bench(dut, seeded(dut, "edge_dips"))
+    rng = np.random.default_rng(seeded(dut, "edge_dips"))
+    await bench.reset()
+    settings = Settings()
+    points_per_slot = int(rng.integers(128, 300))
+    sweeps = []
+    for slot in range(bench.num_slots):
+        if slot % 2 == 0:
+            centre = float(rng.uniform(12, 28))
+        else:
+            centre = float(rng.uniform(points_per_slot - 28, points_per_slot - 8))
+        sweeps.append(make_sweep(rng, slot, points_per_slot, [random_notch(rng, centre)], 0.01))
+    points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+    result = await bench.run_job(points, settings)
+    check_exact(dut, points, settings, result)
+    for sweep in sweeps:
+        centre = sweep.notches[0].minimum(points_per_slot)[0]
+        near = [c for c in result.cands if c["slot"] == sweep.slot and abs(c["step"] + c["frac"] / 65536 - centre) <= 2]
+        assert len(near) == 1, f"slot {sweep.slot}: dip at {centre:.1f} gave {len(near)} candidates"
+        assert near[0]["flags"] & CAND_EDGE, f"slot {sweep.slot}: dip at {centre:.1f} not flagged as an edge candidate"
+    dut._log.info("%d edge dips found and flagged", len(sweeps))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def candidate_overflow(dut):
+    """More than 64 accepted dips: the first 64 are sent, the rest counted, under heavy backpressure."""
+    bench = Bench(dut, seeded(dut, "candidate_overflow"))
+    rng = np.random.default_rng(seeded(dut, "candidate_overflow"))
+    await bench.reset()
+    settings = Settings()
+    points_per_slot = 512
+    per_slot = 96 // bench.num_slots + 1
+    sweeps = []
+    for slot in range(bench.num_slots):
+        centres = [40 + index * (points_per_slot - 80) / max(1, per_slot - 1) for index in range(per_slot)]
+        sweeps.append(make_sweep(rng, slot, points_per_slot, [random_notch(rng, c) for c in centres], 0.005))
+    points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+    result = await bench.run_job(points, settings, ready_chance=0.05)
+    _, detector = check_exact(dut, points, settings, result)
+    assert len(result.cands) == MAX_CANDIDATES
+    assert result.overflow > 0 and result.overflow == len(detector.decisions) - MAX_CANDIDATES - sum(
+        1 for _, prominence in detector.decisions if prominence < settings.prominence
+    )
+    dut._log.info("%d candidates sent, %d counted as overflow", len(result.cands), result.overflow)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def stalls_single_tone(dut):
+    """Dense dips on one or two slots while the record output crawls, so the detector stalls."""
+    bench = Bench(dut, seeded(dut, "stalls_single_tone"))
+    rng = np.random.default_rng(seeded(dut, "stalls_single_tone"))
+    await bench.reset()
+    settings = Settings()
+    points_per_slot = 400
+    # Gaps between the points of a row leave one slot's point inside the
+    # pipeline when another slot's decision starts a stall.
+    for slots, gap_chance, ready_chance, hold in ((1, 0.0, 0.3, 20), (2, 0.8, 0.006, 0), (3, 0.8, 0.006, 0)):
+        sweeps = []
+        for slot in range(slots):
+            centres = [20 + index * 18 + float(rng.uniform(-2, 2)) for index in range(20)]
+            notches = [random_notch(rng, c) for c in centres]
+            for notch in notches:
+                notch.points_per_linewidth = float(rng.uniform(2.5, 4.0))
+            sweeps.append(make_sweep(rng, bench.num_slots - 1 - slot, points_per_slot, notches, 0.005))
+        points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(
+            points,
+            settings,
+            ready_chance=ready_chance,
+            gap_chance=gap_chance,
+            count_stalls=True,
+            ready_hold=points_per_slot * hold,
+        )
+        check_exact(dut, points, settings, result)
+        dut._log.info("%d slots: %d candidates, %d stall cycles", slots, len(result.cands), result.stalls)
+        assert result.stalls > 0, "the detector never stalled"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def flagged_points(dut):
+    """A clipped, clamped or unlocked point in a dip's window makes the candidate unreliable."""
+    bench = Bench(dut, seeded(dut, "flagged_points"))
+    rng = np.random.default_rng(seeded(dut, "flagged_points"))
+    await bench.reset()
+    settings = Settings()
+    points_per_slot = 200
+    kinds = [FLAG_DAC_CLIP, FLAG_ADC_OVER, FLAG_CLAMP, FLAG_UNLOCK, FLAG_RETRIED, 0]
+    sweeps = []
+    expect = {}
+    for slot in range(bench.num_slots):
+        centre = float(rng.uniform(80, 120))
+        sweep = make_sweep(rng, slot, points_per_slot, [random_notch(rng, centre)], 0.01)
+        kind = kinds[slot % len(kinds)]
+        if kind:
+            sweep.flags[int(centre) + int(rng.integers(-10, 11))] = kind
+        expect[slot] = kind not in (0, FLAG_RETRIED)
+        sweeps.append(sweep)
+    points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+    result = await bench.run_job(points, settings)
+    check_exact(dut, points, settings, result)
+    for sweep in sweeps:
+        cands = [c for c in result.cands if c["slot"] == sweep.slot]
+        assert len(cands) == 1, f"slot {sweep.slot}: {len(cands)} candidates"
+        unreliable = bool(cands[0]["flags"] & CAND_UNRELIABLE)
+        assert unreliable == expect[sweep.slot], f"slot {sweep.slot}: unreliable {unreliable}"
+    dut._log.info("unreliable flags match on %d slots", len(sweeps))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def halt_and_restart(dut):
+    """A halt drops the sweep; the next job runs as if nothing happened."""
+    bench = Bench(dut, seeded(dut, "halt_and_restart"))
+    rng = np.random.default_rng(seeded(dut, "halt_and_restart"))
+    await bench.reset()
+    settings = Settings()
+    points_per_slot = 160
+    sweeps = [random_sweep(rng, slot, points_per_slot, 0.01) for slot in range(bench.num_slots)]
+    points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+    result = await bench.run_job(points, settings, ready_chance=0.2, halt_after=len(points) // 2, drain=40)
+    assert result.done_count == 0, "chain_done after a halt"
+    assert result.late_outputs == 0, f"{result.late_outputs} transfers more than 16 cycles after the halt"
+
+    sweeps = [random_sweep(rng, slot, points_per_slot, 0.01) for slot in range(bench.num_slots)]
+    points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+    result = await bench.run_job(points, settings)
+    check_exact(dut, points, settings, result)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def short_and_single_slot(dut):
+    """A single-tone sweep, then slots with fewer points than one filter window."""
+    bench = Bench(dut, seeded(dut, "short_and_single_slot"))
+    rng = np.random.default_rng(seeded(dut, "short_and_single_slot"))
+    await bench.reset()
+    for half_taps in (2, 7):
+        settings = Settings(half_taps=half_taps)
+        sweep = random_sweep(rng, bench.num_slots - 1, 300, 0.01)
+        points = interleave([sweep], 300, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings, ready_chance=0.5)
+        check_exact(dut, points, settings, result)
+
+    settings = Settings(half_taps=3)
+    sweeps = [random_sweep(rng, slot, 6, 0.01, margin=2, spacing=1) for slot in range(2)]
+    points = interleave(sweeps, 6, START_WORD, STEP_WORD)
+    result = await bench.run_job(points, settings)
+    check_exact(dut, points, settings, result)
+    assert len(result.derivs) == 2 and all(d["deriv"] == 0 for d in result.derivs)
+
+
+@pytest.mark.parametrize("small_build", [0, 1])
+def test_dip_detect(small_build):
+    run(
+        toplevel="lr_dip_chain_tb",
+        sources=[
+            "rtl/pkg/lr_pkg.sv",
+            "rtl/if/lr_job_if.sv",
+            "rtl/if/lr_stream_if.sv",
+            "rtl/if/lr_err_event_if.sv",
+            "rtl/common/lr_pacer.sv",
+            "rtl/common/lr_fifo.sv",
+            "rtl/dip/lr_dip_pkg.sv",
+            "rtl/dip/lr_dip_divider.sv",
+            "rtl/dip/lr_dip_queue.sv",
+            "rtl/dip/lr_deriv_filter.sv",
+            "rtl/dip/lr_dip_cand_out.sv",
+            "rtl/dip/lr_dip_detect.sv",
+            "rtl/dip/lr_cand_record.sv",
+            "dv/tests/dip_detect/lr_dip_chain_tb.sv",
+            "rtl/checkers/lr_pacer_checker.sv",
+            "rtl/checkers/lr_fifo_checker.sv",
+            "rtl/checkers/lr_deriv_filter_checker.sv",
+            "rtl/checkers/lr_dip_detect_checker.sv",
+            "rtl/checkers/lr_dip_cand_out_checker.sv",
+            "rtl/checkers/lr_cand_record_checker.sv",
+        ],
+        test_module="test_dip_detect",
+        parameters={"NUM_SLOTS": 8 if small_build else 16},
+        # The job interface has a member named like a C function (abort), and
+        # the common checkers give their reset flag a start value beside its
+        # clocked update.
+        extra_args=["-Wno-SYMRSVDWORD", "-Wno-MULTIDRIVEN"] if simulator() == "verilator" else [],
+        timeout=1800.0,
+    )
