@@ -1,0 +1,132 @@
+Derivative filter
+=================
+
+``lr_deriv_filter`` turns each slot's magnitude sequence from the normalizer
+into a Savitzky-Golay first derivative for the dip detector. Points of several
+slots arrive interleaved, step major, so the filter keeps the recent taps of
+every slot in flops and works on one point per cycle. Each point that
+completes a window produces one output point for the window's centre.
+
+Numeric definition
+------------------
+
+Let ``m[0..P-1]`` be the magnitudes of one slot in arrival order and ``h``
+the half width, taken from ``cfg.sg_half_taps``. Values below 2 are used as 2
+and values above 7 as 7. For every centre ``n`` with ``h <= n <= P-1-h``::
+
+   d[n] = saturate32( floor( sum_{k=1..h} c_k * (m[n+k] - m[n-k]) / 2^15 ) )
+
+The coefficients ``c_k`` are signed Q1.15 values from ``cfg.sg_coef[k-1]``.
+The magnitude differences are taken at 33 bits, the sum at full width, and
+the shift is arithmetic, so the division rounds towards minus infinity.
+Saturation clips to the signed 32-bit range.
+
+The point for centre ``n`` is emitted when ``m[n+h]`` arrives. It carries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``mag``, ``flags``
+     - magnitude and point flags of the centre point
+   * - ``deriv``
+     - ``d[n]``
+   * - ``step``
+     - step index of the newest point minus ``h`` (modulo 2^10)
+   * - ``freq``
+     - frequency word of the newest point minus ``h * desc.step`` (modulo 2^32)
+   * - ``slot``, ``slot_pos``
+     - those of the newest point
+   * - ``last``, ``sweep_last``
+     - those of the newest point, so ``last`` marks the slot's last centre
+   * - ``stitch``
+     - always 0 (no stitch pass is built)
+
+A slot that ends with fewer than ``2h+1`` points cannot form a centre. Its
+last point then produces one end marker with ``deriv = 0`` and the newest
+point's own magnitude, flags, step and frequency, so the detector still sees
+the slot's end and the sweep's end.
+
+The quadratic-fit first-derivative weights are ``c_k = k / (2 * sum j^2)``.
+In Q1.15 they are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - ``h``
+     - taps
+     - ``c_1`` to ``c_h``
+   * - 2
+     - 5
+     - 3277, 6554
+   * - 3
+     - 7
+     - 1170, 2341, 3511
+   * - 4
+     - 9
+     - 546, 1092, 1638, 2185
+   * - 5
+     - 11
+     - 298, 596, 894, 1192, 1489
+   * - 6
+     - 13
+     - 180, 360, 540, 720, 900, 1080
+   * - 7
+     - 15
+     - 117, 234, 351, 468, 585, 702, 819
+
+Structure
+---------
+
+- An ``lr_pacer`` at the input keeps points of one slot at least 32 cycles
+  apart, so the per-slot tap update never meets an older point of the same
+  slot in the pipeline.
+- Each slot has 14 taps of magnitude and flags in flops, plus a count of the
+  points seen, saturating at ``2h``. Both are read in parallel when a point
+  is accepted. The count is cleared at ``job.start`` and after the slot's
+  last point.
+- The pipeline has seven register stages: tap capture, differences, two
+  product stages (33 x 16 bits, so the multiply has two register stages
+  after it), and a three-level adder tree with one adder per stage. The
+  shift and saturation feed an 8-entry output queue.
+- The pipeline never stalls. Every point that will produce an output takes
+  one credit of the output queue when it is accepted and returns it when
+  its output leaves the queue, so input ready falls when eight outputs are
+  in flight or queued.
+
+The output appears 8 cycles after the point that completes the window is
+accepted, when the queue is empty. Because a credit is held for nine cycles,
+the filter sustains eight points in nine cycles. The input rule of at most
+one point per slot every 32 cycles is the tighter limit in practice.
+
+Errors and flush
+----------------
+
+``job.halt`` clears the pacer, the pipeline valids, the credit count and the
+output queue in the cycle after it is seen. The tap counts are cleared by
+``job.start``, so a halted sweep leaves nothing for the next job. The filter
+takes points only while ``job.active`` is high.
+
+Not built yet
+-------------
+
+The 64-point head window per slot and the comb stitch pass are not built.
+In a comb search, a dip that spans the boundary between two sub-bands is
+therefore seen in two halves, one at the end of sub-band ``k`` and one at
+the start of sub-band ``k+1``, and the ``stitch`` field stays 0.
+
+Verification
+------------
+
+The derivative filter is tested chained with the dip detector (see
+:doc:`dip_detect`). Every derivative point is compared bit for bit with a
+Python model of the definition above, and every interior value is also
+compared with SciPy's ``savgol_filter`` (window ``2h+1``, quadratic,
+``deriv=1``). The allowed difference from SciPy is one count for the floor
+plus the coefficient rounding error times the magnitude differences. In the
+seeded run 57,552 points (16 slots) and 55,496 points (8 slots) stayed
+within that bound. The largest difference was 176 counts on magnitudes near
+2^24.

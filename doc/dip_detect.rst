@@ -1,0 +1,292 @@
+Dip detector
+============
+
+``lr_dip_detect`` finds resonance dips in each slot's derivative stream and
+sends one candidate per accepted dip. It arms when the derivative falls
+clearly below zero, opens a window at the next negative-to-positive zero
+crossing, and decides the window 32 points later. The decision measures
+depth, prominence and half-depth width, interpolates the crossing to a
+sixteenth-bit fraction of a step, and keeps the candidate if its prominence
+passes ``cfg.prominence``. ``lr_cand_record`` formats each candidate as a DIP
+record for the report ring.
+
+All rules below work on one slot at a time, on the points of that slot in
+arrival order. Magnitudes ``m`` are unsigned 32-bit and derivatives ``d``
+signed 32-bit, as the derivative filter delivers them. Point ``i`` is the
+point being processed and ``i-1`` the slot's previous point.
+
+Arming and crossing
+-------------------
+
+- The slot arms at a point with ``d[i] < -H``, where ``H`` is
+  ``cfg.hysteresis`` read as unsigned.
+- An armed slot has a crossing at point ``c`` when ``d[c-1] < 0`` and
+  ``d[c] >= 0``. The first point of a slot's data never crosses.
+- A crossing disarms the slot. The next crossing needs a new arming.
+
+Window and decision
+-------------------
+
+A crossing opens a window that starts at point ``c``. Every later point of
+the slot joins the window until the window is decided, which happens at the
+first of these points:
+
+- the 32nd window point (``c+31``), the normal decision,
+- a point with a new crossing, which then opens its own window,
+- the slot's last point (``last``).
+
+The deciding point is part of the window. A crossing found at the slot's
+last point is decided at once, with a window of that one point, after the
+window it closed.
+
+Levels
+------
+
+When the window opens, the detector uses the slot's history, which holds the
+magnitudes of up to 32 points before ``c`` (fewer at the start of the data).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Quantity
+     - Rule
+   * - ``min``
+     - ``min(m[c-1], m[c])``
+   * - ``left_max``
+     - largest magnitude in the history
+   * - ``level``
+     - ``floor((left_max + min) / 2)``, the half-depth level
+   * - ``right_max``
+     - largest magnitude of the window points, updated as they arrive
+   * - ``depth``
+     - ``floor((left_max + right_max) / 2) - min``, set at the decision
+   * - ``prominence``
+     - ``min(left_max, right_max) - min``, set at the decision
+
+The candidate is accepted when ``prominence >= cfg.prominence`` (unsigned).
+
+The half-depth level is taken from the left shoulder only, because the right
+shoulder is not known until the decision, while the level is needed as soon
+as the window opens to follow the right edge point by point.
+
+Half-depth width
+----------------
+
+Both edges of the dip are found where the magnitude crosses ``level``, with
+a linear interpolation to a sixteenth of a step.
+
+- Left edge. Search the history from the newest entry (``c-1``) backwards
+  for the first point ``a`` with ``m[a] >= level``. The point ``b = a+1``
+  after it is ``c`` itself when ``a = c-1``. The left edge lies at
+  ``a + fl`` with ``fl = q4(m[a] - level, m[a] - m[b])``, or
+  ``q4(m[a] - level, 0)`` when ``m[b] >= m[a]``. Such an ``a`` always exists,
+  because ``left_max`` is in the history and ``left_max >= level``. We write
+  ``k = c - a`` (1 to 32).
+- Right edge. The first window point ``j`` with ``m[j] >= level`` marks it.
+  The right edge lies at ``(j-1) + fr`` with
+  ``fr = q4(level - m[j-1], m[j] - m[j-1])``, and ``r = j - c`` (0 to 31).
+  For ``j = c`` the numerator is taken as 0 when ``level <= m[c-1]`` and the
+  divisor as 1 when ``m[c] <= m[c-1]``. When no window point reaches the
+  level, the right edge is the last window point, that is
+  ``r`` is the window length and ``fr = 0``.
+- Width in sixteenths of a step:
+  ``width = max(0, 16*(r + k - 1) + fr - fl)``.
+
+Here ``q4(x, y)`` is ``floor(16 * x / y)`` for ``x < y``, and 15 when
+``x >= y`` (a zero divisor included).
+
+Crossing fraction and frequency
+-------------------------------
+
+The crossing is interpolated between points ``c-1`` and ``c``::
+
+   frac = q16(-d[c-1], d[c] - d[c-1])
+
+with ``q16(x, y)`` equal to ``floor(65536 * x / y)`` for ``x < y`` and 65535
+otherwise, so ``frac`` is 65535 when ``d[c] = 0``. The candidate's frequency
+word is that of point ``c-1``, computed as ``freq[c] - desc.step``, and its
+step index is ``step[c] - 1``. The dip frequency is
+``freq + frac * desc.step / 65536``.
+
+Flags
+-----
+
+- ``unreliable`` is set when any point of the history at the crossing, or any
+  window point, carries ``adc_over``, ``dac_clip``, ``gap``, ``unlock``,
+  ``clamp`` or ``flagged``. A ``retried`` point alone does not make a
+  candidate unreliable.
+- ``edge_candidate`` is set when the history held fewer than 32 points at
+  the crossing, or when the window was decided by the slot's last point
+  before it reached 32 points (and not by a new crossing).
+- ``stitched``, ``merged``, ``extra`` and ``missing`` stay 0. The last three
+  belong to the bin assigner.
+
+Candidate limit
+---------------
+
+The first 64 accepted candidates of a job are sent. Each further accepted
+candidate is dropped and pulses ``err_events.cand_overflow`` for one cycle,
+for the error monitor to count. The count restarts at ``job.start``.
+Rejected windows (prominence too small) count for nothing.
+
+Candidate and record
+--------------------
+
+Candidates leave as ``cand_t`` on the ``cands`` stream, in the order their
+windows were decided. ``lr_cand_record`` turns each one into a four-word DIP
+record and takes the candidate only with the record's last word, so a
+candidate that has left the detector is always a whole record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Word
+     - Contents
+   * - header
+     - ``kind = REC_DIP``, ``length = 4``, ``tag = desc.tag``,
+       ``aux = slot``, ``info = step``, ``seq = 0``
+   * - 1
+     - ``width`` [63:48], ``frac`` [47:32], ``freq`` [31:0]
+   * - 2
+     - ``prominence`` [63:32], ``depth`` [31:0]
+   * - 3
+     - candidate flags [31:24], ``slot`` [19:16], ``step`` [9:0], other bits 0
+
+Structure and timing
+--------------------
+
+- An ``lr_pacer`` at the input keeps points of one slot at least 32 cycles
+  apart.
+- Per slot the detector holds its state (arming, previous derivative and the
+  open window, about 400 bits) and a 32-entry history of magnitudes and bad
+  flags, all in flops. The history is read in parallel: a balanced maximum
+  tree for ``left_max`` and 32 comparators against ``level`` whose lowest set
+  bit marks the left edge.
+- The point pipeline has six stages (input, slot read, window update and
+  maximum tree, level, edge search, slot write) and a seventh for the
+  prominence test. It reads a slot's state in its second stage and writes it
+  in its sixth.
+- Decided windows go into a 4-entry decision queue that can take two
+  entries in one cycle. The point pipeline moves only while the queue has
+  room for two, so a slow record output stalls the detector and then its
+  input, and nothing is lost.
+- A stall stretches the time between the read and the write of a slot in
+  cycles but not in stages, so the pacer's spacing is not enough. The input
+  is also held while an older point of the same slot is in the pipeline.
+- ``lr_dip_cand_out`` takes one decision per cycle. It forms depth and
+  prominence, applies the limit, and runs three pipelined restoring
+  dividers (16 quotient bits for ``frac``, 4 for each edge) with one request
+  per cycle. Candidate bodies wait in a 4-entry queue, and the quotients
+  arrive 17 cycles after the request.
+- ``chain_done`` pulses once after the point with ``sweep_last`` has been
+  processed and every candidate it caused has been taken by the record
+  formatter.
+
+The detector sustains one point per cycle while the decision queue has room.
+
+Errors and flush
+----------------
+
+``job.halt`` clears the pacer, the pipeline, the decision queue, the
+dividers and the output queues in the cycle after it is seen. The slot states
+and the candidate count are cleared by ``job.start``. A halted job never gets
+``chain_done``.
+
+What the rules do not cover
+---------------------------
+
+- A dip in the first ``h`` points of a slot is not seen, because the filter
+  gives no derivative there, so the slot cannot arm before it.
+- A dip whose minimum lies beyond the slot's last point never crosses zero
+  and gives no candidate.
+- Two resonances closer than about the filter's half width give one
+  crossing and one candidate.
+
+Not built yet
+-------------
+
+The comb stitch pass is not built. Each comb sub-band is detected on its own
+data, no candidate is suppressed in the first 32 points of a sub-band, and
+``stitched`` stays 0. A dip on the boundary between two sub-bands can give
+an edge candidate on each side, or none.
+
+Verification
+------------
+
+The testbench (``dv/tests/dip_detect``) chains the derivative filter, the
+detector and the record formatter and drives them with seeded sweeps of
+notch resonators::
+
+   S21 = 1 - (Ql/Qc) e^{j phi} / (1 + 2j Ql (f - f0) / f0)
+
+with loaded Q from 5,000 to 50,000, ``Ql/Qc`` from 0.5 to 0.95, ``phi``
+within +-0.3 rad, every dip at least 6 dB deep, 2.5 to 8 points per
+linewidth, gain 0.4 to 1 and complex Gaussian noise of 0.003 to 0.03 rms per
+quadrature. Sweeps have 128 to 512 points, every slot its own sweep, rows
+interleaved as in a comb. The settings are ``h = 4``, a hysteresis of 0.01 and
+a prominence of 0.2 of full scale.
+
+Every run checks the derivative points, candidates, DIP records, overflow
+pulses and ``chain_done`` bit for bit against an integer Python model of the
+rules above. A floating-point model applies the same rules with exact
+Savitzky-Golay weights, real-valued levels and unquantized fractions. A
+candidate finds a dip when it lies within 2 steps of the true minimum of
+``|S21|``. The noise gives a depth-to-noise ratio of 24 dB or more, so every
+generated dip is more than 3 dB above the noise. SciPy's ``savgol_filter``
+checks the derivative and ``find_peaks`` (same prominence) the dip positions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Measure (seeded run)
+     - Target
+     - 16 slots
+     - 8 slots
+     - Result
+   * - frequency within 0.1 step of the float model
+     - >= 95 %
+     - 313 of 313
+     - 309 of 309
+     - met
+   * - dips found
+     - >= 98 %
+     - 313 of 313
+     - 309 of 309
+     - met
+   * - false detections
+     - <= 1 %
+     - 0 of 313
+     - 0 of 309
+     - met
+   * - candidates next to a ``find_peaks`` minimum
+     - >= 95 %
+     - 313 of 313
+     - 309 of 309
+     - met
+
+Directed cases, each checked bit for bit as above:
+
+- two resonances less than one step apart give exactly one candidate,
+- dips 12 to 28 points after the start or 8 to 28 points before the end
+  are found and flagged as edge candidates,
+- more than 64 dips: 64 candidates sent, the rest pulse the overflow event
+  (48 and 39 in the two builds),
+- a clipped, overrange, clamped or unlocked point within 10 points of the
+  dip makes the candidate unreliable, a retried point does not,
+- record output held back until the detector stalls, on one, two and three
+  slots with gaps in the input (3,000 to 26,000 stall cycles per sweep),
+- a halt in mid-sweep (no transfer more than 16 cycles after it, no
+  ``chain_done``) followed by a clean job,
+- single-slot sweeps with ``h = 2`` and ``h = 7``, and slots shorter than
+  one filter window.
+
+Random record back-pressure runs in every case. Both builds (16 and 8 slots)
+run the whole set under both simulators.
+
+The float model was also run alone with more noise. With the same prominence
+setting, 0.03 to 0.06 rms noise gave 30 false detections among 632
+candidates, so the prominence must be raised with the noise level. We have
+not characterized the detector below 24 dB depth-to-noise ratio.
