@@ -122,7 +122,7 @@ Verification
 ------------
 
 The derivative filter is tested chained with the dip detector (see
-:doc:`dip_detect`). Every derivative point is compared bit for bit with a
+``dip_detect.rst``). Every derivative point is compared bit for bit with a
 Python model of the definition above, and every interior value is also
 compared with SciPy's ``savgol_filter`` (window ``2h+1``, quadratic,
 ``deriv=1``). The allowed difference from SciPy is one count for the floor
