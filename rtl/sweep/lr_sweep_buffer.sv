@@ -26,7 +26,6 @@ module lr_sweep_buffer
     input  logic        seg_begin,
     input  logic        write_en,
     input  logic        wr_bank,
-    input  logic        step_unlock,
     input  logic        dump_valid,
     input  dump_t       dump_data,
     output logic  [4:0] rows_written,
@@ -39,6 +38,7 @@ module lr_sweep_buffer
     input logic [            4:0] release_steps,
     input logic                   release_retried,
     input logic                   release_flagged,
+    input logic                   release_unlock,
     input logic [SEG_INDEX_W-1:0] release_index,
     input logic [     SLOT_W-1:0] release_slot,
     input logic [     FREQ_W-1:0] release_freq,
@@ -51,28 +51,24 @@ module lr_sweep_buffer
 );
 
   // BANK STATE
-  logic        [       1:0]                  full;
-  logic        [       1:0][            4:0] bank_steps;
-  logic        [       1:0][SEG_INDEX_W-1:0] bank_index;
-  logic        [       1:0]                  bank_retried;
-  logic        [       1:0]                  bank_flagged;
-  logic        [       1:0][     SLOT_W-1:0] bank_slot;
-  logic        [       1:0][     FREQ_W-1:0] bank_freq;
-  logic        [       1:0]                  bank_final;
+  logic [       1:0]                  full;
+  logic [       1:0][            4:0] bank_steps;
+  logic [       1:0][SEG_INDEX_W-1:0] bank_index;
+  logic [       1:0]                  bank_retried;
+  logic [       1:0]                  bank_flagged;
+  logic [       1:0]                  bank_unlock;
+  logic [       1:0][     SLOT_W-1:0] bank_slot;
+  logic [       1:0][     FREQ_W-1:0] bank_freq;
+  logic [       1:0]                  bank_final;
 
   // MEASURE SIDE
-  logic        [  SLOT_W:0]                  beats_in_row;
-  logic                                      write;
-  logic        [ADDR_W-1:0]                  write_addr;
-  point_word_t                               write_word;
+  logic [  SLOT_W:0]                  beats_in_row;
+  logic                               write;
+  logic [ADDR_W-1:0]                  write_addr;
 
   assign write = dump_valid && write_en;
   assign write_addr = {rows_written[3:0], dump_data.slot[SLOT_BITS-1:0]};
 
-  always_comb begin
-    write_word = dump_data.word;
-    write_word.flags.unlock = dump_data.word.flags.unlock || step_unlock;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
@@ -135,6 +131,7 @@ module lr_sweep_buffer
       bank_index   <= '0;
       bank_retried <= '0;
       bank_flagged <= '0;
+      bank_unlock  <= '0;
       bank_slot    <= '0;
       bank_freq    <= '0;
       bank_final   <= '0;
@@ -149,6 +146,7 @@ module lr_sweep_buffer
         bank_index[wr_bank]   <= release_index;
         bank_retried[wr_bank] <= release_retried;
         bank_flagged[wr_bank] <= release_flagged;
+        bank_unlock[wr_bank]  <= release_unlock;
         bank_slot[wr_bank]    <= release_slot;
         bank_freq[wr_bank]    <= release_freq;
         bank_final[wr_bank]   <= release_final;
@@ -191,6 +189,7 @@ module lr_sweep_buffer
         pipe_point.sweep_last         <= bank_final[rd_bank] && bank_end;
         pipe_point.word.flags.retried <= bank_retried[rd_bank];
         pipe_point.word.flags.flagged <= bank_flagged[rd_bank];
+        pipe_point.word.flags.unlock  <= bank_unlock[rd_bank];
       end
     end
   end
@@ -201,6 +200,7 @@ module lr_sweep_buffer
     out_point.word = stored;
     out_point.word.flags.retried = stored.flags.retried || pipe_point.word.flags.retried;
     out_point.word.flags.flagged = stored.flags.flagged || pipe_point.word.flags.flagged;
+    out_point.word.flags.unlock = stored.flags.unlock || pipe_point.word.flags.unlock;
   end
   assign out_push = pipe_valid;
 
@@ -222,7 +222,7 @@ module lr_sweep_buffer
         .cs   (bank_write || bank_read),
         .we   (bank_write),
         .addr (addr),
-        .wdata(write_word),
+        .wdata(dump_data.word),
         .rdata(rdata[bank])
     );
   end

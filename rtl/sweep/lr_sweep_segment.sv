@@ -43,7 +43,6 @@ module lr_sweep_segment
     output logic       seg_begin,
     output logic       write_en,
     output logic       wr_bank,       // bank of the segment being measured
-    output logic       step_unlock,   // LO unlocked during the step being dumped
     input  logic [4:0] rows_written,
     input  logic       seg_clipped,
     input  logic       seg_gap,
@@ -54,6 +53,7 @@ module lr_sweep_segment
     output logic [            4:0] release_steps,
     output logic                   release_retried,
     output logic                   release_flagged,
+    output logic                   release_unlock,
     output logic [SEG_INDEX_W-1:0] release_index,
     output logic [     SLOT_W-1:0] release_slot,
     output logic [     FREQ_W-1:0] release_freq,     // position 0 at the first step
@@ -96,7 +96,6 @@ module lr_sweep_segment
   logic       [            1:0] gap_retries;
   logic                         remeasured;
   logic                         seg_unlock;
-  logic                         unlock_latch;
   logic                         clipped_seen;
   logic                         unlock_seen;
   logic                         gap_seen;
@@ -176,6 +175,7 @@ module lr_sweep_segment
   assign release_retried = remeasured;
   assign release_flagged = (final_verdict == VERDICT_RELEASE_CLIPPED) ||
       (final_verdict == VERDICT_RELEASE_GAP);
+  assign release_unlock = seg_unlock;
   assign release_slot = window_slot;
   assign release_freq = seg_freq;
   assign release_final = last_seg && !(track && more_windows);
@@ -217,8 +217,6 @@ module lr_sweep_segment
       gap_retries <= '0;
       remeasured <= 1'b0;
       seg_unlock <= 1'b0;
-      unlock_latch <= 1'b0;
-      step_unlock <= 1'b0;
       clipped_seen <= 1'b0;
       unlock_seen <= 1'b0;
       gap_seen <= 1'b0;
@@ -237,8 +235,6 @@ module lr_sweep_segment
       gap_retries <= '0;
       remeasured <= 1'b0;
       seg_unlock <= 1'b0;
-      unlock_latch <= 1'b0;
-      step_unlock <= 1'b0;
       clipped_seen <= 1'b0;
       unlock_seen <= 1'b0;
       gap_seen <= 1'b0;
@@ -247,17 +243,9 @@ module lr_sweep_segment
       wr_bank <= 1'b0;
       window_slot <= '0;
     end else begin
-      // LO unlock anywhere in the segment and in each step
+      // LO unlock anywhere in the segment
       if (write_en && unlocked) begin
         seg_unlock <= 1'b1;
-      end
-      if (launch) begin
-        unlock_latch <= unlocked;
-      end else if ((state == SEG_STEP) && unlocked) begin
-        unlock_latch <= 1'b1;
-      end
-      if (timer_dump) begin
-        step_unlock <= unlock_latch || unlocked;
       end
 
       if (seg_begin) begin

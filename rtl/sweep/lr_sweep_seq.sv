@@ -111,7 +111,7 @@ module lr_sweep_seq
   logic                               seg_begin;
   logic                               write_en;
   logic                               wr_bank;
-  logic                               step_unlock;
+  logic                               release_unlock;
   logic [            4:0]             rows_written;
   logic                               seg_clipped;
   logic                               seg_gap;
@@ -156,7 +156,6 @@ module lr_sweep_seq
       .seg_begin      (seg_begin),
       .write_en       (write_en),
       .wr_bank        (wr_bank),
-      .step_unlock    (step_unlock),
       .rows_written   (rows_written),
       .seg_clipped    (seg_clipped),
       .seg_gap        (seg_gap),
@@ -165,6 +164,7 @@ module lr_sweep_seq
       .release_steps  (release_steps),
       .release_retried(release_retried),
       .release_flagged(release_flagged),
+      .release_unlock (release_unlock),
       .release_index  (release_index),
       .release_slot   (release_slot),
       .release_freq   (release_freq),
@@ -201,7 +201,6 @@ module lr_sweep_seq
       .seg_begin      (seg_begin),
       .write_en       (write_en),
       .wr_bank        (wr_bank),
-      .step_unlock    (step_unlock),
       .dump_valid     (dump.valid),
       .dump_data      (dump.data),
       .rows_written   (rows_written),
@@ -212,6 +211,7 @@ module lr_sweep_seq
       .release_steps  (release_steps),
       .release_retried(release_retried),
       .release_flagged(release_flagged),
+      .release_unlock (release_unlock),
       .release_index  (release_index),
       .release_slot   (release_slot),
       .release_freq   (release_freq),
