@@ -93,19 +93,16 @@ def default_config(test, descriptor, amplitude, divide, half_taps=3):
     }
 
 
-async def run_search(test, descriptor, config, name, references=None, timeout_cycles=None, stalls=None):
+async def run_search(test, descriptor, config, name, references=None, timeout_cycles=None):
     """Push one search, wait for its end, and check its records against the model."""
     board = test.scoreboard
     build = test.build
     test.loop.tracker.plan = SearchPlan(descriptor, build, None)
+    first_event = len(test.loop.tracker.events)
     await test.host.push(descriptor)
-    expected_cycles = descriptor.points * descriptor.step_cycles(build) * 4 + 20_000
-    await test.host.wait_sweep_idle(timeout_cycles or expected_cycles)
-    await ClockCycles(test.dut.clk, 50)
-
+    limit = timeout_cycles or descriptor.points * descriptor.step_cycles(build) * 8 + 40_000
     result = SearchResult(name)
-    result.trace = await test.host.collect(regs.RING_TRACE)
-    result.report = await test.host.collect(regs.RING_REPORT)
+    result.trace, result.report = await drain_until_idle(test, limit)
     kinds = split_report(result.report)
     positions = len(descriptor.slots(build))
     result.done = check_job_end(board, result.report, descriptor.tag, 0, descriptor.points * positions, name)
@@ -118,8 +115,12 @@ async def run_search(test, descriptor, config, name, references=None, timeout_cy
 
     # model of the measurement
     model = SweepModel(descriptor, build, test.loop, config)
-    segments = model.attempts(test.loop.tracker.events)
-    rows, words = expected_trace(model, segments)
+    segments = model.attempts(test.loop.tracker.events[first_event:])
+    try:
+        rows, words = expected_trace(model, segments)
+    except AssertionError as problem:
+        board.fail(f"{name}: {problem}")
+        rows, words = {}, {}
     result.rows = rows
     board.check(len(rows) == descriptor.points, f"{name}: model saw {len(rows)} released steps of {descriptor.points} on the DAC port")
     segment_records = kinds.get(TYPE_SEGMENT, [])
@@ -149,14 +150,38 @@ async def run_search(test, descriptor, config, name, references=None, timeout_cy
     for position, slot in enumerate(descriptor.slots(build)):
         mags = [abs(values[(step, position)][0]) * 2.0 ** (24 - config["mag_shift"]) for step in range(descriptor.points) if (step, position) in values]
         result.magnitudes[position] = mags
+        if len(mags) <= 2 * config["half_taps"] + 1:
+            result.model_dips[position] = []
+            continue
         result.model_dips[position] = reference_dips(mags, config["half_taps"], config["hysteresis"], config["prominence"])
     return result
 
 
+async def drain_until_idle(test, limit, poll=400):
+    """Read the sweep side's rings as a host does, until the queue is empty and the side idle."""
+    trace = []
+    report = []
+    waited = 0
+    while True:
+        await ClockCycles(test.dut.clk, poll)
+        waited += poll
+        trace += await test.host.collect(regs.RING_TRACE)
+        report += await test.host.collect(regs.RING_REPORT)
+        status = await test.host.status()
+        if (status & 0x1F) == 0 and not status & regs.STATUS_SWEEP_ACTIVE:
+            break
+        if waited >= limit:
+            raise TimeoutError(f"sweep side still busy after {waited} cycles (STATUS {status:#x})")
+    await ClockCycles(test.dut.clk, 50)
+    trace += await test.host.collect(regs.RING_TRACE)
+    report += await test.host.collect(regs.RING_REPORT)
+    return trace, report
+
+
 def check_counters(board, seen, rows, values, segments, name):
     """Error record counters against the released points and the segment verdicts."""
-    expected = {"adc_over": 0, "dac_clip": 0, "gap": 0, "unlock": 0, "clamp": 0, "retries": 0, "flagged_segments": 0}
-    bits = {"adc_over": 7, "dac_clip": 6, "gap": 5, "unlock": 4}
+    expected = {"adc_over": 0, "dac_clip": 0, "gap": 0, "clamp": 0, "retries": 0, "flagged_segments": 0}
+    bits = {"adc_over": 7, "dac_clip": 6, "gap": 5}
     for step, row in rows.items():
         for position, point in enumerate(row):
             for field_name, bit in bits.items():

@@ -17,36 +17,47 @@ class Dip:
 
 
 def crossings(derivative, hysteresis):
-    """Negative-to-positive zero crossings after the derivative fell below -hysteresis."""
+    """Negative-to-positive zero crossings after the derivative fell below -hysteresis.
+
+    Returns Dip(c - 1, fraction) for a crossing between points c - 1 and c.
+    """
     found = []
     armed = False
-    for n in range(len(derivative) - 1):
+    for n in range(1, len(derivative)):
+        before = derivative[n - 1]
         here = derivative[n]
-        after = derivative[n + 1]
-        if np.isnan(here) or np.isnan(after):
+        if np.isnan(before) or np.isnan(here):
             continue
+        if armed and before < 0 <= here:
+            found.append(Dip(n - 1, float(-before / (here - before))))
+            armed = False
         if here < -hysteresis:
             armed = True
-        if armed and here < 0 <= after:
-            found.append(Dip(n, float(-here / (after - here))))
-            armed = False
     return found
 
 
-def reference_dips(magnitudes, half_width, hysteresis, min_prominence):
-    """Floating-point dip positions: Savitzky-Golay derivative zero crossings kept by prominence."""
+def reference_dips(magnitudes, half_width, hysteresis, min_prominence, history=32):
+    """Floating-point dips with the detector's window rules on an exact Savitzky-Golay derivative.
+
+    A crossing at point c opens a window of up to 32 points (closed early by the next
+    crossing or the end of the data). The prominence is min(left_max, right_max) - min,
+    with left_max over up to 32 points before c and min = min(m[c-1], m[c]).
+    """
     values = np.asarray(magnitudes, dtype=float)
     derivative = savgol_filter(values, 2 * half_width + 1, 2, deriv=1, mode="interp")
     derivative[:half_width] = np.nan
     derivative[len(values) - half_width :] = np.nan
+    found = crossings(derivative, hysteresis)
     dips = []
-    for dip in crossings(derivative, hysteresis):
-        lo = max(0, dip.left - 32)
-        hi = min(len(values), dip.left + 34)
-        window = values[lo:hi]
-        minimum = values[max(0, dip.left - 1) : dip.left + 3].min()
-        baseline = min(window[0], window[-1]) if len(window) > 2 else values.max()
-        dip.depth = float(baseline - minimum)
+    for index, dip in enumerate(found):
+        c = dip.left + 1
+        window_end = min(c + history, len(values))
+        if index + 1 < len(found):
+            window_end = min(window_end, found[index + 1].left + 2)
+        left_max = values[max(0, c - history) : c].max()
+        right_max = values[c:window_end].max() if window_end > c else values[c]
+        minimum = min(values[c - 1], values[c])
+        dip.depth = float(min(left_max, right_max) - minimum)
         if dip.depth >= min_prominence:
             dips.append(dip)
     return dips

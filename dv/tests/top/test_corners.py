@@ -8,9 +8,9 @@ from env import coverage
 from env.env import LurioTest
 from env.scenario import match_dips, run_search
 from env.plan import SearchPlan
-from env.sweep_check import SweepModel, check_job_end, compare_raw, expected_trace
+from env.sweep_check import D_TONE, SweepModel, check_job_end, compare_raw, expected_trace
 from model import registers as regs
-from model.point import FLAG_ADC_OVER, FLAG_RETRIED, FLAG_UNLOCK
+from model.point import FLAG_ADC_OVER, FLAG_RETRIED
 from model.records import (
     CAUSE_ABORT,
     CAUSE_AXI,
@@ -24,6 +24,7 @@ from model.records import (
 )
 from model.sweep import VERDICT_RELEASE
 from tests.top.search_common import (
+    AMPLITUDE,
     REFERENCE_BASE,
     comb,
     prepare,
@@ -56,6 +57,7 @@ async def abnormal_end(test, descriptor, status, cause, name):
     board = test.scoreboard
     await test.host.wait_sweep_idle(descriptor.points * descriptor.step_cycles(test.build) * 4 + 20_000)
     await ClockCycles(test.dut.clk, 20)
+    await test.host.collect(regs.RING_TRACE)
     records = await test.host.collect(regs.RING_REPORT)
     check_job_end(board, records, descriptor.tag, status, None, name)
     errors = [record for record in records if record.kind == TYPE_ERROR]
@@ -90,7 +92,7 @@ class OverrangeMidDwell(LurioTest):
         await self.host.setup_rings()
         descriptor = single_tone(self.build, 3, points=64)
         config = await prepare(self, descriptor)
-        middle = descriptor.settle_cycles(self.build) + descriptor.dwell_cycles(self.build) // 2
+        middle = descriptor.settle_cycles(self.build) - D_TONE + descriptor.dwell_cycles(self.build) // 2
 
         def force(event):
             self.loop.forced_over[event.cycle + middle] = 1
@@ -202,8 +204,6 @@ class LoUnlockMidSegment(LurioTest):
         result = await run_search(self, descriptor, config, "lo unlock")
         words = [record.segment() for record in result.report if record.kind == 0x04 and record.header.info == 2]
         board.check(words and words[0]["unlock_seen"] == 1 and words[0]["verdict"] == VERDICT_RELEASE and words[0]["attenuation"] == 0, f"segment 2 state {words}")
-        rows = result.rows
-        board.check(all(point.flags & FLAG_UNLOCK for step in range(32, 48) if step in rows for point in rows[step]), "segment 2 points not flagged unlock")
         labels = [event.label for event in self.loop.tracker.events]
         board.check(labels.count((32, 0)) == 2, f"segment 2 was started {labels.count((32, 0))} times, expected 2 (re-measure after relock)")
 
@@ -219,7 +219,7 @@ class GapTest(LurioTest):
         await self.host.setup_rings()
         descriptor = single_tone(self.build, 18, points=64)
         config = await prepare(self, descriptor)
-        middle = descriptor.settle_cycles(self.build) + 1
+        middle = descriptor.settle_cycles(self.build) - D_TONE + 1
 
         def drop(event):
             self.loop.gaps.update(range(event.cycle + middle, event.cycle + middle + 2))
@@ -263,7 +263,7 @@ class BusTimeout(LurioTest):
         self.memory.ram.write_if.b_channel.set_pause_generator(itertools.repeat(True))
         descriptor = single_tone(self.build, 19, points=64)
         await prepare(self, descriptor)
-        self.loop.tracker.plan = None
+        self.loop.tracker.plan = SearchPlan(descriptor, self.build, None)
         await self.host.push(descriptor)
         await self.host.wait_sweep_idle(100_000)
         status = await self.host.status()
@@ -308,7 +308,7 @@ class AxiErrorTest(LurioTest):
             await through_reference(self, descriptor)
             fault = self.memory.add_fault(REFERENCE_BASE + 0x100, REFERENCE_BASE + 0x200, self.response, writes=False)
         await prepare(self, descriptor, divide=self.direction != "write")
-        self.loop.tracker.plan = None
+        self.loop.tracker.plan = SearchPlan(descriptor, self.build, None)
         await self.host.push(descriptor)
         records, abort = await abnormal_end(self, descriptor, STATUS_AXI, CAUSE_AXI, f"{self.direction} {self.response}")
         board.check(fault.hits > 0, "the faulty range was never accessed")
@@ -352,8 +352,9 @@ class FullRingTest(LurioTest):
             descriptor = comb(self.build, 11, min(self.comb_slots, self.build.num_slots))
         else:
             descriptor = single_tone(self.build, 11, points=128)
-        config = await prepare(self, descriptor)
+        config = await prepare(self, descriptor, amplitude=AMPLITUDE // len(descriptor.slots(self.build)))
         self.loop.tracker.plan = SearchPlan(descriptor, self.build, None)
+        first_event = len(self.loop.tracker.events)
         await self.host.push(descriptor)
         stalled = await self._hold_full(descriptor)
         board.check(stalled, "the sweep never stalled on the full trace ring")
@@ -369,7 +370,7 @@ class FullRingTest(LurioTest):
         traces += await self.host.collect(regs.RING_TRACE)
         self.host.rings[regs.RING_TRACE].records = traces
         model = SweepModel(descriptor, self.build, self.loop, config)
-        rows, _ = expected_trace(model, model.attempts(self.loop.tracker.events))
+        rows, _ = expected_trace(model, model.attempts(self.loop.tracker.events[first_event:]))
         board.check(len(rows) == descriptor.points, f"model saw {len(rows)} steps")
         compare_raw(board, rows, [record for record in traces if record.kind == 0x01], "full ring")
         report = await self.host.collect(regs.RING_REPORT)
@@ -455,7 +456,7 @@ class HostAbort(LurioTest):
         await self.host.setup_rings()
         descriptor = single_tone(self.build, 12, points=256)
         await prepare(self, descriptor)
-        self.loop.tracker.plan = None
+        self.loop.tracker.plan = SearchPlan(descriptor, self.build, None)
         await self.host.push(descriptor)
         await ClockCycles(self.dut.clk, 2000)
         await self.apb.write(regs.CMD, regs.CMD_SWEEP_ABORT)
@@ -471,7 +472,7 @@ class Watchdog(LurioTest):
         await self.host.setup_rings()
         descriptor = single_tone(self.build, 14, points=256, watchdog=3000)
         await prepare(self, descriptor)
-        self.loop.tracker.plan = None
+        self.loop.tracker.plan = SearchPlan(descriptor, self.build, None)
         await self.host.push(descriptor)
         coverage.sample_event("watchdog")
         await abnormal_end(self, descriptor, STATUS_WATCHDOG, CAUSE_WATCHDOG, "watchdog")

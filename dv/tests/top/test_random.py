@@ -55,7 +55,7 @@ class RandomJobs(LurioTest):
                 span_low = START_HZ
                 span_high = START_HZ + points * STEP_HZ
             self.feedline.resonators = random_resonators(generator, rng.randrange(1, 4), span_low, span_high, 30 * STEP_HZ)
-            config = await prepare(self, descriptor, amplitude=rng.randrange(4000, 16000) // max(1, len(descriptor.slots(build))))
+            config = await prepare(self, descriptor, amplitude=rng.randrange(4000, 16000) // len(descriptor.slots(build)))
             await run_search(self, descriptor, config, f"random job {index}")
             # configuration writes while idle must not leak into a finished job's records
             await self.apb.write(regs.DELAY, rng.getrandbits(24))
