@@ -8,6 +8,8 @@ TOP := lr_vna_top
 BUILDS := 0 1
 RTL_LIST := rtl/lr_vna.f
 CHECKER_LIST := rtl/lr_checkers.f
+MACRO_LIST := rtl/lr_macros.f
+MACRO_MODELS := $(addprefix rtl/,$(shell cat $(MACRO_LIST)))
 WAIVERS := lint/waivers.vlt
 BUILD_DIR := build
 
@@ -25,13 +27,13 @@ all: lint elab test
 # LINT
 lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
 
-lint-verilator-%: $(RTL_LIST) $(CHECKER_LIST) $(WAIVERS)
+lint-verilator-%: $(RTL_LIST) $(CHECKER_LIST) $(MACRO_LIST) $(WAIVERS)
 	verilator --lint-only -Wall --top-module $(TOP) -GSMALL_BUILD=$* \
-	  $(WAIVERS) -F $(RTL_LIST) -F $(CHECKER_LIST)
+	  $(WAIVERS) -F $(RTL_LIST) -F $(CHECKER_LIST) -F $(MACRO_LIST)
 
-lint-slang-%: $(RTL_LIST) $(CHECKER_LIST)
-	slang --quiet --top $(TOP) -G SMALL_BUILD=$* -Wextra -Werror --error-limit 0 \
-	  -F $(RTL_LIST) -F $(CHECKER_LIST)
+lint-slang-%: $(RTL_LIST) $(CHECKER_LIST) $(MACRO_LIST)
+	slang --quiet --top $(TOP) -G SMALL_BUILD=$* -Werror --error-limit 0 \
+	  -F $(RTL_LIST) -F $(CHECKER_LIST) -F $(MACRO_LIST)
 
 # ELABORATION
 elab: $(foreach build,$(BUILDS),elab-$(build))

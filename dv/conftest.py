@@ -4,6 +4,14 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 
+def pytest_collect_file(file_path, parent):
+    # Test files import helpers that sit beside them, as they do inside cocotb
+    if file_path.suffix == ".py" and file_path.name.startswith("test_"):
+        folder = str(file_path.parent)
+        if folder not in sys.path:
+            sys.path.insert(0, folder)
+
+
 def pytest_terminal_summary(terminalreporter):
     stats = terminalreporter.stats
     passed = len(stats.get("passed", []))

@@ -14,8 +14,12 @@ import cocotb_tools.config as cocotb_config
 import find_libpython
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD_ROOT = ROOT / "build" / "test"
+# Parallel checkouts or sessions sharing one tree give each its own TEST_BUILD_ROOT
+BUILD_ROOT = ROOT / os.environ.get("TEST_BUILD_ROOT", "build/test")
 SIM_HOOKS = ROOT / "tools" / "hooks" / "simulator.py"
+# Simulation models of the SRAM macros behind the RAM wrappers; synthesis takes
+# the macros as black boxes instead, so the models stay out of rtl/lr_vna.f.
+MACRO_MODELS = ROOT / "rtl" / "lr_macros.f"
 
 
 class SimulationFailure(AssertionError):
@@ -128,9 +132,12 @@ def _run_verilator(job):
         job.timescale,
         "--assert",
         # Lint warnings are left to make lint on the shipped builds, so a unit
-        # test may pick corner parameters such as a FIFO of depth 1.
+        # test may pick corner parameters such as a FIFO of depth 1. Checkers
+        # start a flag with an initial block and set it in always_ff, which
+        # Verilator reports as MULTIDRIVEN.
         "-Wno-lint",
         "-Wno-style",
+        "-Wno-MULTIDRIVEN",
         "--x-initial",
         "unique",
         "--x-assign",
@@ -253,6 +260,10 @@ def run(
     )
     if testcase:
         env["COCOTB_TEST_FILTER"] = testcase
+
+    sources = list(sources)
+    if MACRO_MODELS.exists():
+        sources.append(MACRO_MODELS)
 
     job = Job(
         toplevel=toplevel,
