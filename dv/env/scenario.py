@@ -180,8 +180,8 @@ async def drain_until_idle(test, limit, poll=400):
 
 def check_counters(board, seen, rows, values, segments, name):
     """Error record counters against the released points and the segment verdicts."""
-    expected = {"adc_over": 0, "dac_clip": 0, "gap": 0, "clamp": 0, "retries": 0, "flagged_segments": 0}
-    bits = {"adc_over": 7, "dac_clip": 6, "gap": 5}
+    expected = {"adc_over": 0, "dac_clip": 0, "gap": 0, "unlock": 0, "clamp": 0, "retries": 0, "flagged_segments": 0}
+    bits = {"adc_over": 7, "dac_clip": 6, "gap": 5, "unlock": 4}
     for step, row in rows.items():
         for position, point in enumerate(row):
             for field_name, bit in bits.items():

@@ -1,7 +1,7 @@
 from model.descriptor import Descriptor
 from model.dsp import error_db_deg, magnitude_code, normalize
 from model.nco import to_signed
-from model.point import FLAG_CLAMP, FLAG_UNLOCK
+from model.point import FLAG_CLAMP
 from model.records import TYPE_DIP, TYPE_DONE, TYPE_ERROR, TYPE_SEGMENT
 from model.sweep import Measurement, SegmentOutcome, integrate, released_points, resolve_segment, segment_word
 
@@ -81,9 +81,7 @@ def compare_raw(board, rows, trace_records, name):
     missing = [step for step in rows if step not in by_step]
     board.check(not missing, f"{name}: trace records missing for steps {missing[:8]}")
     wrong = []
-    # The unlock flag is left out: the specification does not say whether a segment
-    # measured again after relock keeps it.
-    compared = 0xFF & ~FLAG_UNLOCK
+    compared = 0xFF
     for step, row in rows.items():
         record = by_step.get(step)
         if record is None:

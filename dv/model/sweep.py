@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from .point import FLAG_ADC_OVER, FLAG_DAC_CLIP, FLAG_FLAGGED, FLAG_GAP, FLAG_RETRIED, block_float
+from .point import FLAG_ADC_OVER, FLAG_DAC_CLIP, FLAG_FLAGGED, FLAG_GAP, FLAG_RETRIED, FLAG_UNLOCK, block_float
 
 MAX_CLIP_RETRIES = 3
 
@@ -99,6 +99,8 @@ def released_points(segment, repeats_log2):
     result = []
     for measurement in segment.released:
         flags = measurement.flags | extra
+        if segment.unlock_seen:
+            flags |= FLAG_UNLOCK
         row = [block_float(acc_i, acc_q, measurement.attenuation, repeats_log2, flags) for acc_i, acc_q in measurement.acc]
         result.append((measurement.step, row))
     return result

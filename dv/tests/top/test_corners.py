@@ -10,7 +10,7 @@ from env.scenario import match_dips, run_search
 from env.plan import SearchPlan
 from env.sweep_check import D_TONE, SweepModel, check_job_end, compare_raw, expected_trace
 from model import registers as regs
-from model.point import FLAG_ADC_OVER, FLAG_RETRIED
+from model.point import FLAG_ADC_OVER, FLAG_RETRIED, FLAG_UNLOCK
 from model.records import (
     CAUSE_ABORT,
     CAUSE_AXI,
@@ -204,6 +204,8 @@ class LoUnlockMidSegment(LurioTest):
         result = await run_search(self, descriptor, config, "lo unlock")
         words = [record.segment() for record in result.report if record.kind == 0x04 and record.header.info == 2]
         board.check(words and words[0]["unlock_seen"] == 1 and words[0]["verdict"] == VERDICT_RELEASE and words[0]["attenuation"] == 0, f"segment 2 state {words}")
+        rows = result.rows
+        board.check(all(point.flags & FLAG_UNLOCK for step in range(32, 48) if step in rows for point in rows[step]), "model does not flag segment 2 unlock")
         labels = [event.label for event in self.loop.tracker.events]
         board.check(labels.count((32, 0)) == 2, f"segment 2 was started {labels.count((32, 0))} times, expected 2 (re-measure after relock)")
 
