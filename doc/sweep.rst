@@ -1,0 +1,372 @@
+Sweep sequencer
+===============
+
+The sweep sequencer (``lr_sweep_seq``) runs search and track jobs. It steps
+the sweep tones, tells the demodulator when to settle, integrate and dump,
+collects the dumped points of each segment of 16 steps in a two-bank buffer,
+asks the error monitor for a verdict on the segment, and then either
+measures the segment again or releases its points in sweep order to the
+normalizer. Every released segment also produces a SEGMENT record for the
+report ring.
+
+The unit is split into these parts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Role
+   * - ``lr_sweep_setup``
+     - Descriptor check and per-job constants (slots, positions, frequency
+       offsets, settle and dwell counts)
+   * - ``lr_sweep_timer``
+     - Settle, dwell and dump timing of one step
+   * - ``lr_sweep_segment``
+     - Segment state machine: steps, restarts, verdicts, retries, track
+       windows, tone outputs
+   * - ``lr_sweep_buffer``
+     - Two segment banks (``lr_ram_sp``), write side from the dump stream,
+       drain side in sweep order
+   * - ``lr_sweep_release``
+     - Output FIFO of four points and the 32-cycle spacing guard
+   * - ``lr_sweep_record``
+     - SEGMENT record emitter, one record held
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Port
+     - Type
+     - Use
+   * - ``job``
+     - ``lr_job_if.unit``
+     - Start, descriptor and halt of the sweep side
+   * - ``tone``
+     - ``lr_tone_src_if.source``
+     - Sweep tones: on, frequency, amplitude and attenuation per slot
+   * - ``pulse_state``
+     - ``lr_pulse_state_if.sink``
+     - ``quiet`` mutes the sweep tones and restarts steps
+   * - ``demod``
+     - ``lr_demod_ctrl_if.source``
+     - Integration control in ADC port time
+   * - ``dump``
+     - ``lr_stream_if.sink`` (``dump_t``)
+     - Dumped points, one slot per transfer; ``ready`` is always high
+   * - ``lo_locked``
+     - input
+     - LO lock, already synchronized
+   * - ``verdict``
+     - ``lr_verdict_if.requester``
+     - Segment verdicts from the error monitor
+   * - ``tone_table``
+     - ``lr_tone_table_if.reader``
+     - Sweep amplitudes and the centres of track windows
+   * - ``points``
+     - ``lr_stream_if.source`` (``point_t``)
+     - Released points to the normalizer
+   * - ``seg_records``
+     - ``lr_stream_if.source`` (``rec_beat_t``)
+     - SEGMENT records to the report ring
+   * - ``ref_plan``
+     - ``lr_stream_if.source`` (``ref_plan_t``)
+     - Reference read plan of a search with division on
+   * - ``desc_error``
+     - output, pulse
+     - The descriptor was refused
+
+Job start
+---------
+
+In the start cycle of a job the setup computes the constants of the job. It
+forms ``P * step`` and ``(P / 2) * step`` by shift and add over the 11 bits of
+``P`` (no multiplier), then walks the slots once to give each active slot its
+comb position and its frequency offset. The setup result comes
+``NUM_SLOTS + 13`` cycles after the start cycle (29 cycles in the large build,
+21 in the small one). At that cycle either ``desc_error`` pulses or the job
+is accepted. The first step of an accepted job begins three cycles later.
+
+A descriptor is refused, and nothing is measured or released, when any of
+these holds:
+
+- ``P`` is 0 or above 1,024.
+- The dwell is 0, above 4,096 or not a multiple of ``LANES``.
+- The repeats exceed 4 (``repeats_log2 > 4``).
+- The mask holds no slot below ``NUM_SLOTS``.
+- The job type is readout or sequence.
+- A search comb has ``P`` below 64, a dwell that is not a power of two, or
+  ``(P * step) mod 2^32`` that is not a multiple of ``2^32 / dwell``.
+- A track job has ``P`` above 512.
+
+After ``desc_error`` the sequencer stays idle until the error monitor halts
+the job.
+
+A search with division on sends one reference plan, valid from the cycle
+after the setup result and held until it is accepted:
+``{base = ref_base, rec_slots = K, rec_points = P, first_pos = 0,
+first_step = 0, count = K * P, window = 0}``. Track jobs never send a plan.
+
+Frequencies
+-----------
+
+A search runs one window. In single-tone mode it uses the lowest masked slot
+(``K = 1``). In comb mode it uses every masked slot, and position ``k`` counts
+the masked slots in ascending order. The slot at position ``k`` plays
+``start + (k * P + n) * step`` (mod 2\ :sup:`32`) on step ``n``.
+
+A track job runs one single-tone window of ``P`` steps for each masked slot,
+in ascending slot order. The window of slot ``s`` plays
+``f_s - floor(P / 2) * step + n * step`` on step ``n``, where ``f_s`` is the
+frequency of the slot's active tone table entry, read when the window
+starts. The comb and divide bits are ignored in a track job.
+
+All frequencies are built with adders: a register holds position 0 of the
+current step, and each slot adds its offset (``k * P * step``, zero in a
+track job) in the cycle the step starts.
+
+Step timing
+-----------
+
+Every step has the same shape in ADC port time, with
+``D = R * dwell / LANES`` integration cycles (``R = 2^repeats_log2``) and
+``S = max(settle, 32 - D)`` settle cycles (``S = settle`` when ``D >= 32``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Cycle of the step
+     - Outputs
+   * - 0
+     - New frequencies on ``tone``, ``flag_first``, ``flag_en``
+   * - 0 to ``S - 1``
+     - ``flag_en`` (settle)
+   * - ``S`` to ``S + D - 1``
+     - ``flag_en``, ``acc_en``; ``acc_first`` in cycle ``S`` only
+   * - ``S + D``
+     - ``dump``, with ``flag_en`` and ``acc_en`` low
+   * - ``S + D + 1``
+     - Idle; the next step starts in cycle ``S + D + 2``
+
+A step therefore takes ``S + D + 2`` cycles, at least 34. With ``S`` equal to
+zero, cycle 0 is also the first integration cycle. ``exp_adjust`` is
+``atten - repeats_log2`` in every cycle. ``demod.slots`` holds the slots of
+the current window. The user must set ``settle`` to at least the tone
+generator latency plus the loop delay, because the sequencer does not delay
+its control against the DAC.
+
+The tones of the current window are on from the first step of the job until
+the last segment is released, at the frequencies of the latest step. The
+amplitude of each slot is the amplitude of its active tone table entry, taken
+at the start of the job. While ``pulse_state.quiet`` is low every sweep
+amplitude is zero, and the attenuation of every slot is the attenuation of
+the segment being measured.
+
+A step never starts while ``quiet`` is low. When ``quiet`` is low in any
+settle or integration cycle, the step is dropped (``flag_en`` and ``acc_en``
+go low in the next cycle) and it is started again from cycle 0 one cycle
+after ``quiet`` is seen high. The restarted step clears the demodulator's
+flags and accumulators with its own ``flag_first`` and ``acc_first``.
+
+Segments and verdicts
+---------------------
+
+Steps are grouped in segments of 16. The last segment of a window holds
+``P - 16 * floor((P - 1) / 16)`` steps. Each dump brings ``K`` transfers on
+``dump`` (one per slot, in the order the demodulator sends them), and each is
+written to the measuring bank at ``{row, slot}``. When every row of the
+segment has arrived, the sequencer raises ``verdict.req`` with the segment
+state and holds both until ``verdict.ack``, which is one cycle long and
+carries the verdict. ``req`` drops in the cycle after ``ack``.
+
+The segment state sent with the request:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``index``
+     - Segment index within the window (0 to 63)
+   * - ``atten``
+     - Attenuation of this measurement, 0 at the first measurement
+   * - ``retries``
+     - Measurements so far that ended in ``RETRY_LOWER``
+   * - ``gap_retries``
+     - Measurements so far that ended in ``REMEASURE``
+   * - ``flags.clipped``
+     - Any point of this measurement had ``adc_over`` or ``dac_clip``
+   * - ``flags.unlock``
+     - ``lo_locked`` was low in any cycle from the start of this measurement
+       until its last row arrived (waits for ``quiet`` included)
+   * - ``flags.gap``
+     - Any point of this measurement had ``gap``
+
+The sequencer acts on the verdict it gets and does not judge the segment
+itself:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Verdict
+     - Action
+   * - ``RELEASE``
+     - Release the bank
+   * - ``RELEASE_CLIPPED``, ``RELEASE_GAP``
+     - Release the bank with ``flagged`` on every point
+   * - ``RETRY_LOWER``
+     - Measure the segment again with the attenuation one higher (held at 3)
+   * - ``REMEASURE``
+     - Measure the segment again at the same attenuation
+   * - ``WAIT_LOCK``
+     - Wait until ``lo_locked`` is high, then measure again at the same
+       attenuation
+   * - ``ABORT`` or any other code
+     - Stop measuring and turn the tones off; released banks still drain,
+       and the unit waits for the halt
+
+A new measurement starts again at the first step of the segment, which is an
+ordinary phase-continuous frequency step. Attenuation, retry counts and the
+flags seen go back to zero for the next segment.
+
+Release
+-------
+
+A released bank is drained while the next segment is measured into the
+other bank. Measurement of a segment waits until its bank has drained. The
+drain reads one point per cycle into a four-entry FIFO and builds the point
+stream in sweep order: step major, positions ascending, and in a track job
+window after window.
+
+A point leaves the FIFO only when the previous point of the same slot left at
+least 32 cycles earlier. Every row starts with the slot at position 0, so
+this one guard also keeps rows at least 32 cycles apart. ``valid`` does not
+depend on ``ready``, and a presented point is held until it is taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Point field
+     - Value
+   * - ``word``
+     - The dumped point of the released measurement, with flags added as
+       below
+   * - ``slot``
+     - Tone slot
+   * - ``slot_pos``
+     - Comb position in a search, 0 in a track job
+   * - ``step``
+     - Step index ``n`` within the slot's span or window
+   * - ``freq``
+     - Frequency word the point was measured at
+   * - ``last``
+     - ``n = P - 1``
+   * - ``sweep_last``
+     - ``last`` on the highest position of the final window
+
+The flags of a released point are the demodulator's ``adc_over``,
+``dac_clip`` and ``gap`` of the released measurement, plus:
+
+- ``unlock`` on every point of the segment when ``lo_locked`` was low during
+  the released measurement.
+- ``retried`` on every point of a segment that was measured more than once.
+- ``flagged`` on every point of a segment released by ``RELEASE_CLIPPED`` or
+  ``RELEASE_GAP``.
+
+Under the error monitor's table an unlocked segment is always measured
+again, so ``unlock`` only reaches the stream when a verdict releases such a
+segment.
+
+SEGMENT record
+--------------
+
+Each released segment gives one record of two words, pushed when the release
+verdict is acted on. The release waits while the previous record has not
+been taken. The header is ``{kind = REC_SEGMENT, length = 2, tag =
+desc.tag, aux, info = segment index, seq = 0}``. ``aux`` is 0 in a search
+and the window's slot in a track job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Body bits
+     - Field
+   * - 1:0
+     - Attenuation of the released measurement
+   * - 3:2
+     - Clip retries
+   * - 5:4
+     - Gap retries
+   * - 8:6
+     - Final verdict (``verdict_e``)
+   * - 9
+     - Clipped seen in any measurement of the segment
+   * - 10
+     - Unlock seen in any measurement of the segment
+   * - 11
+     - Gap seen in any measurement of the segment
+   * - 63:12
+     - Zero
+
+Halt and job end
+----------------
+
+``job.halt``, and the end of the job (``active`` low), clear every register
+of the unit in the next clock edge. From the cycle after the halt no point,
+record, plan, verdict request or integration control is presented, and the
+tones are off. The contents of the banks are not cleared. They are never read
+before they are written again.
+
+Assertions
+----------
+
+``lr_sweep_seq_checker`` is bound to the unit and disabled in reset and in
+the halt cycle. It checks:
+
+- Points leave in sweep order (step and position as expected after the
+  previous point), so each leaves once, and ``sweep_last`` comes with
+  exactly ``K * P`` points (windows times ``P`` in a track job).
+- ``last`` and ``sweep_last`` match the point's step and position.
+- No point leaves before its segment got a release verdict (released points
+  never exceed the points of released segments).
+- Points of one slot are at least 32 cycles apart, and rows too.
+- ``points``, ``seg_records`` and ``ref_plan`` hold valid and data until
+  taken.
+- ``verdict.req`` and its state are held until ``ack``, ``ack`` comes only
+  with ``req``, ``req`` drops after ``ack``, and ``RETRY_LOWER`` never comes at
+  attenuation 3.
+- ``acc_en`` only with ``flag_en``, ``acc_first`` and ``flag_first`` only
+  inside them, ``dump`` only right after the last integration cycle and
+  never while the demodulator is busy.
+- No step starts and no step continues while ``quiet`` is low, and sweep
+  amplitudes are zero while ``quiet`` is low or the tones are off.
+- The measure side never writes a bank that is waiting to drain, and the
+  drain never pushes into a full output FIFO.
+- Everything is idle in the cycle after a halt.
+
+Timing and size
+---------------
+
+The unit has no multiplier. The longest logic in one cycle is a 32-bit adder
+behind one or two 16-way multiplexers (point frequency, window centre) or
+behind a barrel shift (the setup's shift and add). The banks are two ``lr_ram_sp`` of
+``16 * NUM_SLOTS`` words of 64 bits.
+
+Not built
+---------
+
+- Window re-search (a plan with ``window = 1`` walking the recording grid,
+  and four times the repeats) is not built. The sequencer never sends such a
+  plan.
+- Tracking decisions and tone table commits (retune, hold, lost) belong to
+  the bin assigner and are not built. A track job measures its windows and
+  releases the points, but nothing acts on them yet.
