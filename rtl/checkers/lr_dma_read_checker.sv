@@ -27,6 +27,18 @@ module lr_dma_read_checker
     input logic                                    m_axi_arready
 );
 
+  // Checks start after the first reset, which may follow a clock edge.
+  // The initial value is for simulation only.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (!rst_n) begin
       assert (!m_axi_arvalid)
@@ -35,7 +47,7 @@ module lr_dma_read_checker
   end
 
   // HANDSHAKES
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    m_axi_arvalid && !m_axi_arready |=>
                    m_axi_arvalid && $stable(
       m_axi_araddr
@@ -44,35 +56,35 @@ module lr_dma_read_checker
   ))
   else $error("read address changed before it was accepted");
 
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-                   entry_valid && !entry_ready |=> halt || (entry_valid && $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
+                   entry_valid && !entry_ready && !halt |=> halt || (entry_valid && $stable(
       entry
   )))
   else $error("reference entry changed before it was taken");
 
   // BURST RULES
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    m_axi_arvalid |-> (m_axi_arlen < AXI_LEN_W'(AXI_MAX_BURST)) &&
                    ({1'b0, m_axi_araddr[11:0]} + 13'({m_axi_arlen, 3'b000}) < 13'h1000) &&
                    (m_axi_araddr[2:0] == 3'b000))
   else $error("read burst longer than 16 beats, unaligned or across 4 KB");
 
   // CREDIT
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    beat_in && (discard == '0) && !beat_bad |-> prefetch_ready)
   else $error("read data arrived without reserved space");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    BEATS_W'(fifo_count) + outstanding <= BEATS_W'(PREFETCH) + discard)
   else $error("more beats in flight than prefetch space");
 
-  assert property (@(posedge clk) disable iff (!rst_n) beat_in |-> burst_addr_valid && (outstanding != '0))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) beat_in |-> burst_addr_valid && (outstanding != '0))
   else $error("read data without an outstanding burst");
 
-  assert property (@(posedge clk) disable iff (!rst_n) discard <= outstanding)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) discard <= outstanding)
   else $error("more beats to discard than outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n) addr_count <= ($bits(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) addr_count <= ($bits(
       addr_count
   ))'(OUTSTANDING))
   else $error("too many read bursts outstanding");

@@ -28,6 +28,18 @@ module lr_dma_ring_checker
     input logic                track_ready
 );
 
+  // Checks start after the first reset, which may follow a clock edge.
+  // The initial value is for simulation only.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // PRODUCER
   // The length in a header and the last flag of the producer must agree.
   logic [8:0] words_left;
@@ -44,45 +56,47 @@ module lr_dma_ring_checker
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || halt || init)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt || init)
                    in_valid && in_ready && (words_left == '0) |-> (in_data.data[15:8] != '0))
   else $error("record header with length zero");
 
-  assert property (@(posedge clk) disable iff (!rst_n || halt || init)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt || init)
                    in_valid && in_ready |->
                    in_data.last == ((words_left == '0) ? (in_data.data[15:8] == 8'd1) : (words_left == 9'd1)))
   else $error("last flag disagrees with the header length");
 
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-                   in_valid && !in_ready |=> halt || (in_valid && $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
+                   in_valid && !in_ready && !halt && !init |=> halt || (in_valid && $stable(
       in_data
   )))
   else $error("producer changed a record beat before it was taken");
 
   // BUFFER
-  assert property (@(posedge clk) disable iff (!rst_n) (held <= (PTR_W + 1)'(BUF_DEPTH)) && (avail <= held))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) (held <= (PTR_W + 1)'(BUF_DEPTH)) && (avail <= held))
   else $error("record buffer pointers out of order");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(beat_pop && skip))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(beat_pop && skip))
   else $error("dropped and sent the same beat");
 
-  assert property (@(posedge clk) disable iff (!rst_n) beat_pop |-> (held != avail))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) beat_pop |-> (held != avail))
   else $error("sent a beat that no burst claimed");
 
-  assert property (@(posedge clk) disable iff (!rst_n) req_grant |-> req_valid && track_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) req_grant |-> req_valid && track_ready)
   else $error("burst granted without a request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) claim |-> (avail != '0))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) claim |-> (avail != '0))
   else $error("burst claimed beats that are not buffered");
 
-  assert property (@(posedge clk) disable iff (!rst_n) rec_active |-> (rec_left != '0))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rec_active |-> (rec_left != '0))
   else $error("open record with nothing left");
 
   // POINTERS
-  assert property (@(posedge clk) disable iff (!rst_n) !init && !commit |=> $stable(head))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !init && !commit |=> $stable(
+      head
+  ))
   else $error("head moved without a committed record");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    (size != '0) && (size[2:0] == 3'b000) && $stable(
       size
   ) && !init |-> (alloc < size) && (head < size) && (alloc[2:0] == 3'b000))

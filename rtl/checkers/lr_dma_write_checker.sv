@@ -25,6 +25,18 @@ module lr_dma_write_checker
     input logic                            m_axi_bvalid
 );
 
+  // Checks start after the first reset, which may follow a clock edge.
+  // The initial value is for simulation only.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // RESET
   always_comb begin
     if (!rst_n) begin
@@ -34,7 +46,7 @@ module lr_dma_write_checker
   end
 
   // HANDSHAKES
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    m_axi_awvalid && !m_axi_awready |=>
                    m_axi_awvalid && $stable(
       m_axi_awaddr
@@ -45,7 +57,7 @@ module lr_dma_write_checker
   ))
   else $error("write address changed before it was accepted");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    m_axi_wvalid && !m_axi_wready |=>
                    m_axi_wvalid && $stable(
       m_axi_wdata
@@ -55,35 +67,35 @@ module lr_dma_write_checker
   else $error("write data changed before it was accepted");
 
   // BURST RULES
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    m_axi_awvalid |-> (m_axi_awlen < AXI_LEN_W'(AXI_MAX_BURST)) &&
                    ({1'b0, m_axi_awaddr[11:0]} + 13'({m_axi_awlen, 3'b000}) < 13'h1000) &&
                    (m_axi_awaddr[2:0] == 3'b000))
   else $error("write burst longer than 16 beats, unaligned or across 4 KB");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    m_axi_awvalid |-> (m_axi_awid >= AXI_ID_W'(1)) && (m_axi_awid <= AXI_ID_W'(NUM_RINGS)))
   else $error("write burst with an ID that belongs to no ring");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    m_axi_bvalid |-> (m_axi_bid >= AXI_ID_W'(1)) && (m_axi_bid <= AXI_ID_W'(NUM_RINGS)))
   else $error("write response with an ID that belongs to no ring");
 
   // QUEUES
-  assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> queue_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) aw_load |-> queue_ready)
   else $error("burst queued without space");
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= ($bits(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) queue_count <= ($bits(
       queue_count
   ))'(DATA_QUEUE))
   else $error("data queue over its depth");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $onehot0(
       req_grant
   ) && ((req_grant & ~req_valid) == '0))
   else $error("grant without a request or to several rings");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(beat_pop))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $onehot0(beat_pop))
   else $error("beats taken from several rings in one cycle");
 
 endmodule

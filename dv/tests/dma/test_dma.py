@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, ReadOnly, RisingEdge
+from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiResp, AxiSlave
 
 from common.runner import ROOT, run, simulator
@@ -547,8 +547,9 @@ class Bench:
 
 
 async def start(dut, config, backpressure=0.3):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     bench = Bench(dut, config)
     bench.set_backpressure(backpressure)
     bench.drive_config()
