@@ -25,6 +25,7 @@ module lr_demod
   localparam int unsigned LANE_TOTAL_W = MIX_W + LANE_SHIFT;
   localparam int unsigned WEIGHTED_W = LANE_SUM_W + WEIGHT_W;
   localparam int unsigned DROP = (LANES == 4) ? 10 : 9;  // readout lane sum rounding
+  localparam logic signed [LANE_TOTAL_W-1:0] ROUND_BIAS = LANE_TOTAL_W'(1) <<< (DROP - 1);
   localparam int unsigned SWEEP_DELAY = 4;  // port register to the integrator
   localparam int unsigned PULSE_DELAY = 6;
 
@@ -147,6 +148,8 @@ module lr_demod
   logic signed [NUM_SLOTS-1:0][MAX_LANES/2-1:0][LANE_TOTAL_W-1:0] lane_pair_q;
   logic signed [NUM_SLOTS-1:0][LANE_TOTAL_W-1:0] lane_total_i;
   logic signed [NUM_SLOTS-1:0][LANE_TOTAL_W-1:0] lane_total_q;
+  logic signed [NUM_SLOTS-1:0][LANE_SUM_W-1:0] lane_rounded_i;
+  logic signed [NUM_SLOTS-1:0][LANE_SUM_W-1:0] lane_rounded_q;
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -157,8 +160,10 @@ module lr_demod
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      lane_total_i[slot] <= lane_pair_i[slot][0] + lane_pair_i[slot][1];
-      lane_total_q[slot] <= lane_pair_q[slot][0] + lane_pair_q[slot][1];
+      lane_total_i[slot]   <= lane_pair_i[slot][0] + lane_pair_i[slot][1];
+      lane_total_q[slot]   <= lane_pair_q[slot][0] + lane_pair_q[slot][1];
+      lane_rounded_i[slot] <= round_lanes(lane_pair_i[slot]);
+      lane_rounded_q[slot] <= round_lanes(lane_pair_q[slot]);
     end
   end
 
@@ -172,22 +177,16 @@ module lr_demod
   end
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_weight
-    lr_demod_weight #(
-        .SUM_W(LANE_TOTAL_W),
-        .DROP (DROP)
-    ) u_weight_i (
+    lr_demod_weight u_weight_i (
         .clk(clk),
-        .lane_sum(lane_total_i[slot]),
+        .rounded(lane_rounded_i[slot]),
         .weight(weight_pipe[SWEEP_DELAY-1][slot]),
         .weighted(weighted_i[slot])
     );
 
-    lr_demod_weight #(
-        .SUM_W(LANE_TOTAL_W),
-        .DROP (DROP)
-    ) u_weight_q (
+    lr_demod_weight u_weight_q (
         .clk(clk),
-        .lane_sum(lane_total_q[slot]),
+        .rounded(lane_rounded_q[slot]),
         .weight(weight_pipe[SWEEP_DELAY-1][slot]),
         .weighted(weighted_q[slot])
     );
@@ -299,6 +298,14 @@ module lr_demod
   );
 
   assign ctrl.busy = sweep_dump || (sweep_dump_pipe != '0) || serializer_busy;
+
+  // Readout lane sum rounded half up to 24 bits.
+  function automatic logic signed [LANE_SUM_W-1:0] round_lanes(
+      logic signed [MAX_LANES/2-1:0][LANE_TOTAL_W-1:0] pairs);
+    logic signed [LANE_TOTAL_W-1:0] biased;
+    biased = $signed(pairs[0]) + $signed(pairs[1]) + ROUND_BIAS;
+    return LANE_SUM_W'(biased >>> DROP);
+  endfunction
 
   // Lane pairs of one slot, the upper pair zero in the small build.
   function automatic logic signed [MAX_LANES/2-1:0][LANE_TOTAL_W-1:0] lane_pairs(

@@ -1,4 +1,4 @@
-// Readout lane sum rounded to 24 bits and multiplied by its weight, two cycles of latency.
+// Rounded readout lane sum multiplied by its weight, two cycles of latency.
 module lr_demod_weight
   import lr_pkg::*;
 #(
@@ -7,7 +7,7 @@ module lr_demod_weight
     localparam int unsigned WEIGHTED_W = LANE_SUM_W + WEIGHT_W
 ) (
     input  logic                         clk,
-    input  logic signed [     SUM_W-1:0] lane_sum,
+    input  logic signed [LANE_SUM_W-1:0] rounded,
     input  logic signed [  WEIGHT_W-1:0] weight,
     output logic signed [WEIGHTED_W-1:0] weighted
 );
@@ -15,18 +15,14 @@ module lr_demod_weight
   localparam int unsigned HALF_W = WEIGHT_W / 2;
   localparam int unsigned PARTIAL_W = LANE_SUM_W + HALF_W + 1;
 
-  logic signed [LANE_SUM_W-1:0] rounded;
-  logic signed [    HALF_W-1:0] weight_high;
-  logic signed [      HALF_W:0] weight_low;
-  logic signed [ PARTIAL_W-1:0] partial_high;
-  logic signed [ PARTIAL_W-1:0] partial_low;
-
-  // Round half up as the floor plus the first dropped bit, which keeps a second adder out.
-  assign rounded = LANE_SUM_W'(lane_sum >>> DROP) + LANE_SUM_W'(lane_sum[DROP-1]);
+  logic signed [   HALF_W-1:0] weight_high;
+  logic signed [     HALF_W:0] weight_low;
+  logic signed [PARTIAL_W-1:0] partial_high;
+  logic signed [PARTIAL_W-1:0] partial_low;
 
   // PARTIAL PRODUCTS
   assign weight_high = weight[WEIGHT_W-1:HALF_W];
-  assign weight_low = {1'b0, weight[HALF_W-1:0]};
+  assign weight_low  = {1'b0, weight[HALF_W-1:0]};
 
   always_ff @(posedge clk) begin
     partial_high <= rounded * weight_high;

@@ -27,7 +27,6 @@ module lr_tone_gen
 
   // OWNER SELECT
   logic [NUM_SLOTS-1:0][PHASE_W-1:0] inc;
-  logic [NUM_SLOTS-1:0][LANES-1:0][PHASE_W-1:0] lane_inc;
   logic [NUM_SLOTS-1:0][AMP_W-1:0] amp;
   logic [NUM_SLOTS-1:0][ATTEN_W-1:0] atten;
   logic [NUM_SLOTS-1:0] sweep_owned;
@@ -49,16 +48,12 @@ module lr_tone_gen
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inc         <= '0;
-      lane_inc    <= '0;
       amp         <= '0;
       atten       <= '0;
       sweep_owned <= '0;
     end else begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         inc[slot] <= freq_next[slot];
-        for (int lane = 0; lane < LANES; lane++) begin
-          lane_inc[slot][lane] <= lane_step(freq_next[slot], lane);
-        end
         sweep_owned[slot] <= sweep_tone.on[slot] && !pulse_tone.on[slot];
         if (pulse_tone.on[slot]) begin
           amp[slot]   <= pulse_tone.amp[slot];
@@ -85,7 +80,7 @@ module lr_tone_gen
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         base[slot] <= base[slot] + (inc[slot] << LANE_SHIFT);
         for (int lane = 0; lane < LANES; lane++) begin
-          phase[slot][lane] <= base[slot] + lane_inc[slot][lane];
+          phase[slot][lane] <= lane_phase(base[slot], inc[slot], lane);
         end
       end
     end
@@ -196,10 +191,11 @@ module lr_tone_gen
   assign phasor.clip        = |{saturated_i, saturated_q};
   assign phasor.sweep_owned = owned_pipe[OWNER_DELAY-1];
 
-  // Lane k advances k increments past the base, built from shifts to keep a multiplier out.
-  function automatic logic [PHASE_W-1:0] lane_step(logic [PHASE_W-1:0] step, int unsigned lane);
+  // Lane k is the base plus k increments, added as shifted copies to keep a multiplier out.
+  function automatic logic [PHASE_W-1:0] lane_phase(logic [PHASE_W-1:0] start,
+                                                    logic [PHASE_W-1:0] step, int unsigned lane);
     logic [PHASE_W-1:0] sum;
-    sum = '0;
+    sum = start;
     for (int bit_index = 0; bit_index < LANE_SHIFT; bit_index++) begin
       if (lane[bit_index]) begin
         sum = sum + (step << bit_index);
