@@ -94,10 +94,10 @@ for an input change in cycle ``c``.
 =====  ================================================  ==============
 Cycle  Work                                              Adder levels
 =====  ================================================  ==============
-1      owner select, amplitude mute, lane increments     one (3 * inc)
-2      base and lane phases                              one
-3      table lookups, 8x8 correction product, ``s(x)``   two, 17 bits
-4      quadrant signs                                    negation
+1      owner select, amplitude mute                      none
+2      lane phases, base plus ``k`` increments           one, 3 inputs
+3      table lookups, 8x8 slope product, correction      one, 17 bits
+4      ``s(x)`` and quadrant signs                       one and negation
 5      amplitude partial products (8 x 16 bits)          none
 6      partial product sum and attenuation shift         one, 32 bits
 7      slot pairs                                        one, 39 bits
@@ -194,9 +194,7 @@ window's signed 16-bit weight before it is accumulated::
    r   = (lane_sum + 2^(DROP - 1)) >>> DROP            DROP = 10 (large), 9 (small)
    acc = (acc_first[s] ? 0 : acc) + r * weight[s]      when acc_en[s] and adc_valid
 
-``r`` always fits 24 bits, because ``|y|`` stays below 2^31. The rounding is
-built as ``(lane_sum >>> DROP) + lane_sum[DROP - 1]``, which gives the same
-value. ``acq.dump[s]`` in port cycle ``c`` raises ``result_valid[s]`` in cycle
+``r`` always fits 24 bits, because ``|y|`` stays below 2^31. ``acq.dump[s]`` in port cycle ``c`` raises ``result_valid[s]`` in cycle
 ``c + 8``. ``result_i`` and ``result_q`` are the integrators themselves and
 hold the window's result in exactly that cycle, since the next window may
 start to overwrite them in the cycle after.
@@ -220,9 +218,9 @@ Cycle  Work                                             Adder levels
 2      mixing partial products (8 x 16 bits)            one, 26 bits
 3      partial product sum                              one, 33 bits
 4      lane pairs                                       one, 35 bits
-5      lane total                                       one, 35 bits
+5      lane total, and the rounded readout lane sum     one, or 3 inputs
 6      sweep integrators                                one, 50 bits
-6      rounding, weight partial products (24 x 8 bits)  incrementer
+6      weight partial products (24 x 8 bits)            none
 7      weighted product                                 one, 40 bits
 8      readout integrators                              one, 50 bits
 =====  ===============================================  ===============
@@ -276,6 +274,19 @@ Assertion                      Rule
 ``a_no_dump_while_busy``       no ``ctrl.dump`` while ``ctrl.busy``
 ``a_acc_no_overflow``          no integrator update leaves 50 bits
 =============================  ================================================
+
+Timing
+------
+
+A synthesis run of the two units together at the slow corner (1.08 V, 125 C)
+with a 10.42 ns clock estimates the clock met with 0.41 ns to spare in the
+large build and 0.09 ns in the small build, including the layout estimate for
+wires and buffers. The longest path runs from the ADC port registers, which
+drive the mixers of every slot, into the mixing partial products. A
+pessimistic timing of the same netlist with longer wires and no repair shows
+up to 3.0 ns of negative slack on the lane phase adders and the weight
+multipliers. If the layout confirms that, the port registers and the weight
+registers should be duplicated per slot group.
 
 Not built yet
 -------------
