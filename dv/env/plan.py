@@ -34,6 +34,8 @@ class SearchPlan:
             if step + 1 < points:
                 options += [(step + 1, attenuation), (step + 1, 0)]
             options += [(first, min(attenuation + 1, 3)), (first, attenuation)]
+            # the level may change a few beats before the word does
+            options += [(step, min(attenuation + 1, 3)), (step, 0)]
         seen = []
         for option in options:
             if option not in seen:

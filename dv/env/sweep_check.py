@@ -30,7 +30,15 @@ class SweepModel:
         settle = descriptor.settle_cycles(build)
         integrate_cycles = descriptor.repeats * descriptor.dwell_cycles(build)
         segments = {first: SegmentOutcome(first, last) for first, last in descriptor.segments()}
-        steps = [event for event in events if isinstance(event.label, tuple)]
+        steps = []
+        for index, event in enumerate(events):
+            if not isinstance(event.label, tuple):
+                continue
+            stop = event.cycle - D_TONE + settle + self.window_shift + integrate_cycles
+            later = events[index + 1].cycle if index + 1 < len(events) else None
+            if later is not None and later < stop:
+                continue  # settings that did not last to the end of the window
+            steps.append(event)
         current = None
         for index, event in enumerate(steps):
             step, attenuation = event.label
