@@ -849,6 +849,34 @@ async def halt_drops_partial_records(dut):
     bench.check()
 
 
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def latency_on_an_idle_bus(dut):
+    bench = await start(dut, CONFIG, backpressure=0.0)
+    await bench.cycles(5)
+    marks = {}
+    bench.record(REPORT, REC_SEGMENT, 2)
+    bench.producers[REPORT].chance = 1.0
+    head = 0
+    for cycle in range(200):
+        await bench.cycles(1)
+        if "header" not in marks and bench.producers[REPORT].beat == 1:
+            marks["header"] = cycle  # header beat taken in this cycle
+        if "aw" not in marks and int(dut.m_axi_awvalid.value):
+            marks["aw"] = cycle
+        if "w" not in marks and int(dut.m_axi_wvalid.value):
+            marks["w"] = cycle
+        if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+            marks["b"] = cycle
+        if field(int(dut.ring_head.value), REPORT, 24) != head:
+            marks["head"] = cycle
+            break
+    dut._log.info("latency marks %s", marks)
+    assert marks["aw"] - marks["header"] == 3, f"address after {marks['aw'] - marks['header']} cycles"
+    assert marks["w"] - marks["header"] == 4, f"data after {marks['w'] - marks['header']} cycles"
+    assert marks["head"] - marks["b"] == 1, f"head after {marks['head'] - marks['b']} cycles"
+    bench.check()
+
+
 def test_dma():
     run(
         toplevel="tb_lr_dma",
