@@ -1,0 +1,38 @@
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+# Build: 0 for the large build, 1 for the small one
+SMALL_BUILD ?= 0
+
+export DESIGN_NAME = lr_vna_top
+export DESIGN_NICKNAME = lr_vna_$(if $(filter 1,$(SMALL_BUILD)),small,large)
+export PLATFORM = ihp-sg13g2
+
+# DESIGN
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*$$' $(RTL_DIR)/lr_vna.f))
+export VERILOG_TOP_PARAMS = SMALL_BUILD $(SMALL_BUILD)
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+
+# SRAM MACROS
+# The same macros as the simulation models in rtl/lr_macros.f
+MACROS = $(basename $(notdir $(shell cat $(RTL_DIR)/lr_macros.f)))
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS = $(foreach macro,$(MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+
+# CORNERS AND TIMING
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.6
+export MACRO_PLACE_HALO = 20 20
+export PDN_TCL = $(SYN_DIR)/pdn.tcl
+
+# Decap cells break rule M1.b, so only fill cells fill the rows
+export USE_FILL = 1
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
