@@ -275,15 +275,12 @@ depend on ``ready``, and a presented point is held until it is taken.
 The flags of a released point are the demodulator's ``adc_over``,
 ``dac_clip`` and ``gap`` of the released measurement, plus:
 
-- ``unlock`` on every point of the segment when ``lo_locked`` was low during
-  the released measurement.
+- ``unlock`` on every point of a segment when ``lo_locked`` was low during
+  any of its measurements, so a segment measured again after relock keeps
+  the flag.
 - ``retried`` on every point of a segment that was measured more than once.
 - ``flagged`` on every point of a segment released by ``RELEASE_CLIPPED`` or
   ``RELEASE_GAP``.
-
-Under the error monitor's table an unlocked segment is always measured
-again, so ``unlock`` only reaches the stream when a verdict releases such a
-segment.
 
 SEGMENT record
 --------------

@@ -175,7 +175,7 @@ module lr_sweep_segment
   assign release_retried = remeasured;
   assign release_flagged = (final_verdict == VERDICT_RELEASE_CLIPPED) ||
       (final_verdict == VERDICT_RELEASE_GAP);
-  assign release_unlock = seg_unlock;
+  assign release_unlock = unlock_seen;
   assign release_slot = window_slot;
   assign release_freq = seg_freq;
   assign release_final = last_seg && !(track && more_windows);
