@@ -1,6 +1,7 @@
 // Savitzky-Golay first derivative of every slot's magnitude sequence.
 module lr_deriv_filter
   import lr_pkg::*;
+  import lr_dip_pkg::*;
 #(
     parameter int unsigned NUM_SLOTS = 16
 ) (
@@ -34,6 +35,7 @@ module lr_deriv_filter
     logic [FREQ_W-1:0] freq;
     logic              last;
     logic              sweep_last;
+    logic              stitch;
     logic              zero;        // end marker of a slot too short for one centre
   } meta_t;
 
@@ -60,8 +62,68 @@ module lr_deriv_filter
     end
   end
 
+  // COMB STITCHING
+  // A comb search of two or more sub-bands continues each sub-band's filter
+  // through the head window of the next one, so the live end of every
+  // sub-band but the top one, and the live end of the sweep, move to the end
+  // of the stitch pass.
+  logic [SLOT_W:0] mask_count;
+  logic [SLOT_W:0] positions;
+  logic stitch_enable;
+  logic [SLOT_W-1:0] top_pos;
+
+  always_comb begin
+    mask_count = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      mask_count = mask_count + (SLOT_W + 1)'(job.desc.slot_mask[slot]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      positions <= '0;
+    end else begin
+      positions <= mask_count;
+    end
+  end
+
+  assign stitch_enable = (job.desc.kind == JOB_SEARCH) && job.desc.comb && (positions >= 2);
+  assign top_pos = SLOT_W'(positions - 1'b1);
+
+  norm_point_t live_data;
+  filter_in_t live_raw;
+  filter_in_t live_entry;
+  filter_in_t stitch_entry;
+  filter_in_t entry;
+  logic stitch_active;
+  logic stitch_valid;
+  logic live_accept;
+
+  assign live_data = in.data;
+
+  always_comb begin
+    live_raw.mag        = live_data.mag;
+    live_raw.flags      = live_data.word.flags;
+    live_raw.slot       = live_data.slot;
+    live_raw.slot_pos   = live_data.slot_pos;
+    live_raw.step       = live_data.step;
+    live_raw.freq       = live_data.freq;
+    live_raw.last       = live_data.last;
+    live_raw.sweep_last = live_data.sweep_last;
+    live_raw.stitch     = 1'b0;
+
+    live_entry          = live_raw;
+    if (stitch_enable) begin
+      live_entry.last       = live_data.last && (live_data.slot_pos == top_pos);
+      live_entry.sweep_last = 1'b0;
+    end
+  end
+
+  assign entry = stitch_active ? stitch_entry : live_entry;
+
   // INPUT PACER AND CREDIT
   logic                   slot_ready;
+  logic                   pacer_ready;
   logic                   accept;
   logic [  SLOT_BITS-1:0] in_slot;
   logic [OUT_COUNT_W-1:0] reserved;
@@ -69,8 +131,10 @@ module lr_deriv_filter
   logic                   out_pop;
   logic                   emits;
 
-  assign in_slot = in.data.slot[SLOT_BITS-1:0];
+  assign in_slot = entry.slot[SLOT_BITS-1:0];
   assign slot_ready = (reserved < OUT_COUNT_W'(OUT_DEPTH)) && job.active;
+  assign in.ready = pacer_ready && !stitch_active;
+  assign live_accept = accept && !stitch_active;
 
   lr_pacer #(
       .NUM_SLOTS(NUM_SLOTS),
@@ -79,11 +143,30 @@ module lr_deriv_filter
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .in_valid  (in.valid),
+      .in_valid  (stitch_active ? stitch_valid : in.valid),
       .in_slot   (in_slot),
       .sink_ready(slot_ready),
-      .in_ready  (in.ready),
+      .in_ready  (pacer_ready),
       .accept    (accept)
+  );
+
+  lr_deriv_stitch #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_stitch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .start      (job.start),
+      .enable     (stitch_enable),
+      .top_pos    (top_pos),
+      .points     (job.desc.points),
+      .step_word  (job.desc.step),
+      .live_accept(live_accept),
+      .live_point (live_raw),
+      .active     (stitch_active),
+      .out_valid  (stitch_valid),
+      .out_point  (stitch_entry),
+      .out_accept (accept && stitch_active)
   );
 
   // Every emitted point holds one output queue entry from acceptance until it
@@ -102,13 +185,13 @@ module lr_deriv_filter
   logic [3:0] window_points;
 
   assign window_points = half_taps << 1;
-  assign emits = (seen[in_slot] >= window_points) || in.data.last;
+  assign emits = (seen[in_slot] >= window_points) || entry.last;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || job.start) begin
       seen <= '0;
     end else if (accept) begin
-      if (in.data.last) begin
+      if (entry.last) begin
         seen[in_slot] <= '0;
       end else if (seen[in_slot] < window_points) begin
         seen[in_slot] <= seen[in_slot] + 1'b1;
@@ -118,20 +201,15 @@ module lr_deriv_filter
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      history[in_slot] <= {
-        history[in_slot][HIST_DEPTH-2:0], tap_t'{in.data.mag, in.data.word.flags}
-      };
+      history[in_slot] <= {history[in_slot][HIST_DEPTH-2:0], tap_t'{entry.mag, entry.flags}};
     end
   end
 
   // STAGE 1 TAP CAPTURE
-  logic                         s1_valid;
-  tap_t        [HIST_DEPTH-1:0] s1_taps;
-  tap_t                         s1_new;
-  /* verilator lint_off UNUSEDSIGNAL */
-  norm_point_t                  s1_point;  // the point word itself is not needed past the capture
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                         s1_zero;
+  logic                        s1_valid;
+  tap_t       [HIST_DEPTH-1:0] s1_taps;
+  filter_in_t                  s1_point;
+  logic                        s1_zero;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -143,8 +221,7 @@ module lr_deriv_filter
 
   always_ff @(posedge clk) begin
     s1_taps  <= history[in_slot];
-    s1_new   <= tap_t'{in.data.mag, in.data.word.flags};
-    s1_point <= in.data;
+    s1_point <= entry;
     s1_zero  <= seen[in_slot] < window_points;
   end
 
@@ -186,19 +263,20 @@ module lr_deriv_filter
       s2_diff[k-1] <= '0;
       for (int unsigned h = 2; h <= MAX_HALF_TAPS; h++) begin
         if (half_taps == 4'(h) && k <= h) begin
-          s2_diff[k-1] <= $signed({1'b0, window_mag(s1_taps, s1_new.mag, h - k)}) -
-              $signed({1'b0, window_mag(s1_taps, s1_new.mag, h + k)});
+          s2_diff[k-1] <= $signed({1'b0, window_mag(s1_taps, s1_point.mag, h - k)}) -
+              $signed({1'b0, window_mag(s1_taps, s1_point.mag, h + k)});
         end
       end
     end
-    s2_meta.mag        <= s1_zero ? s1_new.mag : centre.mag;
-    s2_meta.flags      <= s1_zero ? s1_new.flags : centre.flags;
+    s2_meta.mag        <= s1_zero ? s1_point.mag : centre.mag;
+    s2_meta.flags      <= s1_zero ? s1_point.flags : centre.flags;
     s2_meta.slot       <= s1_point.slot;
     s2_meta.slot_pos   <= s1_point.slot_pos;
     s2_meta.step       <= s1_zero ? s1_point.step : s1_point.step - STEP_W'(half_taps);
     s2_meta.freq       <= s1_zero ? s1_point.freq : s1_point.freq - half_span;
     s2_meta.last       <= s1_point.last;
     s2_meta.sweep_last <= s1_point.sweep_last;
+    s2_meta.stitch     <= s1_point.stitch;
     s2_meta.zero       <= s1_zero;
   end
 
@@ -294,7 +372,7 @@ module lr_deriv_filter
     result.freq       = s7_meta.freq;
     result.last       = s7_meta.last;
     result.sweep_last = s7_meta.sweep_last;
-    result.stitch     = 1'b0;
+    result.stitch     = s7_meta.stitch;
   end
 
   // OUTPUT QUEUE

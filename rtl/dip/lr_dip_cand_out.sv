@@ -60,6 +60,7 @@ module lr_dip_cand_out
     issue_body.right_r = decision.right_r;
     issue_body.edge_candidate = decision.edge_candidate;
     issue_body.unreliable = decision.unreliable;
+    issue_body.stitched = decision.stitched;
   end
 
   logic  frac_valid;
@@ -185,6 +186,7 @@ module lr_dip_cand_out
     cand.slot                 = body_head.slot;
     cand.flags.edge_candidate = body_head.edge_candidate;
     cand.flags.unreliable     = body_head.unreliable;
+    cand.flags.stitched       = body_head.stitched;
   end
 
   assign cands.valid = quot_valid;

@@ -401,7 +401,8 @@ module lr_dip_detect
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the window fields of the slot state make a decision
-  function automatic decision_t make_decision(slot_state_t window, logic [SLOT_W-1:0] slot);
+  function automatic decision_t make_decision(slot_state_t window, logic [SLOT_W-1:0] slot,
+                                              logic stitched);
     decision_t decision;
     decision.freq           = window.cross_freq;
     decision.step           = window.cross_step;
@@ -419,6 +420,7 @@ module lr_dip_detect
     decision.right_den      = window.right_den;
     decision.edge_candidate = window.short_left;
     decision.unreliable     = window.unreliable;
+    decision.stitched       = stitched;
     return decision;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -445,8 +447,8 @@ module lr_dip_detect
     opened.unreliable  = e_history_bad || e_bad;
     opened.short_left  = (e_count != COUNT_W'(HIST)) || e_point.last;
 
-    old_decision       = make_decision(e_state, e_point.slot);
-    new_decision       = make_decision(opened, e_point.slot);
+    old_decision       = make_decision(e_state, e_point.slot, e_point.stitch);
+    new_decision       = make_decision(opened, e_point.slot, e_point.stitch);
 
     if (e_cross) begin
       next_state = opened;
@@ -487,6 +489,48 @@ module lr_dip_detect
     end
   end
 
+  // COMB SUPPRESSION
+  // In a stitched comb, a dip centred in the first 32 points of a sub-band
+  // belongs to the stitch pass of the sub-band below. The own pass drops it,
+  // and the stitch pass drops what lies further into the next sub-band.
+  logic [SLOT_W:0] mask_count;
+  logic [SLOT_W:0] positions;
+  logic stitch_enable;
+  logic [STEP_W-1:0] sub_band_points;
+
+  always_comb begin
+    mask_count = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      mask_count = mask_count + (SLOT_W + 1)'(job.desc.slot_mask[slot]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      positions <= '0;
+    end else begin
+      positions <= mask_count;
+    end
+  end
+
+  assign stitch_enable   = (job.desc.kind == JOB_SEARCH) && job.desc.comb && (positions >= 2);
+  assign sub_band_points = job.desc.points[STEP_W-1:0];
+
+  // The step of a stitch point counts on from the end of its own sub-band
+  // and wraps at 2^10, so the distance into the next sub-band is taken
+  // modulo 2^10, with the upper half standing for points before its start.
+  function automatic logic suppressed(logic [STEP_W-1:0] step);
+    logic [STEP_W-1:0] into_next;
+    into_next = step - sub_band_points;
+    if (!stitch_enable) begin
+      return 1'b0;
+    end
+    if (e_point.stitch) begin
+      return (into_next >= STEP_W'(SUPPRESS_POINTS)) && !into_next[STEP_W-1];
+    end
+    return (e_point.slot_pos != '0) && (step < STEP_W'(SUPPRESS_POINTS));
+  endfunction
+
   logic      f_valid;
   logic      f_old;
   logic      f_new;
@@ -504,8 +548,8 @@ module lr_dip_detect
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      f_old          <= e_decide_old;
-      f_new          <= e_cross && e_point.last;
+      f_old          <= e_decide_old && !suppressed(e_state.cross_step);
+      f_new          <= e_cross && e_point.last && !suppressed(opened.cross_step);
       f_sweep_last   <= e_point.sweep_last;
       f_old_decision <= old_decision;
       f_new_decision <= new_decision;

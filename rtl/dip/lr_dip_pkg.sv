@@ -4,6 +4,21 @@ package lr_dip_pkg;
 
   localparam int unsigned HIST_COUNT_W = $clog2(DECISION_LAG + 1);  // 0 to 32 points
   localparam int unsigned EDGE_FRAC_W = 4;  // width edges in sixteenths of a step
+  localparam int unsigned HEAD_POINTS = 64;  // head window of a comb sub-band
+  localparam int unsigned SUPPRESS_POINTS = 32;  // head points left to the sub-band below
+
+  // A point as the derivative filter takes it, from the input or a stitch pass
+  typedef struct packed {
+    logic [MAG_W-1:0]  mag;
+    point_flags_t      flags;
+    logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] slot_pos;
+    logic [STEP_W-1:0] step;
+    logic [FREQ_W-1:0] freq;
+    logic              last;
+    logic              sweep_last;
+    logic              stitch;
+  } filter_in_t;
 
   // Everything a decided crossing needs for its candidate
   typedef struct packed {
@@ -23,6 +38,7 @@ package lr_dip_pkg;
     logic [MAG_W-1:0]        right_den;
     logic                    edge_candidate;
     logic                    unreliable;
+    logic                    stitched;
   } decision_t;
 
   typedef struct packed {
@@ -35,6 +51,7 @@ package lr_dip_pkg;
     logic [HIST_COUNT_W-1:0] right_r;
     logic                    edge_candidate;
     logic                    unreliable;
+    logic                    stitched;
   } body_t;
 
   typedef struct packed {
