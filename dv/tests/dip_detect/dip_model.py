@@ -18,6 +18,8 @@ DECISION_LAG = 32
 MAX_CANDIDATES = 64
 FRAC_BITS = 16
 EDGE_FRAC_BITS = 4
+HEAD_POINTS = 64
+SUPPRESS_POINTS = 32
 
 # point_flags_t, MSB first
 FLAG_ADC_OVER = 0x80
@@ -32,6 +34,7 @@ BAD_FLAGS = FLAG_ADC_OVER | FLAG_DAC_CLIP | FLAG_GAP | FLAG_UNLOCK | FLAG_CLAMP 
 # cand_flags_t, MSB first
 CAND_EDGE = 0x80
 CAND_UNRELIABLE = 0x40
+CAND_STITCHED = 0x20
 
 
 @dataclass
@@ -46,6 +49,7 @@ class Point:
     slot_pos: int = 0
     last: bool = False
     sweep_last: bool = False
+    stitch: bool = False
 
 
 @dataclass
@@ -59,6 +63,7 @@ class DerivPoint:
     slot_pos: int
     last: bool
     sweep_last: bool
+    stitch: bool = False
 
 
 @dataclass
@@ -85,6 +90,63 @@ def sg_coefficients(half_taps):
 
 def sg_coefficients_q15(half_taps):
     return [int(round(c * (1 << 15))) for c in sg_coefficients(half_taps)]
+
+
+def stitched_input(points, positions, points_per_slot, step_word):
+    """The filter's input in a comb search with a stitch pass.
+
+    points is the live stream of every sub-band. The live ends of all but the
+    top sub-band and the sweep end move to the stitch pass, which follows the
+    sweep row by row over the head window of the next sub-band.
+    """
+    if positions < 2:
+        return list(points)
+    top = positions - 1
+    out = []
+    head = {}
+    slot_of = {}
+    end = {}
+    for point in points:
+        slot_of[point.slot_pos] = point.slot
+        head.setdefault(point.slot_pos, [])
+        if len(head[point.slot_pos]) < HEAD_POINTS:
+            head[point.slot_pos].append(point)
+        end[point.slot] = (point.step, point.freq)
+        out.append(
+            Point(
+                slot=point.slot,
+                step=point.step,
+                freq=point.freq,
+                mag=point.mag,
+                flags=point.flags,
+                slot_pos=point.slot_pos,
+                last=point.last and point.slot_pos == top,
+                sweep_last=False,
+            )
+        )
+    rows = min(points_per_slot, HEAD_POINTS)
+    for row in range(rows):
+        for position in range(top):
+            slot = slot_of[position]
+            step, freq = end[slot]
+            step = (step + 1) & STEP_MASK
+            freq = (freq + step_word) & FREQ_MASK
+            end[slot] = (step, freq)
+            source = head[position + 1][row]
+            out.append(
+                Point(
+                    slot=slot,
+                    step=step,
+                    freq=freq,
+                    mag=source.mag,
+                    flags=source.flags,
+                    slot_pos=position,
+                    last=row == rows - 1,
+                    sweep_last=row == rows - 1 and position == top - 1,
+                    stitch=True,
+                )
+            )
+    return out
 
 
 def _saturate_deriv(value):
@@ -121,6 +183,7 @@ def derivative_stream(points, half_taps, coef_q15, step_word, integer=True):
                     slot_pos=point.slot_pos,
                     last=point.last,
                     sweep_last=point.sweep_last,
+                    stitch=point.stitch,
                 )
             )
             del window[0]
@@ -137,6 +200,7 @@ def derivative_stream(points, half_taps, coef_q15, step_word, integer=True):
                     slot_pos=point.slot_pos,
                     last=True,
                     sweep_last=point.sweep_last,
+                    stitch=point.stitch,
                 )
             )
         if point.last:
@@ -188,11 +252,12 @@ class _Slot:
 class DipDetector:
     """Dip detection rules on a derivative stream, in either arithmetic."""
 
-    def __init__(self, hysteresis, prominence, step_word, integer=True):
+    def __init__(self, hysteresis, prominence, step_word, integer=True, stitch_points=None):
         self.hysteresis = hysteresis
         self.prominence = prominence
         self.step_word = step_word
         self.integer = integer
+        self.stitch_points = stitch_points  # points per sub-band of a stitched comb, else None
         self.slots = {}
         self.decisions = []
         self.candidates = []
@@ -284,9 +349,19 @@ class DipDetector:
             slot.window = None
 
         for window in decided:
-            self._decide(window)
+            self._decide(window, point)
 
-    def _decide(self, window):
+    def _suppressed(self, window, point):
+        if self.stitch_points is None:
+            return False
+        if point.stitch:
+            into_next = (window.step - self.stitch_points) & STEP_MASK
+            return SUPPRESS_POINTS <= into_next < (1 << 9)
+        return point.slot_pos != 0 and window.step < SUPPRESS_POINTS
+
+    def _decide(self, window, point):
+        if self._suppressed(window, point):
+            return
         prominence = min(window.left_max, window.right_max) - window.min_mag
         depth = self._half(window.left_max + window.right_max) - window.min_mag
         self.decisions.append((window, prominence))
@@ -304,6 +379,8 @@ class DipDetector:
         else:
             width = max(0.0, window.right_r + window.left_k - 1 + right_frac - left_frac)
         flags = (CAND_EDGE if window.edge else 0) | (CAND_UNRELIABLE if window.unreliable else 0)
+        if point.stitch:
+            flags |= CAND_STITCHED
         self.candidates.append(
             Candidate(
                 slot=window.slot,

@@ -11,6 +11,9 @@ module lr_dip_chain_tb
     input  logic                                         job_halt,
     input  logic         [       FREQ_W-1:0]             desc_step,
     input  logic         [        TAG_W-1:0]             desc_tag,
+    input  logic                                         desc_comb,
+    input  logic         [     POINTS_W-1:0]             desc_points,
+    input  logic         [    MAX_SLOTS-1:0]             desc_slot_mask,
     input  logic         [              3:0]             sg_half_taps,
     input  logic         [MAX_HALF_TAPS-1:0][COEF_W-1:0] sg_coef,
     input  logic         [      DERIV_W-1:0]             hysteresis,
@@ -48,6 +51,9 @@ module lr_dip_chain_tb
     job.desc.kind        = JOB_SEARCH;
     job.desc.step        = desc_step;
     job.desc.tag         = desc_tag;
+    job.desc.comb        = desc_comb;
+    job.desc.points      = desc_points;
+    job.desc.slot_mask   = desc_slot_mask;
     job.cfg              = '0;
     job.cfg.sg_half_taps = sg_half_taps;
     job.cfg.sg_coef      = sg_coef;

@@ -10,6 +10,7 @@ from scipy.signal import find_peaks, savgol_filter
 from common.runner import run, simulator
 from dip_model import (
     CAND_EDGE,
+    CAND_STITCHED,
     CAND_UNRELIABLE,
     FLAG_ADC_OVER,
     FLAG_CLAMP,
@@ -23,6 +24,7 @@ from dip_model import (
     dip_record,
     sg_coefficients,
     sg_coefficients_q15,
+    stitched_input,
 )
 from notch import FULL_SCALE, Notch, interleave, make_sweep, random_notch, random_sweep
 
@@ -112,22 +114,43 @@ def signed32(value):
 
 
 class Settings:
-    def __init__(self, half_taps=HALF_TAPS, hysteresis=HYSTERESIS, prominence=PROMINENCE, tag=0x5A):
+    def __init__(self, half_taps=HALF_TAPS, hysteresis=HYSTERESIS, prominence=PROMINENCE, tag=0x5A, comb=None):
         self.half_taps = half_taps
         self.coef = sg_coefficients_q15(half_taps)
         self.hysteresis = hysteresis
         self.prominence = prominence
         self.tag = tag
+        self.comb = comb  # (slot mask, points per sub-band) of a comb search, else None
+
+    def positions(self):
+        return bin(self.comb[0]).count("1") if self.comb else 0
+
+    def filter_input(self, points):
+        """What the filter takes: the live points, plus the stitch pass in a comb."""
+        if self.comb and self.positions() >= 2:
+            return stitched_input(points, self.positions(), self.comb[1], STEP_WORD)
+        return points
+
+    def stitch_points(self):
+        return self.comb[1] if self.comb and self.positions() >= 2 else None
 
     def integer_model(self, points):
-        stream = derivative_stream(points, self.half_taps, self.coef, STEP_WORD, integer=True)
-        detector = DipDetector(self.hysteresis, self.prominence, STEP_WORD, integer=True)
+        stream = derivative_stream(self.filter_input(points), self.half_taps, self.coef, STEP_WORD, integer=True)
+        detector = DipDetector(
+            self.hysteresis, self.prominence, STEP_WORD, integer=True, stitch_points=self.stitch_points()
+        )
         detector.run(stream)
         return stream, detector
 
     def float_model(self, points):
-        stream = derivative_stream(points, self.half_taps, self.coef, STEP_WORD, integer=False)
-        detector = DipDetector(float(self.hysteresis), float(self.prominence), STEP_WORD, integer=False)
+        stream = derivative_stream(self.filter_input(points), self.half_taps, self.coef, STEP_WORD, integer=False)
+        detector = DipDetector(
+            float(self.hysteresis),
+            float(self.prominence),
+            STEP_WORD,
+            integer=False,
+            stitch_points=self.stitch_points(),
+        )
         detector.run(stream)
         return detector
 
@@ -162,6 +185,9 @@ class Bench:
         dut.rec_ready.value = 0
         dut.desc_step.value = STEP_WORD
         dut.desc_tag.value = 0
+        dut.desc_comb.value = 0
+        dut.desc_points.value = 0
+        dut.desc_slot_mask.value = 0
         dut.sg_half_taps.value = HALF_TAPS
         dut.sg_coef.value = 0
         dut.hysteresis.value = 0
@@ -182,6 +208,9 @@ class Bench:
         dut.prominence.value = settings.prominence
         dut.desc_step.value = STEP_WORD
         dut.desc_tag.value = settings.tag
+        dut.desc_comb.value = int(settings.comb is not None)
+        dut.desc_points.value = settings.comb[1] if settings.comb else 0
+        dut.desc_slot_mask.value = settings.comb[0] if settings.comb else 0
 
     async def run_job(
         self,
@@ -290,7 +319,7 @@ def check_exact(dut, points, settings, result):
             "freq": want.freq,
             "last": int(want.last),
             "sweep_last": int(want.sweep_last),
-            "stitch": 0,
+            "stitch": int(want.stitch),
         }
         assert got == expected, f"derivative point {number}: got {got}, model {expected}"
 
@@ -325,7 +354,7 @@ def check_savgol(points, settings, result):
     exact = sg_coefficients(settings.half_taps)
     error = [abs(q / 32768 - c) for q, c in zip(settings.coef, exact)]
     by_slot = {}
-    for point in points:
+    for point in settings.filter_input(points):
         by_slot.setdefault(point.slot, []).append(point.mag)
     worst = 0.0
     checked = 0
@@ -569,6 +598,75 @@ async def stalls_single_tone(dut):
         assert result.stalls > 0, "the detector never stalled"
 
 
+class BandSlice:
+    """One comb sub-band cut from a sweep of the whole band."""
+
+    def __init__(self, slot, mags, flags):
+        self.slot = slot
+        self.mags = mags
+        self.flags = flags
+
+
+def comb_mask(num_slots):
+    """Slots of the comb, with gaps so that positions and slots differ."""
+    slots = [0, 2, 3, 5, 7, 8, 11, 12, 14, 15] if num_slots == 16 else [0, 1, 3, 4, 6, 7]
+    return sum(1 << slot for slot in slots), slots
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def comb_boundaries(dut):
+    """Dips on and near the boundaries of comb sub-bands are found once, across the stitch pass."""
+    bench = Bench(dut, seeded(dut, "comb_boundaries"))
+    rng = np.random.default_rng(seeded(dut, "comb_boundaries"))
+    await bench.reset()
+    mask, slots = comb_mask(bench.num_slots)
+    positions = len(slots)
+    found_stitched = 0
+    boundary_dips = 0
+    for sweep_number in range(2):
+        points_per_slot = int(rng.integers(96, 161))
+        settings = Settings(comb=(mask, points_per_slot))
+        band = positions * points_per_slot
+
+        # Dips near every inner boundary, clear of the 32-point split by a few
+        # points, where the two passes may each see the crossing one step off.
+        centres = []
+        for boundary in range(1, positions):
+            offset = float(rng.choice([rng.uniform(-20, 26), rng.uniform(38, 45)]))
+            centres.append(boundary * points_per_slot + offset)
+        centres.append(points_per_slot / 2)
+        notches = [random_notch(rng, centre) for centre in centres]
+        whole = make_sweep(rng, 0, band, notches, 0.01, gain=0.8)
+        slices = [
+            BandSlice(
+                slot,
+                whole.mags[position * points_per_slot : (position + 1) * points_per_slot],
+                whole.flags[position * points_per_slot : (position + 1) * points_per_slot],
+            )
+            for position, slot in enumerate(slots)
+        ]
+        points = interleave(slices, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings)
+        check_exact(dut, points, settings, result)
+        check_savgol(points, settings, result)
+
+        truth = [notch.minimum(band)[0] for notch in notches]
+        located = []
+        for cand in result.cands:
+            position = slots.index(cand["slot"])
+            located.append((position * points_per_slot + cand["step"] + cand["frac"] / 65536, cand))
+        for index, centre in enumerate(truth):
+            near = [cand for place, cand in located if abs(place - centre) <= MATCH_STEPS]
+            assert len(near) == 1, f"sweep {sweep_number}: dip at {centre:.1f} gave {len(near)} candidates"
+            if index < positions - 1:
+                boundary_dips += 1
+                found_stitched += bool(near[0]["flags"] & CAND_STITCHED)
+        unmatched = [place for place, _ in located if all(abs(place - t) > MATCH_STEPS for t in truth)]
+        assert not unmatched, f"sweep {sweep_number}: false candidates at {unmatched}"
+    dut._log.info("%d boundary dips found once each, %d of them by a stitch pass", boundary_dips, found_stitched)
+    assert found_stitched > 0
+
+
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def flagged_points(dut):
     """A clipped, clamped or unlocked point in a dip's window makes the candidate unreliable."""
@@ -651,9 +749,11 @@ def test_dip_detect(small_build):
             "rtl/if/lr_err_event_if.sv",
             "rtl/common/lr_pacer.sv",
             "rtl/common/lr_fifo.sv",
+            "rtl/common/lr_ram_sp.sv",
             "rtl/dip/lr_dip_pkg.sv",
             "rtl/dip/lr_dip_divider.sv",
             "rtl/dip/lr_dip_queue.sv",
+            "rtl/dip/lr_deriv_stitch.sv",
             "rtl/dip/lr_deriv_filter.sv",
             "rtl/dip/lr_dip_cand_out.sv",
             "rtl/dip/lr_dip_detect.sv",
@@ -662,15 +762,14 @@ def test_dip_detect(small_build):
             "rtl/checkers/lr_pacer_checker.sv",
             "rtl/checkers/lr_fifo_checker.sv",
             "rtl/checkers/lr_deriv_filter_checker.sv",
+            "rtl/checkers/lr_deriv_stitch_checker.sv",
             "rtl/checkers/lr_dip_detect_checker.sv",
             "rtl/checkers/lr_dip_cand_out_checker.sv",
             "rtl/checkers/lr_cand_record_checker.sv",
         ],
         test_module="test_dip_detect",
         parameters={"NUM_SLOTS": 8 if small_build else 16},
-        # The job interface has a member named like a C function (abort), and
-        # the common checkers give their reset flag a start value beside its
-        # clocked update.
-        extra_args=["-Wno-SYMRSVDWORD", "-Wno-MULTIDRIVEN"] if simulator() == "verilator" else [],
+        # The job interface has a member named like a C function (abort).
+        extra_args=["-Wno-SYMRSVDWORD"] if simulator() == "verilator" else [],
         timeout=1800.0,
     )
