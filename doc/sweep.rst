@@ -276,8 +276,8 @@ The flags of a released point are the demodulator's ``adc_over``,
 ``dac_clip`` and ``gap`` of the released measurement, plus:
 
 - ``unlock`` on every point of a segment when ``lo_locked`` was low during
-  any of its measurements, so a segment measured again after relock keeps
-  the flag.
+  any of its measurements or a verdict was ``WAIT_LOCK``, so a segment
+  measured again after relock keeps the flag.
 - ``retried`` on every point of a segment that was measured more than once.
 - ``flagged`` on every point of a segment released by ``RELEASE_CLIPPED`` or
   ``RELEASE_GAP``.
@@ -308,7 +308,8 @@ and the window's slot in a track job.
    * - 9
      - Clipped seen in any measurement of the segment
    * - 10
-     - Unlock seen in any measurement of the segment
+     - Unlock seen in any measurement of the segment, or a ``WAIT_LOCK``
+       verdict
    * - 11
      - Gap seen in any measurement of the segment
    * - 63:12

@@ -303,7 +303,7 @@ module lr_sweep_segment
         SEG_VERDICT: begin
           if (verdict_ack) begin
             clipped_seen <= clipped_seen || seg_clipped;
-            unlock_seen <= unlock_seen || seg_unlock;
+            unlock_seen <= unlock_seen || seg_unlock || (verdict == VERDICT_WAIT_LOCK);
             gap_seen <= gap_seen || seg_gap;
             final_verdict <= verdict;
             case (verdict)
