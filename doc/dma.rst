@@ -127,8 +127,10 @@ The address channel serves the rings round robin, one burst per two cycles
 at most. The data channel carries one beat per cycle. Each ring keeps up to
 four bursts outstanding and the engine up to four bursts whose data has not
 gone out. Write responses are tracked per ID, so responses of different
-rings may return in any order. On an idle bus, the address of a two-word record is valid three
-cycles after its header is taken, the first data beat one cycle later.
+rings may return in any order. On an idle bus, the address of a two-word
+record is valid four cycles after its header is taken, and the first data
+beat one cycle later. A ring can issue a burst at most every other cycle
+because its burst length is registered.
 
 When a record does not fit, the trace and report rings wait and let their
 buffers fill, which stalls the producers. The readout ring drops a record
@@ -295,7 +297,7 @@ compared with the model's address walk.
      - Halt with the ring full and with a record cut after its first burst,
        then ring init
    * - ``latency_on_an_idle_bus``
-     - Address 3 and data 4 cycles after the header, head 1 cycle after the
+     - Address 4 and data 5 cycles after the header, head 1 cycle after the
        last response
    * - ``trace_rows_become_records``
      - Trace records for comb and single-tone jobs in both builds, disabled

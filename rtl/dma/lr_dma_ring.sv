@@ -148,26 +148,44 @@ module lr_dma_ring
   assign end_sum = {1'b0, start_offset} + length_bytes;
 
   // BURST REQUEST
+  // The burst length is registered to keep it off the path through the
+  // address arbiter. After any change of the record state the register is
+  // one cycle stale, so the request waits for one cycle.
+  logic [                        LEN_W-1:0] next_len;
   logic [                        LEN_W-1:0] burst_len;
   logic [                              9:0] to_page;  // beats left before the 4 KB boundary
   logic                                     burst_last;
+  logic                                     len_fresh;
   logic                                     track_ready;
   logic [(PTR_W > LEN_W ? PTR_W : LEN_W):0] avail_wide;
 
   assign to_page = 10'd512 - {1'b0, rec_addr[11:3]};
   always_comb begin
-    burst_len = LEN_W'(AXI_MAX_BURST);
-    if ({1'b0, rec_left} < 10'(burst_len)) begin
-      burst_len = LEN_W'(rec_left);
+    next_len = LEN_W'(AXI_MAX_BURST);
+    if ({1'b0, rec_left} < 10'(next_len)) begin
+      next_len = LEN_W'(rec_left);
     end
-    if (to_page < 10'(burst_len)) begin
-      burst_len = LEN_W'(to_page);
+    if (to_page < 10'(next_len)) begin
+      next_len = LEN_W'(to_page);
     end
   end
-  assign burst_last = (9'(burst_len) == rec_left);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_len  <= '0;
+      burst_last <= 1'b0;
+      len_fresh  <= 1'b0;
+    end else begin
+      burst_len  <= next_len;
+      burst_last <= (9'(next_len) == rec_left);
+      len_fresh  <= !(open || req_grant || discard);
+    end
+  end
+
   assign avail_wide = $bits(avail_wide)'(avail);
 
-  assign req_valid = rec_active && !discard && track_ready && (pad_pending || (avail_wide >= $bits(
+  assign req_valid = rec_active && len_fresh && !discard && track_ready &&
+      (pad_pending || (avail_wide >= $bits(
       avail_wide
   )'(burst_len)));
   assign req_addr = pad_pending ? pad_addr : rec_addr;

@@ -871,8 +871,8 @@ async def latency_on_an_idle_bus(dut):
             marks["head"] = cycle
             break
     dut._log.info("latency marks %s", marks)
-    assert marks["aw"] - marks["header"] == 3, f"address after {marks['aw'] - marks['header']} cycles"
-    assert marks["w"] - marks["header"] == 4, f"data after {marks['w'] - marks['header']} cycles"
+    assert marks["aw"] - marks["header"] == 4, f"address after {marks['aw'] - marks['header']} cycles"
+    assert marks["w"] - marks["header"] == 5, f"data after {marks['w'] - marks['header']} cycles"
     assert marks["head"] - marks["b"] == 1, f"head after {marks['head'] - marks['b']} cycles"
     bench.check()
 
