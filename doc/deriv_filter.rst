@@ -42,7 +42,7 @@ The point for centre ``n`` is emitted when ``m[n+h]`` arrives. It carries:
    * - ``last``, ``sweep_last``
      - those of the newest point, so ``last`` marks the slot's last centre
    * - ``stitch``
-     - always 0 (no stitch pass is built)
+     - 1 when the newest point belongs to a stitch pass
 
 A slot that ends with fewer than ``2h+1`` points cannot form a centre. Its
 last point then produces one end marker with ``deriv = 0`` and the newest
@@ -107,22 +107,49 @@ Errors and flush
 
 ``job.halt`` clears the pacer, the pipeline valids, the credit count and the
 output queue in the cycle after it is seen. The tap counts are cleared by
-``job.start``, so a halted sweep leaves nothing for the next job. The filter
+``job.start``, as are the head window counts and the stitch pass, so a
+halted sweep leaves nothing for the next job. The filter
 takes points only while ``job.active`` is high.
 
-Not built yet
--------------
+Comb stitch pass
+----------------
 
-The 64-point head window per slot and the comb stitch pass are not built.
-In a comb search, a dip that spans the boundary between two sub-bands is
-therefore seen in two halves, one at the end of sub-band ``k`` and one at
-the start of sub-band ``k+1``, and the ``stitch`` field stays 0.
+In a comb search each slot measures its own sub-band, and sub-band ``k+1``
+starts one step above the end of sub-band ``k``. A dip on that boundary
+would reach the filter in two halves, so the filter runs a stitch pass that
+continues every sub-band through the start of the next one. The pass runs
+when ``desc.kind`` is a search, ``desc.comb`` is set and the slot mask holds
+at least two slots. Slots take positions ``0`` to ``K-1`` in ascending slot
+order.
+
+- The first 64 points of every slot (magnitude and flags) are written to a
+  head window as they are accepted. The window is single-port RAM in banks
+  of four slots (256 x 40 bits each), because it is written only by the live
+  sweep and read only by the pass after it.
+- In the live stream, the last point of every sub-band but the top one is
+  not an end. The filter keeps its taps, emits no ``last`` and no end
+  marker, and passes no ``sweep_last`` at all.
+- After the point with ``sweep_last`` is accepted, the input closes and the
+  pass feeds rows ``j = 0`` to ``L-1`` with ``L = min(desc.points, 64)``.
+  Row ``j`` holds one point for every position ``k`` from 0 to ``K-2``, in
+  that order. The point belongs to the slot at position ``k`` and carries
+  head entry ``j`` of the slot at position ``k+1``. Its step and frequency
+  word count on from the slot's previous point (step plus 1 modulo 2^10,
+  frequency plus ``desc.step``), so they continue the sub-band's own grid.
+- The points of row ``L-1`` are the ends of their slots (``last``), and the
+  one at position ``K-2`` ends the sweep (``sweep_last``).
+
+The pass points go through the same pacer, so a row takes at least 32
+cycles. The centres of the pass cover the last
+``h`` points of sub-band ``k`` and the first ``L-h`` points of sub-band
+``k+1``, all tagged ``stitch``. Track windows, re-search windows and
+single-tone sweeps are never stitched.
 
 Verification
 ------------
 
 The derivative filter is tested chained with the dip detector (see
-``dip_detect.rst``). Every derivative point is compared bit for bit with a
+``dip_detect.rst``), including comb searches with a stitch pass. Every derivative point is compared bit for bit with a
 Python model of the definition above, and every interior value is also
 compared with SciPy's ``savgol_filter`` (window ``2h+1``, quadratic,
 ``deriv=1``). The allowed difference from SciPy is one count for the floor

@@ -119,8 +119,36 @@ Flags
 - ``edge_candidate`` is set when the history held fewer than 32 points at
   the crossing, or when the window was decided by the slot's last point
   before it reached 32 points (and not by a new crossing).
-- ``stitched``, ``merged``, ``extra`` and ``missing`` stay 0. The last three
-  belong to the bin assigner.
+- ``stitched`` is set when the deciding point came from a stitch pass.
+- ``merged``, ``extra`` and ``missing`` stay 0. They belong to the bin
+  assigner.
+
+Comb sub-band boundaries
+------------------------
+
+In a comb search with a stitch pass (see ``deriv_filter.rst``), the
+detector's state for the slot at position ``k`` runs on through the first
+points of sub-band ``k+1``. A dip near the boundary is then seen whole by
+the pass of slot ``k``. To report it once, windows are dropped at the
+decision as follows (``P`` is ``desc.points``, and a window's step is the
+candidate's step, the step of point ``c-1``):
+
+- In a slot's own data, at position 1 or higher, a window with a step below
+  32 is dropped. It belongs to the stitch pass of the sub-band below.
+- In a stitch pass, a window whose step lies 32 to 511 steps past ``P``
+  (counted modulo 2^10) is dropped. It belongs to the own data of the next
+  sub-band. Windows that opened in the slot's own data and are decided in
+  the stitch pass are kept.
+
+Dropped windows make no candidate and do not count towards the limit. The
+lowest sub-band drops nothing from its own data. The end of a stitch pass
+is the end of the slot's data, so open windows are decided there as edge
+candidates. The step of a candidate from a stitch pass counts on past
+``P-1`` in the numbering of its own slot, and wraps at 2^10 when ``P`` is
+near 1024. Its frequency word is always exact.
+
+A dip centred within a few points of the 32-point split can be found one
+step apart by the two passes, which then give two candidates or none.
 
 Candidate limit
 ---------------
@@ -180,8 +208,8 @@ Structure and timing
   dividers (16 quotient bits for ``frac``, 4 for each edge) with one request
   per cycle. Candidate bodies wait in a 4-entry queue, and the quotients
   arrive 17 cycles after the request.
-- ``chain_done`` pulses once after the point with ``sweep_last`` has been
-  processed and every candidate it caused has been taken by the record
+- ``chain_done`` pulses once after the point with ``sweep_last`` (the end
+  of the stitch pass in a stitched comb) has been processed and every candidate it caused has been taken by the record
   formatter.
 
 The detector sustains one point per cycle while the decision queue has room.
@@ -203,14 +231,6 @@ What the rules do not cover
   and gives no candidate.
 - Two resonances closer than about the filter's half width give one
   crossing and one candidate.
-
-Not built yet
--------------
-
-The comb stitch pass is not built. Each comb sub-band is detected on its own
-data, no candidate is suppressed in the first 32 points of a sub-band, and
-``stitched`` stays 0. A dip on the boundary between two sub-bands can give
-an edge candidate on each side, or none.
 
 Verification
 ------------
@@ -281,7 +301,13 @@ Directed cases, each checked bit for bit as above:
 - a halt in mid-sweep (no transfer more than 16 cycles after it, no
   ``chain_done``) followed by a clean job,
 - single-slot sweeps with ``h = 2`` and ``h = 7``, and slots shorter than
-  one filter window.
+  one filter window,
+- comb searches of 10 (6 in the small build) sub-bands with gaps in the
+  slot mask, 96 to 160 points each, and one dip near every inner boundary,
+  from 20 points below it to 45 points above it but never 26 to 38 points
+  above it, where the split lies. Every dip was found exactly once with no
+  false candidate (18 boundary dips with 7 reported by a stitch pass, and 10
+  with 9).
 
 Random record back-pressure runs in every case. Both builds (16 and 8 slots)
 run the whole set under both simulators.
