@@ -11,4 +11,14 @@ checkers/lr_err_side_checker.sv
 checkers/lr_err_mon_checker.sv
 checkers/lr_sweep_seq_checker.sv
 checkers/lr_normalizer_checker.sv
+checkers/lr_deriv_filter_checker.sv
+checkers/lr_deriv_stitch_checker.sv
+checkers/lr_dip_detect_checker.sv
+checkers/lr_dip_cand_out_checker.sv
+checkers/lr_cand_record_checker.sv
+checkers/lr_dma_ring_checker.sv
+checkers/lr_dma_write_checker.sv
+checkers/lr_dma_read_checker.sv
+checkers/lr_trace_pack_checker.sv
+checkers/lr_rec_mux_checker.sv
 checkers/lr_vna_top_checker.sv

@@ -32,7 +32,7 @@ module lr_pacer_checker #(
 
   initial reset_seen = 1'b0;
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       reset_seen <= 1'b1;
     end
