@@ -260,7 +260,9 @@ Verification
 
 The unit testbench is in ``dv/tests/dma``. An AXI subordinate from
 cocotbext-axi serves a sparse memory with random pauses on all five
-channels. Errors are injected per address as SLVERR or DECERR, and a hang
+channels. A wrapper on its response channel holds a write response back
+now and then so that a response of another ring overtakes it. Errors are
+injected per address as SLVERR or DECERR, and a hang
 leaves a response missing. A host model reads each ring from tail to head,
 skips pads, and checks every record's content, offset, pad and sequence
 number against a Python model of the placement rules
@@ -276,9 +278,9 @@ compared with the model's address walk.
    * - Test
      - Checks
    * - ``records_wrap_under_backpressure``
-     - 300 records on all rings with pads and a ring across 4 KB, three
-       read plans (live, window, single-slot window), an access in the first
-       cycle after reset
+     - 300 records on all rings with pads and a ring across 4 KB, write
+       responses of different rings out of order, three read plans (live,
+       window, single-slot window), an access in the first cycle after reset
    * - ``shot_records_dropped_on_full_ring``
      - Exact drop count from the model with the host stopped, a waiting
        acquisition record is neither dropped nor passed
@@ -311,6 +313,9 @@ tests/dma``, ``SIM=verilator`` for Verilator). A one-line fault in each of
 eight places (commit before the last burst, no pad, no space reuse after an
 error or a halt, every readout record dropped, the free word, the window
 carry, the read discard) was caught by these tests.
+
+The testbench does not yet cover a ring init while bursts are in flight,
+an error response on a pad, or a header of length 0.
 
 Not built yet
 -------------

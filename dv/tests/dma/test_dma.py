@@ -121,6 +121,44 @@ def attach_decerr(slave, target):
         channel.send = send
 
 
+class Reorder:
+    """Holds back a write response now and then so that another ID overtakes it."""
+
+    def __init__(self, slave, clock):
+        self.channel = slave.write_if.b_channel
+        self.forward = self.channel.send
+        self.clock = clock
+        self.chance = 0.0
+        self.held = None
+        self.overtaken = 0
+        self.channel.send = self.send
+
+    async def release_later(self, item):
+        for _ in range(40):
+            await RisingEdge(self.clock)
+        if self.held is item:
+            self.held = None
+            await self.forward(item)
+
+    async def send(self, item):
+        held = self.held
+        if held is not None:
+            self.held = None
+            if int(held.bid) == int(item.bid):
+                await self.forward(held)
+                await self.forward(item)
+            else:
+                await self.forward(item)
+                await self.forward(held)
+                self.overtaken += 1
+            return
+        if random.random() < self.chance:
+            self.held = item
+            cocotb.start_soon(self.release_later(item))
+            return
+        await self.forward(item)
+
+
 def random_pause(chance):
     while True:
         yield random.random() < chance
@@ -210,6 +248,7 @@ class Bench:
 
         self.slave = AxiSlave(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, target=self.target,
                               reset_active_level=False)
+        self.reorder = Reorder(self.slave, dut.clk)
         attach_decerr(self.slave, self.target)
 
     # SETUP
@@ -588,6 +627,7 @@ def plan(base, rec_slots, rec_points, first_pos, first_step, count, window):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def records_wrap_under_backpressure(dut):
     bench = await start(dut, CONFIG)
+    bench.reorder.chance = 0.3
     # An access in the first cycle after reset
     bench.record(REPORT, REC_SEGMENT, 2)
     bench.plans.append(plan(0x4000_0FC0, 4, 64, 0, 0, 200, 0))
@@ -605,6 +645,7 @@ async def records_wrap_under_backpressure(dut):
     assert int(dut.shot_drops.value) == bench.dropped[READOUT]
     assert len(bench.entries_seen) == 290
     assert not bench.events, f"unexpected error events {bench.events}"
+    assert bench.reorder.overtaken > 10, "write responses were not reordered"
     for ring in range(RINGS):
         assert bench.pads[ring] > 0, f"ring {ring} never wrapped with a pad"
     bench.check()
@@ -691,6 +732,7 @@ async def write_error_case(bench, ring, resp):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def write_errors_stay_on_their_side(dut):
     bench = await start(dut, CONFIG)
+    bench.reorder.chance = 0.3
     for ring in (TRACE, REPORT, READOUT):
         for resp in (SLVERR, DECERR):
             await write_error_case(bench, ring, resp)
