@@ -287,6 +287,9 @@ compared with the model's address walk.
    * - ``write_errors_stay_on_their_side``
      - SLVERR and DECERR on each ring, event side, response and address,
        space and number reuse after halt, other side unaffected
+   * - ``pad_error_and_init_in_flight``
+     - A failed pad keeps the head before it and its space is reused, ring
+       init while readout bursts wait for responses keeps the head at 0
    * - ``read_errors_and_restart``
      - SLVERR and DECERR on reads, no entry past the failed beat, new plan
        after halt
@@ -310,12 +313,12 @@ compared with the model's address walk.
 
 All tests pass under Poppy and Verilator (``cd dv && python3 -m pytest
 tests/dma``, ``SIM=verilator`` for Verilator). A one-line fault in each of
-eight places (commit before the last burst, no pad, no space reuse after an
-error or a halt, every readout record dropped, the free word, the window
-carry, the read discard) was caught by these tests.
+nine places (commit before the last burst, commit of a burst from before a
+ring init, no pad, no space reuse after an error or a halt, every readout
+record dropped, the free word, the window carry, the read discard) was
+caught by these tests.
 
-The testbench does not yet cover a ring init while bursts are in flight,
-an error response on a pad, or a header of length 0.
+The testbench does not cover a header of length 0.
 
 Not built yet
 -------------

@@ -740,6 +740,59 @@ async def write_errors_stay_on_their_side(dut):
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
+async def pad_error_and_init_in_flight(dut):
+    bench = await start(dut, CONFIG)
+    base, size = bench.config[REPORT]
+
+    # Walk the report ring to one word before its end
+    while bench.placement[REPORT].alloc != size - 8:
+        alloc = bench.placement[REPORT].alloc
+        words = (size - 8 - alloc) // 8
+        bench.record(REPORT, REC_DIP, words if words >= 2 else (size - alloc) // 8)
+        await bench.until(bench.drained, 5000, "report ring drained")
+
+    # The pad of the next record fails
+    bench.target.rules.append(FaultRule(base + size - 8, base + size, DECERR))
+    first_events = len(bench.events)
+    bench.record(REPORT, REC_DIP, 4)
+    await bench.until(lambda: len(bench.events) > first_events, 5000, "pad error event")
+    assert bench.events[first_events][1:] == (0, DECERR, base + size - 8), f"event {bench.events[first_events]}"
+    await bench.cycles(50)
+    assert field(int(dut.ring_head.value), REPORT, 24) == size - 8, "head moved past a failed pad"
+    bench.halt_pulse[0] = True
+    bench.expected[REPORT].allow_drop_all()
+    await bench.cycles(1)
+    bench.record(REPORT, REC_ERROR, 4)
+    bench.record(REPORT, REC_DONE, 2)
+    await bench.until(bench.drained, 5000, "drain after the pad error")
+    assert bench.read_records[REPORT][-1][0] & 0xFF == REC_DONE
+    assert bench.dropped[REPORT] == 1
+
+    # Ring init while readout bursts wait for their responses
+    bench.set_backpressure(0.8)
+    for _ in range(12):
+        bench.record(READOUT, REC_ACQ, 6)
+    await bench.until(lambda: any(b["id"] == RING_ID[READOUT] for b in bench.aw_queue), 5000, "readout burst in flight")
+    bench.init_pulse[READOUT] = True
+    bench.producers[READOUT].clear()
+    bench.expected[READOUT].allow_drop_all()
+    await bench.cycles(1)
+    bench.tail[READOUT] = 0
+    bench.last_head[READOUT] = 0
+    bench.placement[READOUT] = RingPlacement(bench.config[READOUT][1])
+    bench.pad_pending[READOUT] = None
+    for _ in range(300):
+        await bench.cycles(1)
+        assert field(int(dut.ring_head.value), READOUT, 24) == 0, "a response from before the init moved the head"
+    bench.set_backpressure(0.3)
+    for _ in range(12):
+        bench.random_record(READOUT)
+    await bench.until(bench.drained, 20000, "drain after the init")
+    assert not bench.expected[READOUT].queue
+    bench.check()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def read_errors_and_restart(dut):
     bench = await start(dut, CONFIG)
     for resp in (SLVERR, DECERR):
