@@ -58,7 +58,7 @@ module lr_sweep_buffer
   logic [       1:0]                  bank_flagged;
   logic [       1:0]                  bank_unlock;
   logic [       1:0][     SLOT_W-1:0] bank_slot;
-  logic [       1:0][     FREQ_W-1:0] bank_freq;
+  logic [       1:0][     FREQ_W-1:0] row_freq;  // position 0 of the row to drain in each bank
   logic [       1:0]                  bank_final;
 
   // MEASURE SIDE
@@ -101,8 +101,6 @@ module lr_sweep_buffer
   logic                           rd_bank;
   logic        [       3:0]       row;
   logic        [SLOT_W-1:0]       pos;
-  logic        [FREQ_W-1:0]       row_freq;  // position 0 of the next row
-  logic        [FREQ_W-1:0]       row_base;  // position 0 of the row being drained
   logic                           issue;
   logic        [SLOT_W-1:0]       issue_slot;
   logic        [STEP_W-1:0]       issue_step;
@@ -115,7 +113,6 @@ module lr_sweep_buffer
   point_word_t                    stored;
 
   assign issue_slot = track ? bank_slot[rd_bank] : pos_slot[pos[SLOT_BITS-1:0]];
-  assign row_base = (row == '0) ? bank_freq[rd_bank] : row_freq;
   assign issue_step = {bank_index[rd_bank], row};
   assign row_end = (pos == SLOT_W'(slot_count - 1'b1));
   assign bank_end = row_end && ({1'b0, row} == bank_steps[rd_bank] - 1'b1);
@@ -133,12 +130,11 @@ module lr_sweep_buffer
       bank_flagged <= '0;
       bank_unlock  <= '0;
       bank_slot    <= '0;
-      bank_freq    <= '0;
       bank_final   <= '0;
+      row_freq     <= '0;
       rd_bank      <= 1'b0;
       row          <= '0;
       pos          <= '0;
-      row_freq     <= '0;
     end else begin
       if (release_seg) begin
         full[wr_bank]         <= 1'b1;
@@ -148,14 +144,14 @@ module lr_sweep_buffer
         bank_flagged[wr_bank] <= release_flagged;
         bank_unlock[wr_bank]  <= release_unlock;
         bank_slot[wr_bank]    <= release_slot;
-        bank_freq[wr_bank]    <= release_freq;
+        row_freq[wr_bank]     <= release_freq;
         bank_final[wr_bank]   <= release_final;
       end
       if (issue) begin
         if (row_end) begin
-          pos      <= '0;
-          row      <= row + 1'b1;
-          row_freq <= row_base + step_freq_word;
+          pos               <= '0;
+          row               <= row + 1'b1;
+          row_freq[rd_bank] <= row_freq[rd_bank] + step_freq_word;
         end else begin
           pos <= pos + 1'b1;
         end
@@ -184,7 +180,7 @@ module lr_sweep_buffer
         pipe_point.slot               <= issue_slot;
         pipe_point.slot_pos           <= pos;
         pipe_point.step               <= issue_step;
-        pipe_point.freq               <= row_base + offset[issue_slot[SLOT_BITS-1:0]];
+        pipe_point.freq               <= row_freq[rd_bank] + offset[issue_slot[SLOT_BITS-1:0]];
         pipe_point.last               <= ({1'b0, issue_step} == points - 1'b1);
         pipe_point.sweep_last         <= bank_final[rd_bank] && bank_end;
         pipe_point.word.flags.retried <= bank_retried[rd_bank];

@@ -86,10 +86,10 @@ module lr_sweep_setup
   logic kind_bad;
   logic refuse;
   logic [3:0] tail_steps;
-  logic [15:0] points_wide;
+  logic [FREQ_W-1:0] step_shift;  // step times 2 to the bit of P in use
+  logic [POINTS_W-1:0] points_shift;
 
-  assign tail_steps  = points[3:0] - 4'd1;
-  assign points_wide = 16'(points);
+  assign tail_steps = points[3:0] - 4'd1;
 
   always_comb begin
     dwell_log2 = '0;
@@ -130,6 +130,8 @@ module lr_sweep_setup
       pos_slot <= '0;
       offset <= '0;
       total_points <= '0;
+      step_shift <= '0;
+      points_shift <= '0;
       settle_cycles <= '0;
       dwell_cycles <= '0;
       last_segment <= '0;
@@ -151,19 +153,20 @@ module lr_sweep_setup
         pos_slot <= '0;
         offset <= '0;
         total_points <= '0;
+        step_shift <= step;
+        points_shift <= points;
       end else begin
         case (state)
           SETUP_SPAN: begin
             // Shift and add, one bit of P per cycle, to avoid a wide multiplier.
-            if (points_wide[count]) begin
-              span <= span + (step << count);
+            if (points_shift[0]) begin
+              span <= span + step_shift;
             end
-            if (points_wide[count+1'b1]) begin
-              half_span <= half_span + (step << count);
+            if (points_shift[1]) begin
+              half_span <= half_span + step_shift;
             end
-            if ((count <= 4'(SLOT_W)) && popcount[count[$clog2(SLOT_W+1)-1:0]]) begin
-              total_points <= total_points + (16'(points) << count);
-            end
+            step_shift   <= step_shift << 1;
+            points_shift <= points_shift >> 1;
             if (count == 4'(SPAN_STEPS - 1)) begin
               state <= SETUP_OFFSET;
               count <= '0;
@@ -179,6 +182,7 @@ module lr_sweep_setup
           SETUP_OFFSET: begin
             offset[count[COUNT_W-1:0]] <= track ? '0 : offset_acc;
             if (slots[count[COUNT_W-1:0]]) begin
+              total_points <= total_points + 16'(points);
               offset_acc <= offset_acc + span;
               pos_slot[pos_acc[COUNT_W-1:0]] <= count;
               pos_acc <= pos_acc + 1'b1;
