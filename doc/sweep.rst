@@ -354,10 +354,34 @@ the halt cycle. It checks:
 Timing and size
 ---------------
 
-The unit has no multiplier. The longest logic in one cycle is a 32-bit adder
-behind one or two 16-way multiplexers (point frequency, window centre) or
-behind a barrel shift (the setup's shift and add). The banks are two ``lr_ram_sp`` of
-``16 * NUM_SLOTS`` words of 64 bits.
+The unit has no multiplier. The longest paths are 32-bit adders, either
+behind a 16-way multiplexer (point frequency, track window centre) or fed by
+a register of wide fan-out (the tone frequency of every slot). The banks are
+two ``lr_ram_sp`` of ``16 * NUM_SLOTS`` words of 64 bits.
+
+A trial synthesis of the unit alone, at the slow corner with its ports left
+unconstrained, met the 10.42 ns clock by the synthesis estimate of the
+layout in both builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Spare time
+   * - Large (16 slots)
+     - 14,933
+     - 2,532
+     - 0.04 ns
+   * - Small (8 slots)
+     - 10,367
+     - 1,805
+     - 0.15 ns
+
+The synthesis trades spare time for area, so the small margins reflect small
+adders rather than long paths. By its own guess a build for speed would
+leave about 4 ns.
 
 Not built
 ---------
