@@ -54,8 +54,9 @@ Ports
      - AXI errors per side, bus fault
 
 Parameters have defaults and need not be set at the top: ``RING_BUFFER``
-(32 beats per ring), ``WRITES_PER_RING`` (4 bursts), ``PREFETCH`` (32
-entries) and ``READS`` (8 bursts).
+(32 beats per ring, a power of two of at least 16), ``WRITES_PER_RING`` (4
+bursts), ``PREFETCH`` (32 entries, at least 16) and ``READS`` (8 bursts).
+Elaboration stops on a depth that breaks these limits.
 
 Bus attributes
 --------------

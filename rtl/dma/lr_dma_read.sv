@@ -55,27 +55,32 @@ module lr_dma_read
     READ_RUN
   } read_state_e;
 
-  read_state_e                      state;
+  read_state_e state;
+
+  // A full burst must fit in the prefetch FIFO
+  if (PREFETCH < AXI_MAX_BURST) begin : g_depth_check
+    $error("PREFETCH must be at least AXI_MAX_BURST");
+  end
 
   // PLAN
-  logic        [    AXI_ADDR_W-1:0] plan_base;
-  logic        [          SLOT_W:0] rec_slots;
-  logic        [      POINTS_W-1:0] rec_points;
-  logic        [        SLOT_W-1:0] first_pos;
-  logic        [        STEP_W-1:0] first_step;
-  logic                             window;
-  logic        [    AXI_ADDR_W-1:0] entry_addr;
-  logic        [    AXI_ADDR_W-1:0] pos_addr;  // step 0 of the current grid position
-  logic        [        STEP_W-1:0] step;
-  logic        [              15:0] left;
-  logic        [              15:0] index;
-  logic        [$clog2(MULT_W)-1:0] mult_bit;
+  logic [    AXI_ADDR_W-1:0] plan_base;
+  logic [          SLOT_W:0] rec_slots;
+  logic [      POINTS_W-1:0] rec_points;
+  logic [        SLOT_W-1:0] first_pos;
+  logic [        STEP_W-1:0] first_step;
+  logic                      window;
+  logic [    AXI_ADDR_W-1:0] entry_addr;
+  logic [    AXI_ADDR_W-1:0] pos_addr;  // step 0 of the current grid position
+  logic [        STEP_W-1:0] step;
+  logic [              15:0] left;
+  logic [              15:0] index;
+  logic [$clog2(MULT_W)-1:0] mult_bit;
 
   // BURST SIZE
-  logic        [         LEN_W-1:0] burst_len;
-  logic        [               9:0] to_page;
-  logic        [        POINTS_W:0] to_carry;  // steps left in the current grid position
-  logic                             single_slot;
+  logic [         LEN_W-1:0] burst_len;
+  logic [               9:0] to_page;
+  logic [        POINTS_W:0] to_carry;  // steps left in the current grid position
+  logic                      single_slot;
 
   assign to_page     = 10'd512 - {1'b0, entry_addr[11:3]};
   assign to_carry    = {1'b0, rec_points} - {1'b0, POINTS_W'(step)};

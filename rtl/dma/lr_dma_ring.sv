@@ -63,6 +63,11 @@ module lr_dma_ring
     logic [1:0]            epoch;
   } track_t;
 
+  // Pointers wrap by their width, and a burst needs all its beats buffered
+  if (((1 << PTR_W) != BUF_DEPTH) || (BUF_DEPTH < AXI_MAX_BURST)) begin : g_depth_check
+    $error("BUF_DEPTH must be a power of two of at least AXI_MAX_BURST");
+  end
+
   // BUFFER
   // Beats stay in the buffer until the write channel sends them. The issue
   // pointer marks beats already claimed by an address-channel burst, so a halt
