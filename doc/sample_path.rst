@@ -255,7 +255,9 @@ Assertions
 ----------
 
 The checkers are ``lr_tone_gen_checker`` and ``lr_demod_checker``, bound to
-their units.
+their units. With ``FORMAL`` defined the tone generator checker keeps only
+``a_phase_continuous_formal``, a single clocked expression that formal tools
+read.
 
 =============================  ================================================
 Assertion                      Rule
