@@ -99,12 +99,13 @@ Rings
 Each ring has a base address, a size in bytes (a multiple of 8), a head
 offset owned by the block and a tail offset owned by the host. The ring is
 empty when head equals tail. Records are 64-bit words, and the first word is
-an ``rec_header_t`` header whose ``length`` counts the header.
+a ``rec_header_t`` header whose ``length`` counts the header.
 
 Normal operation of a ring:
 
-- Beats from the producer enter a 32-beat buffer. The producer's ``last``
-  flag is not used; the header length decides where a record ends.
+- Beats from the producer enter a 32-beat buffer. The header length
+  decides where a record ends, and the producer's ``last`` flag is only
+  checked by the checker.
 - When a header reaches the front of the buffer, the record is placed at the
   allocation offset ``a``. If ``a + 8 L`` exceeds the ring size, a pad header
   (kind 0, length ``(size - a) / 8``, all other fields 0) is written at
@@ -165,8 +166,8 @@ at step ``first_step`` and position ``first_pos``:
   position are read in bursts as above. With more slots every entry is a
   single-beat read.
 
-The producer of the plan clips ``count`` to the recorded span, the engine
-does not check it. A plan is taken when the previous one has issued all its
+The engine does not check ``count`` against the recorded span, which is
+left to the producer of the plan. A plan is taken when the previous one has issued all its
 reads. Its start address is formed by a shift-and-add over the five bits of
 ``rec_slots``, which takes a few cycles once per plan. Entries enter a
 32-entry FIFO in plan order. A burst is issued only if the FIFO has room for
@@ -186,8 +187,8 @@ A write response of SLVERR or DECERR:
   move the head. Bursts of a record already partly issued still go out.
   Once the ring has no response outstanding, placement restarts at the head
   with the head's sequence number, so the next record takes the failed
-  record's space and number. Records still in the buffer stay there; the
-  error monitor's halt normally drops them.
+  record's space and number. Records still in the buffer are placed after
+  the restart unless the error monitor's halt drops them first.
 - The other rings carry on. Reads are not affected.
 
 A read response of SLVERR or DECERR pulses ``axi_error`` of the sweep side
