@@ -175,6 +175,10 @@ order as ``dump_t``. The first transfer is in cycle ``c + 8`` and the last in
 cycle of the last transfer. The dump stream ignores ``ready``, and the checker
 asserts that ``ready`` is high with every transfer.
 
+Both units take one beat per cycle without a stall. A point of ``K`` slots
+keeps the serializer busy for ``K + 7`` cycles after its dump, well inside the
+32-cycle minimum step.
+
 Each point is converted to block floating point on the way out::
 
    sh   = smallest shift >= 0 with acc_i >>> sh and acc_q >>> sh in signed 24 bits
@@ -194,7 +198,8 @@ window's signed 16-bit weight before it is accumulated::
    r   = (lane_sum + 2^(DROP - 1)) >>> DROP            DROP = 10 (large), 9 (small)
    acc = (acc_first[s] ? 0 : acc) + r * weight[s]      when acc_en[s] and adc_valid
 
-``r`` always fits 24 bits, because ``|y|`` stays below 2^31. ``acq.dump[s]`` in port cycle ``c`` raises ``result_valid[s]`` in cycle
+``r`` always fits 24 bits, because ``|y|`` stays below 2^31.
+``acq.dump[s]`` in port cycle ``c`` raises ``result_valid[s]`` in cycle
 ``c + 8``. ``result_i`` and ``result_q`` are the integrators themselves and
 hold the window's result in exactly that cycle, since the next window may
 start to overwrite them in the cycle after.
@@ -275,6 +280,9 @@ Assertion                      Rule
 ``a_dump_slot_in_range``       dump slots lie within the build
 ``a_no_dump_while_busy``       no ``ctrl.dump`` while ``ctrl.busy``
 ``a_acc_no_overflow``          no integrator update leaves 50 bits
+``a_phasor_valid_in_dwell``    integration only while the phasors are valid
+``c_dwell_on_foreign_slot``    cover: a sweep dwell on a slot the sweep side
+                               does not own (a readout took it)
 =============================  ================================================
 
 Timing
