@@ -226,8 +226,8 @@ overflow.
 Trace packer
 ------------
 
-The packer latches at job start ``K`` (the popcount of ``desc.slot_mask``
-for a comb, else 1), the tag and ``desc.trace_enable``. Every row of ``K``
+The packer latches at job start ``K`` (the number of bits set in
+``desc.slot_mask`` below ``NUM_SLOTS`` for a comb, else 1), the tag and ``desc.trace_enable``. Every row of ``K``
 points becomes one trace record: a header ``{REC_TRACE, length K + 1, tag,
 aux 0, info = step of the row's first point, seq 0}`` followed by the ``K``
 point words as they arrive, with ``last`` on the final word. Points must
@@ -296,8 +296,8 @@ compared with the model's address walk.
      - SLVERR and DECERR on reads, no entry past the failed beat, new plan
        after halt
    * - ``bus_timeout_sets_fault``
-     - Fault after a missing response, one event, no new address, cleared
-       only by reset
+     - Fault after a missing write response, one event, no new address,
+       cleared only by reset, then a fault after a missing read beat
    * - ``reset_in_the_middle_of_a_burst``
      - No valid in reset, clean restart, records and plan in the first cycle
    * - ``halt_drops_partial_records``
@@ -315,10 +315,10 @@ compared with the model's address walk.
 
 All tests pass under Poppy and Verilator (``cd dv && python3 -m pytest
 tests/dma``, ``SIM=verilator`` for Verilator). A one-line fault in each of
-nine places (commit before the last burst, commit of a burst from before a
+ten places (commit before the last burst, commit of a burst from before a
 ring init, no pad, no space reuse after an error or a halt, every readout
-record dropped, the free word, the window carry, the read discard) was
-caught by these tests.
+record dropped, the free word, the window carry, the read discard, no read
+timeout) was caught by these tests.
 
 The testbench does not cover a header of length 0.
 

@@ -861,6 +861,12 @@ async def bus_timeout_sets_fault(dut):
     for _ in range(10):
         bench.random_record(REPORT)
     await bench.until(bench.drained, 20000, "drain after reset")
+
+    # A read that never returns faults the bus as well
+    bench.target.rules.append(FaultRule(0x4700_0000 + 8 * 40, 0x4700_0000 + 8 * 41, OKAY, hang=True))
+    bench.plans.append(plan(0x4700_0000, 1, 100, 0, 0, 100, 0))
+    await bench.until(lambda: int(dut.bus_fault.value), 5000, "bus fault from a read")
+    assert bench.bus_fault_events == 2, f"{bench.bus_fault_events} bus fault events"
     bench.check()
 
 
