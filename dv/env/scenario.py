@@ -19,6 +19,7 @@ from .sweep_check import (
     compare_normalized,
     compare_raw,
     diagnose_alignment,
+    raw_differences,
     dip_frequency,
     expected_trace,
     normalized_values,
@@ -116,11 +117,10 @@ async def run_search(test, descriptor, config, name, references=None, timeout_cy
     # model of the measurement
     model = SweepModel(descriptor, build, test.loop, config)
     segments = model.attempts(test.loop.tracker.events[first_event:])
-    try:
-        rows, words = expected_trace(model, segments)
-    except AssertionError as problem:
+    problems = []
+    rows, words = expected_trace(model, segments, problems)
+    for problem in problems:
         board.fail(f"{name}: {problem}")
-        rows, words = {}, {}
     result.rows = rows
     board.check(len(rows) == descriptor.points, f"{name}: model saw {len(rows)} released steps of {descriptor.points} on the DAC port")
     segment_records = kinds.get(TYPE_SEGMENT, [])
@@ -136,7 +136,12 @@ async def run_search(test, descriptor, config, name, references=None, timeout_cy
     if descriptor.trace and not descriptor.trace_normalized:
         if not compare_raw(board, rows, traces, name):
             dump_case(test, descriptor, traces, name)
-            board.note(f"{name}: model matches the first raw points with (window shift, phasor shift) in {diagnose_alignment(model, traces)}")
+            events = test.loop.tracker.events[first_event:]
+            found = diagnose_alignment(model, traces, events)
+            board.note(f"{name}: model matches the first raw points with (window shift, phasor shift) in {found}")
+            for window_shift, phasor_shift in found:
+                differ = raw_differences(model, traces, events, window_shift, phasor_shift)
+                board.note(f"{name}: with window shift {window_shift} and phasor shift {phasor_shift}, points differing (count, total): {differ}")
     elif descriptor.trace:
         result.norm_error = compare_normalized(board, values, traces, name)
 

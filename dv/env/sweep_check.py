@@ -67,14 +67,16 @@ class SweepModel:
         return segments
 
 
-def expected_trace(model, segments):
+def expected_trace(model, segments, problems=None):
     """Released rows per step index, and the segment words, from the verdict table."""
     rows = {}
     words = {}
+    problems = [] if problems is None else problems
     for first, segment in segments.items():
         if not segment.attempts:
             continue
         resolve_segment(segment)
+        problems += segment.problems
         if segment.released is None:
             continue
         for step, row in released_points(segment, model.descriptor.repeats_log2):
@@ -175,14 +177,17 @@ def split_report(records):
     return kinds
 
 
-def diagnose_alignment(model, trace_records, shifts=range(-3, 4)):
+def diagnose_alignment(model, trace_records, events, shifts=range(-3, 4)):
     """Window and phasor shifts under which the model reproduces the first trace records exactly."""
     by_step = {record.header.info: record.points() for record in trace_records}
     found = []
     for phasor_shift in (-1, 0, 1):
         for window_shift in shifts:
             trial = SweepModel(model.descriptor, model.build, model.loop, model.config, window_shift, phasor_shift)
-            rows, _ = expected_trace(trial, trial.attempts(model.loop.tracker.events))
+            try:
+                rows, _ = expected_trace(trial, trial.attempts(events))
+            except AssertionError:
+                continue
             steps = [step for step in sorted(rows) if step in by_step][:8]
             same = steps and all(
                 (point.mant_i, point.mant_q, point.exponent) == (got.mant_i, got.mant_q, got.exponent)
@@ -192,3 +197,20 @@ def diagnose_alignment(model, trace_records, shifts=range(-3, 4)):
             if same:
                 found.append((window_shift, phasor_shift))
     return found
+
+
+def raw_differences(model, trace_records, events, window_shift, phasor_shift):
+    """Points that differ from the model under a given alignment, for the report only."""
+    trial = SweepModel(model.descriptor, model.build, model.loop, model.config, window_shift, phasor_shift)
+    try:
+        rows, _ = expected_trace(trial, trial.attempts(events))
+    except AssertionError as problem:
+        return None, str(problem)
+    by_step = {record.header.info: record.points() for record in trace_records}
+    differ = 0
+    total = 0
+    for step, row in rows.items():
+        for point, got in zip(row, by_step.get(step, [])):
+            total += 1
+            differ += (point.mant_i, point.mant_q, point.exponent, point.flags) != (got.mant_i, got.mant_q, got.exponent, got.flags)
+    return differ, total

@@ -52,6 +52,7 @@ class SegmentOutcome:
     clipped_seen: bool = False
     unlock_seen: bool = False
     gap_seen: bool = False
+    problems: list = field(default_factory=list)
 
 
 def verdict(segment, attempt):
@@ -83,9 +84,15 @@ def resolve_segment(segment):
             segment.gap_retries += 1
         if decision in (VERDICT_RELEASE, VERDICT_RELEASED_CLIPPED, VERDICT_RELEASED_GAP):
             if index != len(segment.attempts) - 1:
-                raise AssertionError(f"segment {segment.first} was measured again after a release verdict")
+                segment.problems.append(
+                    f"segment {segment.first // 16} measured {len(segment.attempts)} times, the model releases attempt {index + 1} (verdicts {segment.verdicts})"
+                )
+                continue
             segment.released = attempt
             return decision
+    if segment.attempts and segment.released is None:
+        segment.problems.append(f"segment {segment.first // 16} never released by the model after {len(segment.attempts)} attempts (verdicts {segment.verdicts})")
+        segment.released = segment.attempts[-1]
     return None
 
 

@@ -154,6 +154,7 @@ class ResetDuringBurst(LurioTest):
         await self.host.setup_rings()
         descriptor = single_tone(self.build, 6, points=128)
         await prepare(self, descriptor)
+        self.loop.tracker.plan = SearchPlan(descriptor, self.build, None)
         self.memory.set_backpressure(0.5)
         await self.host.push(descriptor)
         for _ in range(100_000):
@@ -372,7 +373,10 @@ class FullRingTest(LurioTest):
         traces += await self.host.collect(regs.RING_TRACE)
         self.host.rings[regs.RING_TRACE].records = traces
         model = SweepModel(descriptor, self.build, self.loop, config)
-        rows, _ = expected_trace(model, model.attempts(self.loop.tracker.events[first_event:]))
+        problems = []
+        rows, _ = expected_trace(model, model.attempts(self.loop.tracker.events[first_event:]), problems)
+        for problem in problems:
+            board.fail(f"full ring: {problem}")
         board.check(len(rows) == descriptor.points, f"model saw {len(rows)} steps")
         compare_raw(board, rows, [record for record in traces if record.kind == 0x01], "full ring")
         report = await self.host.collect(regs.RING_REPORT)
@@ -495,7 +499,7 @@ class ClippedSegmentJoinsNeighbours(LurioTest):
         def gain_for(event):
             if isinstance(event.label, tuple):
                 step, attenuation = event.label
-                self.loop.extra_gain = 16.0 if 16 <= step < 32 and attenuation < 3 else 1.0
+                self.loop.extra_gain = 40.0 if 16 <= step < 32 and attenuation < 3 else 1.0
 
         self.loop.tracker.listeners.append(gain_for)
         config = await prepare(self, descriptor, divide=True)
