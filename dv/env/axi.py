@@ -143,6 +143,8 @@ class AxiMemory:
         )
         for channel in channels:
             channel.set_pause_generator(generator() if generator else None)
+            if generator is None:
+                channel.pause = False  # the last paused value would otherwise stay
 
     # MEMORY ACCESS
     def word(self, address):

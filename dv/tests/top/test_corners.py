@@ -285,6 +285,7 @@ class BusTimeout(LurioTest):
         run = await self.apb.read(regs.SWEEP_RUN)
         board.check(((run >> 24) & 0xF) == 5 and ((run >> 16) & 0xFF) == 20, f"SWEEP_RUN {run:#x} for a job after the bus fault")
         self.memory.ram.write_if.b_channel.set_pause_generator(None)
+        self.memory.ram.write_if.b_channel.pause = False
         await self.reset()
         self.apb.restart()
         status = await self.host.status()
