@@ -43,21 +43,28 @@ module lr_deriv_filter
   assign flush = job.halt;
 
   // CONFIGURATION
+  // The descriptor and configuration hold still for the whole job, and the
+  // first point comes long after the start, so these settle over a few cycles.
   logic [3:0] half_taps;
+  logic [FREQ_W-1:0] step_word;
+  logic [FREQ_W-1:0] span_low;  // step times the two low bits of h
   logic [FREQ_W-1:0] half_span;  // frequency distance from centre to newest point
   logic signed [MAX_HALF_TAPS-1:0][COEF_W-1:0] coef;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       half_taps <= 4'd2;
+      step_word <= '0;
+      span_low  <= '0;
       half_span <= '0;
       coef      <= '0;
     end else begin
       half_taps <= (job.cfg.sg_half_taps < 4'd2) ? 4'd2 :
                    (job.cfg.sg_half_taps > 4'(MAX_HALF_TAPS)) ? 4'(MAX_HALF_TAPS) :
                    job.cfg.sg_half_taps;
-      half_span <= (half_taps[0] ? job.desc.step : '0) + (half_taps[1] ? (job.desc.step << 1) : '0) +
-          (half_taps[2] ? (job.desc.step << 2) : '0);
+      step_word <= job.desc.step;
+      span_low <= (half_taps[0] ? step_word : '0) + (half_taps[1] ? (step_word << 1) : '0);
+      half_span <= span_low + (half_taps[2] ? (step_word << 2) : '0);
       coef <= job.cfg.sg_coef;
     end
   end
@@ -225,7 +232,7 @@ module lr_deriv_filter
     s1_zero  <= seen[in_slot] < window_points;
   end
 
-  // STAGE 2 DIFFERENCES
+  // STAGE 2 TAP SELECT
   // Tap j of the window is the point j places before the newest one, so the
   // centre is tap h and m[n+k], m[n-k] are taps h-k and h+k.
   function automatic logic [MAG_W-1:0] window_mag(
@@ -236,19 +243,46 @@ module lr_deriv_filter
     return taps[index-1].mag;
   endfunction
 
-  logic                     s2_valid;
-  logic signed [DIFF_W-1:0] s2_diff  [MAX_HALF_TAPS];
-  meta_t                    s2_meta;
-  tap_t                     centre;
+  // The half width is held in one-hot form, so the tap selection is an
+  // AND-OR. Its select lines fan out to every tap, so the subtraction waits
+  // for the next stage.
+  logic [MAX_HALF_TAPS:0] width_select;
 
-  always_comb begin
-    centre = s1_taps[0];
-    for (int unsigned h = 2; h <= MAX_HALF_TAPS; h++) begin
-      if (half_taps == 4'(h)) begin
-        centre = s1_taps[h-1];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      width_select <= '0;
+    end else begin
+      for (int unsigned h = 0; h <= MAX_HALF_TAPS; h++) begin
+        width_select[h] <= (half_taps == 4'(h));
       end
     end
   end
+
+  tap_t             centre;
+  logic [MAG_W-1:0] later  [MAX_HALF_TAPS];  // m[n+k]
+  logic [MAG_W-1:0] earlier[MAX_HALF_TAPS];  // m[n-k]
+
+  always_comb begin
+    centre = '0;
+    for (int unsigned k = 1; k <= MAX_HALF_TAPS; k++) begin
+      later[k-1]   = '0;
+      earlier[k-1] = '0;
+    end
+    for (int unsigned h = 2; h <= MAX_HALF_TAPS; h++) begin
+      if (width_select[h]) begin
+        centre = centre | s1_taps[h-1];
+        for (int unsigned k = 1; k <= h; k++) begin
+          later[k-1]   = later[k-1] | window_mag(s1_taps, s1_point.mag, h - k);
+          earlier[k-1] = earlier[k-1] | window_mag(s1_taps, s1_point.mag, h + k);
+        end
+      end
+    end
+  end
+
+  logic              s2_valid;
+  logic  [MAG_W-1:0] s2_later  [MAX_HALF_TAPS];
+  logic  [MAG_W-1:0] s2_earlier[MAX_HALF_TAPS];
+  meta_t             s2_meta;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -259,15 +293,8 @@ module lr_deriv_filter
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned k = 1; k <= MAX_HALF_TAPS; k++) begin
-      s2_diff[k-1] <= '0;
-      for (int unsigned h = 2; h <= MAX_HALF_TAPS; h++) begin
-        if (half_taps == 4'(h) && k <= h) begin
-          s2_diff[k-1] <= $signed({1'b0, window_mag(s1_taps, s1_point.mag, h - k)}) -
-              $signed({1'b0, window_mag(s1_taps, s1_point.mag, h + k)});
-        end
-      end
-    end
+    s2_later           <= later;
+    s2_earlier         <= earlier;
     s2_meta.mag        <= s1_zero ? s1_point.mag : centre.mag;
     s2_meta.flags      <= s1_zero ? s1_point.flags : centre.flags;
     s2_meta.slot       <= s1_point.slot;
@@ -280,70 +307,96 @@ module lr_deriv_filter
     s2_meta.zero       <= s1_zero;
   end
 
-  // STAGES 3 AND 4 PRODUCTS
+  // STAGE 3 DIFFERENCES
   logic                     s3_valid;
-  logic                     s4_valid;
-  logic signed [PROD_W-1:0] s3_prod  [MAX_HALF_TAPS];
-  logic signed [PROD_W-1:0] s4_prod  [MAX_HALF_TAPS];
+  logic signed [DIFF_W-1:0] s3_diff  [MAX_HALF_TAPS];
   meta_t                    s3_meta;
-  meta_t                    s4_meta;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       s3_valid <= 1'b0;
-      s4_valid <= 1'b0;
     end else begin
       s3_valid <= s2_valid;
-      s4_valid <= s3_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < MAX_HALF_TAPS; k++) begin
-      s3_prod[k] <= PROD_W'(s2_diff[k] * $signed(coef[k]));
+      s3_diff[k] <= $signed({1'b0, s2_later[k]}) - $signed({1'b0, s2_earlier[k]});
     end
-    s4_prod <= s3_prod;
     s3_meta <= s2_meta;
-    s4_meta <= s3_meta;
   end
 
-  // STAGES 5 TO 7 ADDER TREE
-  logic                    s5_valid;
-  logic                    s6_valid;
-  logic                    s7_valid;
-  logic signed [SUM_W-1:0] s5_sum   [4];
-  logic signed [SUM_W-1:0] s6_sum   [2];
-  logic signed [SUM_W-1:0] s7_sum;
-  meta_t                   s5_meta;
-  meta_t                   s6_meta;
-  meta_t                   s7_meta;
+  // STAGES 4 AND 5 PRODUCTS
+  // The coefficient is split into a signed high byte and an unsigned low
+  // byte. Stage 4 forms both partial products, stage 5 adds them.
+  localparam int unsigned PART_W = DIFF_W + 9;
+
+  logic                     s4_valid;
+  logic                     s5_valid;
+  logic signed [PART_W-1:0] s4_high  [MAX_HALF_TAPS];
+  logic signed [PART_W-1:0] s4_low   [MAX_HALF_TAPS];
+  logic signed [PROD_W-1:0] s5_prod  [MAX_HALF_TAPS];
+  meta_t                    s4_meta;
+  meta_t                    s5_meta;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
+      s4_valid <= 1'b0;
       s5_valid <= 1'b0;
-      s6_valid <= 1'b0;
-      s7_valid <= 1'b0;
     end else begin
+      s4_valid <= s3_valid;
       s5_valid <= s4_valid;
-      s6_valid <= s5_valid;
-      s7_valid <= s6_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s5_sum[0] <= SUM_W'(s4_prod[0]) + SUM_W'(s4_prod[1]);
-    s5_sum[1] <= SUM_W'(s4_prod[2]) + SUM_W'(s4_prod[3]);
-    s5_sum[2] <= SUM_W'(s4_prod[4]) + SUM_W'(s4_prod[5]);
-    s5_sum[3] <= SUM_W'(s4_prod[6]);
-    s6_sum[0] <= s5_sum[0] + s5_sum[1];
-    s6_sum[1] <= s5_sum[2] + s5_sum[3];
-    s7_sum    <= s6_sum[0] + s6_sum[1];
-    s5_meta   <= s4_meta;
-    s6_meta   <= s5_meta;
-    s7_meta   <= s6_meta;
+    for (int k = 0; k < MAX_HALF_TAPS; k++) begin
+      s4_high[k] <= PART_W'(s3_diff[k] * $signed(coef[k][COEF_W-1:8]));
+      s4_low[k]  <= PART_W'(s3_diff[k] * $signed({1'b0, coef[k][7:0]}));
+      s5_prod[k] <= PROD_W'(s4_high[k] <<< 8) + PROD_W'(s4_low[k]);
+    end
+    s4_meta <= s3_meta;
+    s5_meta <= s4_meta;
   end
 
-  // STAGE 8 SCALE AND SATURATE
+  // STAGES 6 TO 8 ADDER TREE
+  logic                    s6_valid;
+  logic                    s7_valid;
+  logic                    s8_valid;
+  logic signed [SUM_W-1:0] s6_sum   [4];
+  logic signed [SUM_W-1:0] s7_sum   [2];
+  logic signed [SUM_W-1:0] s8_sum;
+  meta_t                   s6_meta;
+  meta_t                   s7_meta;
+  meta_t                   s8_meta;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s6_valid <= 1'b0;
+      s7_valid <= 1'b0;
+      s8_valid <= 1'b0;
+    end else begin
+      s6_valid <= s5_valid;
+      s7_valid <= s6_valid;
+      s8_valid <= s7_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s6_sum[0] <= SUM_W'(s5_prod[0]) + SUM_W'(s5_prod[1]);
+    s6_sum[1] <= SUM_W'(s5_prod[2]) + SUM_W'(s5_prod[3]);
+    s6_sum[2] <= SUM_W'(s5_prod[4]) + SUM_W'(s5_prod[5]);
+    s6_sum[3] <= SUM_W'(s5_prod[6]);
+    s7_sum[0] <= s6_sum[0] + s6_sum[1];
+    s7_sum[1] <= s6_sum[2] + s6_sum[3];
+    s8_sum    <= s7_sum[0] + s7_sum[1];
+    s6_meta   <= s5_meta;
+    s7_meta   <= s6_meta;
+    s8_meta   <= s7_meta;
+  end
+
+  // STAGE 9 SCALE AND SATURATE
   localparam int unsigned SCALED_W = SUM_W - (COEF_W - 1);
   localparam logic signed [SCALED_W-1:0] DERIV_MAX = SCALED_W'((64'sd1 <<< (DERIV_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] DERIV_MIN = -DERIV_MAX - 1;
@@ -353,7 +406,7 @@ module lr_deriv_filter
   deriv_point_t                result;
   deriv_point_t                out_word;
 
-  assign scaled = SCALED_W'(s7_sum >>> (COEF_W - 1));
+  assign scaled = SCALED_W'(s8_sum >>> (COEF_W - 1));
 
   always_comb begin
     if (scaled > DERIV_MAX) begin
@@ -363,20 +416,20 @@ module lr_deriv_filter
     end else begin
       deriv = DERIV_W'(scaled);
     end
-    result.mag        = s7_meta.mag;
-    result.deriv      = s7_meta.zero ? '0 : deriv;
-    result.flags      = s7_meta.flags;
-    result.slot       = s7_meta.slot;
-    result.slot_pos   = s7_meta.slot_pos;
-    result.step       = s7_meta.step;
-    result.freq       = s7_meta.freq;
-    result.last       = s7_meta.last;
-    result.sweep_last = s7_meta.sweep_last;
-    result.stitch     = s7_meta.stitch;
+    result.mag        = s8_meta.mag;
+    result.deriv      = s8_meta.zero ? '0 : deriv;
+    result.flags      = s8_meta.flags;
+    result.slot       = s8_meta.slot;
+    result.slot_pos   = s8_meta.slot_pos;
+    result.step       = s8_meta.step;
+    result.freq       = s8_meta.freq;
+    result.last       = s8_meta.last;
+    result.sweep_last = s8_meta.sweep_last;
+    result.stitch     = s8_meta.stitch;
   end
 
   // OUTPUT QUEUE
-  assign out_push = s7_valid;
+  assign out_push = s8_valid;
   assign out_pop  = out.valid && out.ready;
 
   // The credit count keeps the queue from overflowing, so its ready and count

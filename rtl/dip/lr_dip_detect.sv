@@ -362,6 +362,12 @@ module lr_dip_detect
     end
   end
 
+  logic [FREQ_W-1:0] step_word;
+
+  always_ff @(posedge clk) begin
+    step_word <= job.desc.step;
+  end
+
   // SLOT HAZARD
   // A stall stretches the pipeline in cycles but not in stages, so the pacer
   // alone cannot keep two points of one slot apart between read and write.
@@ -428,7 +434,7 @@ module lr_dip_detect
   always_comb begin
     opened             = e_state;
     opened.open        = 1'b1;
-    opened.cross_freq  = e_point.freq - job.desc.step;
+    opened.cross_freq  = e_point.freq - step_word;
     opened.cross_step  = e_point.step - 1'b1;
     opened.deriv_left  = e_state.deriv_prev;
     opened.deriv_right = e_point.deriv;
