@@ -88,18 +88,23 @@ Structure
   points seen, saturating at ``2h``. Both are read in parallel when a point
   is accepted. The count is cleared at ``job.start`` and after the slot's
   last point.
-- The pipeline has seven register stages: tap capture, differences, two
-  product stages (33 x 16 bits, so the multiply has two register stages
-  after it), and a three-level adder tree with one adder per stage. The
-  shift and saturation feed an 8-entry output queue.
+- The pipeline has eight register stages: tap capture, tap selection,
+  differences, two product stages and a three-level adder tree with one
+  adder per stage. The shift and saturation feed an 8-entry output queue.
+- The half width is decoded once into a one-hot select, and the taps are
+  picked with an AND-OR. The subtraction has its own stage because the
+  select lines fan out to every tap.
+- The 33 x 16 bit product is formed as two partial products, with the
+  signed high byte and the unsigned low byte of the coefficient, which are
+  added in the next stage. Only that one adder follows the multiply stage.
 - The pipeline never stalls. Every point that will produce an output takes
   one credit of the output queue when it is accepted and returns it when
   its output leaves the queue, so input ready falls when eight outputs are
   in flight or queued.
 
-The output appears 8 cycles after the point that completes the window is
-accepted, when the queue is empty. Because a credit is held for nine cycles,
-the filter sustains eight points in nine cycles. The input rule of at most
+The output appears 9 cycles after the point that completes the window is
+accepted, when the queue is empty. Because a credit is held for ten cycles,
+the filter sustains eight points in ten cycles. The input rule of at most
 one point per slot every 32 cycles is the tighter limit in practice.
 
 Errors and flush

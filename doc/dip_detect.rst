@@ -214,6 +214,32 @@ Structure and timing
 
 The detector sustains one point per cycle while the decision queue has room.
 
+We synthesized the filter, the detector and the record formatter together
+at the slow corner (1.08 V, 125 C) with the project's constraints, using the
+testbench top as the boundary. The synthesis layout estimate meets the
+10.42 ns clock in both builds. The history and state flops dominate the
+area.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 20 20 24
+
+   * - Build
+     - Cells
+     - Registers
+     - Slack (ns)
+     - Latest path
+   * - 16 slots
+     - 224,785
+     - 48,634
+     - 0.29
+     - filter partial product
+   * - 8 slots
+     - 155,356
+     - 32,232
+     - 0.22
+     - detector level after the maximum tree
+
 Errors and flush
 ----------------
 
