@@ -84,7 +84,7 @@ same cycle the status is taken from the first in this list:
      - Detected
    * - Bus fault
      - 5
-     - ``err_events.bus_fault`` high
+     - ``err_events.bus_fault`` high in any cycle since reset
    * - AXI error
      - 4
      - ``err_events.axi_error`` of the side high
@@ -112,8 +112,8 @@ ending normally, ``halt`` is asserted then, and the 16-cycle drain starts
 again. ``halt`` is therefore asserted at most once per job, with one
 exception below.
 
-A bus fault stops the DMA for good, so the monitor writes no records once it
-has seen one. A job halted by a bus fault ends with status 5 as soon as its
+A bus fault stops the DMA for good, so the monitor keeps it from its first
+report until reset and writes no records once it has seen one. A job halted by a bus fault ends with status 5 as soon as its
 drain time is over. A job that already halted for another cause keeps that
 status and also ends without records. If the fault arrives while the end records are being written,
 the monitor asserts ``halt`` again to drop the partial record and ends the

@@ -73,7 +73,7 @@ bind lr_err_side lr_err_side_checker u_lr_err_side_checker (
     .active   (active),
     .halt     (halt),
     .done     (done),
-    .bus_fault(bus_fault),
+    .bus_fault(bus_fault_level),
     .rec_valid(rec_valid),
     .rec_ready(rec_ready),
     .rec_data (rec_data)

@@ -86,6 +86,22 @@ module lr_err_side
 
   assign watchdog_fired = running && (watchdog != '0) && (cycles == watchdog);
 
+  // BUS FAULT
+  // The DMA may report the fault for one cycle only, and it holds until
+  // reset, so it is kept here.
+  logic bus_fault_held;
+  logic bus_fault_level;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_fault_held <= 1'b0;
+    end else if (bus_fault) begin
+      bus_fault_held <= 1'b1;
+    end
+  end
+
+  assign bus_fault_level = bus_fault || bus_fault_held;
+
   // END CAUSES
   // Bus fault first, because the DMA can no longer write anything. A host
   // abort or watchdog in the cycle of the normal end is ignored, as is any
@@ -94,12 +110,12 @@ module lr_err_side
   logic         cause_now;
   done_status_e cause_status;
 
-  assign fault_now = !halted && collecting && (bus_fault || axi_error);
+  assign fault_now = !halted && collecting && (bus_fault_level || axi_error);
   assign cause_now = fault_now ||
       (running && !chain_done && (desc_error || watchdog_fired || abort));
 
   always_comb begin
-    if (bus_fault) begin
+    if (bus_fault_level) begin
       cause_status = DONE_BUS_FAULT;
     end else if (axi_error) begin
       cause_status = DONE_AXI_ERROR;
@@ -156,7 +172,7 @@ module lr_err_side
             end
           end
           STATE_WAIT_RINGS: begin
-            if (bus_fault) begin
+            if (bus_fault_level) begin
               done  <= 1'b1;
               state <= STATE_IDLE;
             end else if (rings_idle) begin
@@ -165,7 +181,7 @@ module lr_err_side
             end
           end
           STATE_RECORDS: begin
-            if (bus_fault) begin
+            if (bus_fault_level) begin
               halt  <= 1'b1;
               done  <= 1'b1;
               state <= STATE_IDLE;
@@ -184,7 +200,7 @@ module lr_err_side
             end
           end
           default: begin
-            if (record_ring_idle || bus_fault) begin
+            if (record_ring_idle || bus_fault_level) begin
               done  <= 1'b1;
               state <= STATE_IDLE;
             end
@@ -275,7 +291,7 @@ module lr_err_side
       seen_fifo_overflow <= seen_fifo_overflow || fifo_overflow;
       seen_desc_error    <= seen_desc_error || (running && desc_error);
       seen_watchdog      <= seen_watchdog || (watchdog_fired && !chain_done);
-      seen_bus_fault     <= seen_bus_fault || bus_fault;
+      seen_bus_fault     <= seen_bus_fault || bus_fault_level;
       seen_axi_error     <= seen_axi_error || axi_error;
       if (axi_error && !seen_axi_error) begin
         first_axi_resp <= axi_resp;
