@@ -15,6 +15,7 @@ def hz_to_word(build, hz):
 
 
 def single_tone(build, tag, points=128, slot=0, start_hz=START_HZ, step_hz=STEP_HZ, dwell=16, **fields):
+    fields.setdefault("trace", True)
     return Descriptor(
         tag=tag,
         slot_mask=1 << slot,
@@ -23,7 +24,6 @@ def single_tone(build, tag, points=128, slot=0, start_hz=START_HZ, step_hz=STEP_
         step=hz_to_word(build, step_hz),
         settle=24,
         dwell=dwell,
-        trace=True,
         done_irq=True,
         **fields,
     )
