@@ -124,113 +124,192 @@ module lr_sweep_seq_checker
 
   // Points leave in sweep order, so each leaves once, and the sweep ends after K*P of them
   a_point_order :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      accept |-> (points_data.step == next_step) && (points_data.slot_pos == next_pos));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) accept |-> (points_data.step == next_step) && (points_data.slot_pos == next_pos));
 
   a_sweep_count :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      accept && points_data.sweep_last |-> (released + 1'b1 == total));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) accept && points_data.sweep_last |-> (released + 1'b1 == total));
 
   a_last_flags :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      accept |-> (points_data.last == ({1'b0, points_data.step} == points_desc - 1'b1)) &&
-      (points_data.sweep_last == (points_data.last && ({1'b0, points_data.slot_pos} == slot_count - 1'b1) &&
-      (!track || (points_data.slot == top_slot)))));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) accept |-> (points_data.last == ({1'b0, points_data.step} == points_desc - 1'b1)) &&
+      (points_data.sweep_last ==
+       (points_data.last && ({1'b0, points_data.slot_pos} == slot_count - 1'b1) &&
+        (!track || (points_data.slot == top_slot)))));
 
   a_after_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) accept |-> (released < allowed));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) accept |-> (released < allowed));
 
   a_slot_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      accept && slot_seen[points_data.slot[SLOT_BITS-1:0]] |->
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) accept && slot_seen[points_data.slot[SLOT_BITS-1:0]] |->
       (cycle - slot_time[points_data.slot[SLOT_BITS-1:0]] >= MIN_STEP_CYCLES));
 
   a_row_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      accept && (points_data.slot_pos == '0) && row_seen |->
-      (cycle - row_time >= MIN_STEP_CYCLES));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) accept && (points_data.slot_pos == '0) && row_seen |-> (cycle - row_time >= MIN_STEP_CYCLES));
 
   // STREAM HANDSHAKES
   a_points_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      points_valid && !points_ready |=> points_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) points_valid && !points_ready |=> points_valid && $stable(
       points_data
   ));
 
   a_records_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      seg_valid && !seg_ready |=> seg_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) seg_valid && !seg_ready |=> seg_valid && $stable(
       seg_data
   ));
 
   a_plan_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      plan_valid && !plan_ready |=> plan_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) plan_valid && !plan_ready |=> plan_valid && $stable(
       plan_data
   ));
 
   // VERDICT HANDSHAKE
   a_verdict_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      verdict_req && !verdict_ack |=> verdict_req && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) verdict_req && !verdict_ack |=> verdict_req && $stable(
       verdict_seg
   ));
 
   a_verdict_ack :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) verdict_ack |-> verdict_req);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) verdict_ack |-> verdict_req);
 
   a_verdict_drop :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) verdict_ack |=> !verdict_req);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) verdict_ack |=> !verdict_req);
 
   a_retry_limit :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      verdict_ack && (verdict == VERDICT_RETRY_LOWER) |-> (verdict_seg.atten != ATTEN_W'(MAX_ATTEN)));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) verdict_ack &&
+      (verdict == VERDICT_RETRY_LOWER) |-> (verdict_seg.atten != ATTEN_W'(MAX_ATTEN)));
 
   // DEMODULATOR TIMING
   a_acc_in_flags :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) acc_en |-> flag_en);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) acc_en |-> flag_en);
 
   a_acc_first :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) acc_first |-> acc_en);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) acc_first |-> acc_en);
 
   a_flag_first :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) flag_first |-> flag_en);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) flag_first |-> flag_en);
 
   a_dump_after_dwell :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) demod_dump |-> $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) demod_dump |-> $past(
       acc_en
   ) && !acc_en && !flag_en);
 
   a_dump_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) demod_dump |-> !demod_busy);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) demod_dump |-> !demod_busy);
 
   // TONES
   a_quiet_mute :
-  assert property (@(posedge clk) disable iff (!rst_n) !quiet |-> (tone_amp == '0));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !quiet |-> (tone_amp == '0));
 
   a_off_mute :
-  assert property (@(posedge clk) disable iff (!rst_n) (tone_on == '0) |-> (tone_amp == '0));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) (tone_on == '0) |-> (tone_amp == '0));
 
   a_quiet_start :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) !quiet |-> !flag_first);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) !quiet |-> !flag_first);
 
   a_quiet_dwell :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      !quiet && flag_en |=> !flag_en || flag_first);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) !quiet && flag_en |=> !flag_en || flag_first);
 
   // SEGMENT BUFFER
   a_bank_owner :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      buffer_write |-> !buffer_full[buffer_wr_bank]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) buffer_write |-> !buffer_full[buffer_wr_bank]);
 
   a_release_room :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
-      release_push |-> (release_count < 3'd4));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) release_push |-> (release_count < 3'd4));
 
   // HALT
   a_halt_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      halt |=> !points_valid && !seg_valid && !plan_valid && !verdict_req && !flag_en &&
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) halt |=> !points_valid && !seg_valid && !plan_valid && !verdict_req && !flag_en &&
       !demod_dump && (tone_on == '0));
 
 endmodule
