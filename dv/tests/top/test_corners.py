@@ -268,7 +268,10 @@ class BusTimeout(LurioTest):
         await prepare(self, descriptor)
         self.loop.tracker.plan = SearchPlan(descriptor, self.build, None)
         await self.host.push(descriptor)
-        await self.host.wait_sweep_idle(100_000)
+        try:
+            await self.host.wait_sweep_idle(20_000)
+        except TimeoutError as problem:
+            board.fail(f"job with a bus fault did not end: {problem}")
         status = await self.host.status()
         board.check(status & regs.STATUS_BUS_FAULT, f"STATUS {status:#x} lacks the bus fault")
         irq_status = await self.apb.read(regs.IRQ_STATUS)
@@ -281,7 +284,10 @@ class BusTimeout(LurioTest):
         # later jobs end the same way until reset
         descriptor.tag = 20
         await self.host.push(descriptor)
-        await self.host.wait_sweep_idle(100_000)
+        try:
+            await self.host.wait_sweep_idle(20_000)
+        except TimeoutError as problem:
+            board.fail(f"job after the bus fault did not end: {problem}")
         run = await self.apb.read(regs.SWEEP_RUN)
         board.check(((run >> 24) & 0xF) == 5 and ((run >> 16) & 0xFF) == 20, f"SWEEP_RUN {run:#x} for a job after the bus fault")
         self.memory.ram.write_if.b_channel.set_pause_generator(None)
