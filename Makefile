@@ -22,6 +22,8 @@ include tools/flow.mk
 
 .PHONY: all lint elab test coverage formal mutants clean
 
+PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+
 all: lint elab test
 
 # LINT
@@ -43,9 +45,19 @@ test:
 	cd dv && $(PYTHON) -m pytest -n $(JOBS) $(PYTEST_ARGS)
 
 # NOT SET UP YET
-coverage formal:
+coverage:
 	@echo "make $@: not set up yet" >&2
 	@exit 1
+
+# FORMAL
+# Every task of every proof runs, and any failed or undecided task fails the target.
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@cd formal && status=0 && for proof in *.sby; do \
+	  sby -f -j $(JOBS) --prefix ../$(BUILD_DIR)/formal/$${proof%.sby} $$proof \
+	    > ../$(BUILD_DIR)/formal/$${proof%.sby}.log 2>&1 || status=1; \
+	  grep -h 'DONE' ../$(BUILD_DIR)/formal/$${proof%.sby}.log || echo "$$proof: no result"; \
+	done; exit $$status
 
 mutants:
 	$(PYTHON) scripts/mutants/run.py
