@@ -235,13 +235,14 @@ module lr_deriv_filter
   // STAGE 2 TAP SELECT
   // Tap j of the window is the point j places before the newest one, so the
   // centre is tap h and m[n+k], m[n-k] are taps h-k and h+k.
-  function automatic logic [MAG_W-1:0] window_mag(
-      input tap_t [HIST_DEPTH-1:0] taps, input logic [MAG_W-1:0] newest, input int unsigned index);
-    if (index == 0) begin
-      return newest;
+  logic [HIST_DEPTH:0][MAG_W-1:0] window_row;
+
+  always_comb begin
+    window_row[0] = s1_point.mag;
+    for (int j = 1; j <= HIST_DEPTH; j++) begin
+      window_row[j] = s1_taps[j-1].mag;
     end
-    return taps[index-1].mag;
-  endfunction
+  end
 
   // The half width is held in one-hot form, so the tap selection is an
   // AND-OR. Its select lines fan out to every tap, so the subtraction waits
@@ -272,8 +273,8 @@ module lr_deriv_filter
       if (width_select[h]) begin
         centre = centre | s1_taps[h-1];
         for (int unsigned k = 1; k <= h; k++) begin
-          later[k-1]   = later[k-1] | window_mag(s1_taps, s1_point.mag, h - k);
-          earlier[k-1] = earlier[k-1] | window_mag(s1_taps, s1_point.mag, h + k);
+          later[k-1]   = later[k-1] | window_row[h-k];
+          earlier[k-1] = earlier[k-1] | window_row[h+k];
         end
       end
     end

@@ -527,14 +527,16 @@ module lr_dip_detect
   // modulo 2^10, with the upper half standing for points before its start.
   function automatic logic suppressed(logic [STEP_W-1:0] step);
     logic [STEP_W-1:0] into_next;
+    logic              drop;
     into_next = step - sub_band_points;
     if (!stitch_enable) begin
-      return 1'b0;
+      drop = 1'b0;
+    end else if (e_point.stitch) begin
+      drop = (into_next >= STEP_W'(SUPPRESS_POINTS)) && !into_next[STEP_W-1];
+    end else begin
+      drop = (e_point.slot_pos != '0) && (step < STEP_W'(SUPPRESS_POINTS));
     end
-    if (e_point.stitch) begin
-      return (into_next >= STEP_W'(SUPPRESS_POINTS)) && !into_next[STEP_W-1];
-    end
-    return (e_point.slot_pos != '0) && (step < STEP_W'(SUPPRESS_POINTS));
+    return drop;
   endfunction
 
   logic      f_valid;
