@@ -262,6 +262,7 @@ class DipDetector:
         self.decisions = []
         self.candidates = []
         self.overflow = 0
+        self.paired_points = 0  # points that gave two candidates at once
 
     def _half(self, value):
         return value >> 1 if self.integer else value / 2
@@ -348,8 +349,11 @@ class DipDetector:
             slot.history = []
             slot.window = None
 
+        before = len(self.candidates)
         for window in decided:
             self._decide(window, point)
+        if len(self.candidates) - before == 2:
+            self.paired_points += 1
 
     def _suppressed(self, window, point):
         if self.stitch_points is None:

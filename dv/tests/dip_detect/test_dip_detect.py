@@ -667,6 +667,44 @@ async def comb_boundaries(dut):
     assert found_stitched > 0
 
 
+def end_notch_sweep(rng, slot, settings, points_per_slot=128):
+    """A dip still open at the end of the data and a narrow notch at the last centre.
+
+    The notch crosses zero on the slot's last derivative point, so that point
+    decides both windows at once. Shapes are drawn until the model shows it.
+    """
+    index = np.arange(points_per_slot)
+    for _ in range(2000):
+        wide = points_per_slot - int(rng.integers(14, 30))
+        mags = 0.8 * FULL_SCALE * np.abs(1 - 0.7 / (1 + 2j * (index - wide) / rng.uniform(2, 4)))
+        narrow = points_per_slot - settings.half_taps - int(rng.integers(1, 5))
+        depth = rng.uniform(0.3, 0.7)
+        mags[narrow] *= 1 - depth
+        mags[narrow - 1] *= 1 - depth * rng.uniform(0, 1)
+        mags[narrow + 1] *= 1 - depth * rng.uniform(0, 1)
+        sweep = BandSlice(slot, np.round(mags).astype(np.int64), np.zeros(points_per_slot, dtype=int))
+        points = interleave([sweep], points_per_slot, START_WORD, STEP_WORD)
+        _, detector = settings.integer_model(points)
+        if detector.paired_points:
+            return sweep
+    raise AssertionError("no sweep with two decisions at the last point")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def two_decisions_at_end(dut):
+    """One point decides an open window and a new crossing, so two candidates enter the queue together."""
+    bench = Bench(dut, seeded(dut, "two_decisions_at_end"))
+    rng = np.random.default_rng(seeded(dut, "two_decisions_at_end"))
+    await bench.reset()
+    settings = Settings()
+    sweeps = [end_notch_sweep(rng, slot, settings) for slot in range(bench.num_slots)]
+    points = interleave(sweeps, 128, START_WORD, STEP_WORD)
+    result = await bench.run_job(points, settings, ready_chance=0.5)
+    _, detector = check_exact(dut, points, settings, result)
+    assert detector.paired_points == len(sweeps)
+    dut._log.info("%d points gave two candidates at once, %d candidates", detector.paired_points, len(result.cands))
+
+
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def flagged_points(dut):
     """A clipped, clamped or unlocked point in a dip's window makes the candidate unreliable."""
