@@ -328,6 +328,9 @@ Directed cases, each checked bit for bit as above:
   ``chain_done``) followed by a clean job,
 - single-slot sweeps with ``h = 2`` and ``h = 7``, and slots shorter than
   one filter window,
+- a narrow notch on the last derivative point of every slot while a wider
+  dip's window is still open, so one point decides two windows and the
+  decision queue takes two entries in one cycle,
 - comb searches of 10 (6 in the small build) sub-bands with gaps in the
   slot mask, 96 to 160 points each, and one dip near every inner boundary,
   from 20 points below it to 45 points above it but never 26 to 38 points
@@ -336,7 +339,8 @@ Directed cases, each checked bit for bit as above:
   with 9).
 
 Random record back-pressure runs in every case. Both builds (16 and 8 slots)
-run the whole set under both simulators.
+run the whole set under both simulators. Line coverage of the two builds
+together, measured with Verilator, leaves no line of ``rtl/dip`` unexercised.
 
 The float model was also run alone with more noise. With the same prominence
 setting, 0.03 to 0.06 rms noise gave 30 false detections among 632
