@@ -25,7 +25,11 @@ module lr_tone_gen_checker
   logic [NUM_SLOTS-1:0][PHASE_W-1:0] previous_inc;
   logic [1:0] warm;
 
-  always_ff @(posedge clk) begin
+  // A clock edge may come before the first reset in simulation, so the
+  // warm-up count starts from zero rather than from the random start state.
+  initial warm = '0;
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       warm <= '0;
     end else if (warm != 2'd3) begin

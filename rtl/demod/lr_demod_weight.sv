@@ -2,8 +2,6 @@
 module lr_demod_weight
   import lr_pkg::*;
 #(
-    parameter int unsigned SUM_W = 35,
-    parameter int unsigned DROP = 10,  // lane sum bits dropped by the rounding
     localparam int unsigned WEIGHTED_W = LANE_SUM_W + WEIGHT_W
 ) (
     input  logic                         clk,
