@@ -293,6 +293,17 @@ the ``K`` masked slots step together. The slot at position ``k`` (positions
 count the masked slots in ascending order) covers
 ``start + (k P + n) step``, so the sub-bands are contiguous.
 
+A track job measures one single-tone window of ``P`` steps for each masked
+slot, one slot after another in ascending order. The window of a slot is
+centred on the frequency of its active tone table entry, taken when the
+window starts, and begins at that frequency minus ``floor(P / 2) * step``.
+Its points have slot position 0, and its segment records carry the slot in
+the auxiliary field. The comb and divide bits are ignored in a track job.
+
+Every sweep tone plays at the amplitude of its slot's active tone table
+entry, taken when the job starts, so the host sets the probe power through
+the tone table.
+
 A descriptor is refused with a descriptor error, and nothing is measured,
 when ``P`` is 0 or above 1,024, the dwell is 0, above 4,096 or not a
 multiple of ``LANES``, the repeats exceed 4, or the mask holds no slot below
@@ -650,7 +661,8 @@ built. They are written here so that the units already built keep to them.
 Not built yet
 -------------
 
-The pulse side (readout engine and feedback sequencer), the bin assigner,
-tracking, window re-search and the comb stitch pass are not built. A
-readout or sequence job ends at once with a descriptor error, and the
-trigger and feedback outputs stay low.
+The pulse side (readout engine and feedback sequencer), the bin assigner
+with its tracking decisions and tone table commits, and window re-search
+are not built. A track job measures its windows and reports their dips,
+but nothing is retuned. A readout or sequence job ends at once with a
+descriptor error, and the trigger and feedback outputs stay low.
