@@ -11,6 +11,7 @@ module lr_dip_chain_tb
     input  logic                                         job_halt,
     input  logic         [       FREQ_W-1:0]             desc_step,
     input  logic         [        TAG_W-1:0]             desc_tag,
+    input  job_type_e                                    desc_kind,
     input  logic                                         desc_comb,
     input  logic         [     POINTS_W-1:0]             desc_points,
     input  logic         [    MAX_SLOTS-1:0]             desc_slot_mask,
@@ -48,7 +49,7 @@ module lr_dip_chain_tb
     job.halt             = job_halt;
     job.abort            = 1'b0;
     job.desc             = '0;
-    job.desc.kind        = JOB_SEARCH;
+    job.desc.kind        = desc_kind;
     job.desc.step        = desc_step;
     job.desc.tag         = desc_tag;
     job.desc.comb        = desc_comb;

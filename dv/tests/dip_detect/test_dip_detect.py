@@ -41,6 +41,8 @@ HALF_TAPS = 4
 HYSTERESIS = int(0.01 * FULL_SCALE)
 PROMINENCE = int(0.2 * FULL_SCALE)
 NOISE_RANGE = (0.003, 0.03)
+JOB_SEARCH = 0
+JOB_TRACK = 1
 START_WORD = 0x1234_5678
 STEP_WORD = 0x0001_0000
 
@@ -114,25 +116,31 @@ def signed32(value):
 
 
 class Settings:
-    def __init__(self, half_taps=HALF_TAPS, hysteresis=HYSTERESIS, prominence=PROMINENCE, tag=0x5A, comb=None):
+    def __init__(
+        self, half_taps=HALF_TAPS, hysteresis=HYSTERESIS, prominence=PROMINENCE, tag=0x5A, comb=None, kind=JOB_SEARCH
+    ):
         self.half_taps = half_taps
         self.coef = sg_coefficients_q15(half_taps)
         self.hysteresis = hysteresis
         self.prominence = prominence
         self.tag = tag
-        self.comb = comb  # (slot mask, points per sub-band) of a comb search, else None
+        self.comb = comb  # (slot mask, points per sub-band) with the comb bit set, else None
+        self.kind = kind
 
     def positions(self):
         return bin(self.comb[0]).count("1") if self.comb else 0
 
     def filter_input(self, points):
         """What the filter takes: the live points, plus the stitch pass in a comb."""
-        if self.comb and self.positions() >= 2:
+        if self.stitched():
             return stitched_input(points, self.positions(), self.comb[1], STEP_WORD)
         return points
 
+    def stitched(self):
+        return self.comb is not None and self.kind == JOB_SEARCH and self.positions() >= 2
+
     def stitch_points(self):
-        return self.comb[1] if self.comb and self.positions() >= 2 else None
+        return self.comb[1] if self.stitched() else None
 
     def integer_model(self, points):
         stream = derivative_stream(self.filter_input(points), self.half_taps, self.coef, STEP_WORD, integer=True)
@@ -186,6 +194,7 @@ class Bench:
         dut.desc_step.value = STEP_WORD
         dut.desc_tag.value = 0
         dut.desc_comb.value = 0
+        dut.desc_kind.value = JOB_SEARCH
         dut.desc_points.value = 0
         dut.desc_slot_mask.value = 0
         dut.sg_half_taps.value = HALF_TAPS
@@ -208,6 +217,7 @@ class Bench:
         dut.prominence.value = settings.prominence
         dut.desc_step.value = STEP_WORD
         dut.desc_tag.value = settings.tag
+        dut.desc_kind.value = settings.kind
         dut.desc_comb.value = int(settings.comb is not None)
         dut.desc_points.value = settings.comb[1] if settings.comb else 0
         dut.desc_slot_mask.value = settings.comb[0] if settings.comb else 0
@@ -613,6 +623,44 @@ def comb_mask(num_slots):
     return sum(1 << slot for slot in slots), slots
 
 
+def comb_layout(rng, slots, points_per_slot):
+    """Sub-bands of one sweep across the whole band, with dips near every inner
+    boundary, one inside the lowest sub-band's first 32 points and one inside
+    the top sub-band's last 32 points.
+
+    The boundary dips keep a few points clear of the 32-point split, where the
+    two passes may each see the crossing one step off.
+    """
+    positions = len(slots)
+    band = positions * points_per_slot
+    centres = []
+    for boundary in range(1, positions):
+        offset = float(rng.choice([rng.uniform(-20, 26), rng.uniform(38, 45)]))
+        centres.append(boundary * points_per_slot + offset)
+    centres.append(float(rng.uniform(12, 28)))
+    centres.append(band - float(rng.uniform(8, 28)))
+    notches = [random_notch(rng, centre) for centre in centres]
+    whole = make_sweep(rng, 0, band, notches, 0.01, gain=0.8)
+    slices = [
+        BandSlice(
+            slot,
+            whole.mags[position * points_per_slot : (position + 1) * points_per_slot],
+            whole.flags[position * points_per_slot : (position + 1) * points_per_slot],
+        )
+        for position, slot in enumerate(slots)
+    ]
+    truth = [notch.minimum(band)[0] for notch in notches]
+    return slices, truth
+
+
+def locate(result, slots, points_per_slot):
+    """Candidates placed on the whole band, in steps."""
+    return [
+        (slots.index(cand["slot"]) * points_per_slot + cand["step"] + cand["frac"] / 65536, cand)
+        for cand in result.cands
+    ]
+
+
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def comb_boundaries(dut):
     """Dips on and near the boundaries of comb sub-bands are found once, across the stitch pass."""
@@ -626,45 +674,46 @@ async def comb_boundaries(dut):
     for sweep_number in range(2):
         points_per_slot = int(rng.integers(96, 161))
         settings = Settings(comb=(mask, points_per_slot))
-        band = positions * points_per_slot
-
-        # Dips near every inner boundary, clear of the 32-point split by a few
-        # points, where the two passes may each see the crossing one step off.
-        centres = []
-        for boundary in range(1, positions):
-            offset = float(rng.choice([rng.uniform(-20, 26), rng.uniform(38, 45)]))
-            centres.append(boundary * points_per_slot + offset)
-        centres.append(points_per_slot / 2)
-        notches = [random_notch(rng, centre) for centre in centres]
-        whole = make_sweep(rng, 0, band, notches, 0.01, gain=0.8)
-        slices = [
-            BandSlice(
-                slot,
-                whole.mags[position * points_per_slot : (position + 1) * points_per_slot],
-                whole.flags[position * points_per_slot : (position + 1) * points_per_slot],
-            )
-            for position, slot in enumerate(slots)
-        ]
+        slices, truth = comb_layout(rng, slots, points_per_slot)
         points = interleave(slices, points_per_slot, START_WORD, STEP_WORD)
         result = await bench.run_job(points, settings)
         check_exact(dut, points, settings, result)
         check_savgol(points, settings, result)
 
-        truth = [notch.minimum(band)[0] for notch in notches]
-        located = []
-        for cand in result.cands:
-            position = slots.index(cand["slot"])
-            located.append((position * points_per_slot + cand["step"] + cand["frac"] / 65536, cand))
+        located = locate(result, slots, points_per_slot)
         for index, centre in enumerate(truth):
             near = [cand for place, cand in located if abs(place - centre) <= MATCH_STEPS]
             assert len(near) == 1, f"sweep {sweep_number}: dip at {centre:.1f} gave {len(near)} candidates"
             if index < positions - 1:
                 boundary_dips += 1
                 found_stitched += bool(near[0]["flags"] & CAND_STITCHED)
+            else:
+                assert near[0]["flags"] & CAND_EDGE, f"sweep {sweep_number}: end dip at {centre:.1f} not an edge"
         unmatched = [place for place, _ in located if all(abs(place - t) > MATCH_STEPS for t in truth)]
         assert not unmatched, f"sweep {sweep_number}: false candidates at {unmatched}"
     dut._log.info("%d boundary dips found once each, %d of them by a stitch pass", boundary_dips, found_stitched)
+    dut._log.info("dips at the start of the lowest and the end of the top sub-band found as edge candidates")
     assert found_stitched > 0
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def track_windows_not_stitched(dut):
+    """Windows of a track job are never stitched and suppress nothing, even with the comb bit set."""
+    bench = Bench(dut, seeded(dut, "track_windows_not_stitched"))
+    rng = np.random.default_rng(seeded(dut, "track_windows_not_stitched"))
+    await bench.reset()
+    mask, slots = comb_mask(bench.num_slots)
+    points_per_slot = int(rng.integers(96, 161))
+    settings = Settings(comb=(mask, points_per_slot), kind=JOB_TRACK)
+    slices, truth = comb_layout(rng, slots, points_per_slot)
+    points = interleave(slices, points_per_slot, START_WORD, STEP_WORD)
+    result = await bench.run_job(points, settings)
+    check_exact(dut, points, settings, result)
+    assert all(d["stitch"] == 0 for d in result.derivs)
+    assert all(not c["flags"] & CAND_STITCHED for c in result.cands)
+    early = [c for c in result.cands if slots.index(c["slot"]) > 0 and c["step"] < 32]
+    dut._log.info("%d candidates, %d of them in the first 32 points of a window above the lowest", len(result.cands), len(early))
+    assert early, "no dip early in a window was reported"
 
 
 def end_notch_sweep(rng, slot, settings, points_per_slot=128):
