@@ -335,8 +335,11 @@ Directed cases, each checked bit for bit as above:
   slot mask, 96 to 160 points each, and one dip near every inner boundary,
   from 20 points below it to 45 points above it but never 26 to 38 points
   above it, where the split lies. Every dip was found exactly once with no
-  false candidate (18 boundary dips with 7 reported by a stitch pass, and 10
-  with 9).
+  false candidate (18 boundary dips with 9 reported by a stitch pass, and 10
+  with 6). A dip in the first 32 points of the lowest sub-band and one in
+  the last 32 points of the top sub-band were found as edge candidates,
+- the same layout in a track job with the comb bit set, which is neither
+  stitched nor suppressed.
 
 Random record back-pressure runs in every case. Both builds (16 and 8 slots)
 run the whole set under both simulators. Line coverage of the two builds
