@@ -113,8 +113,8 @@ Errors and flush
 ``job.halt`` clears the pacer, the pipeline valids, the credit count and the
 output queue in the cycle after it is seen. The tap counts are cleared by
 ``job.start``, as are the head window counts and the stitch pass, so a
-halted sweep leaves nothing for the next job. The filter
-takes points only while ``job.active`` is high.
+halted sweep leaves nothing for the next job. The filter takes points only
+while ``job.active`` is high.
 
 Comb stitch pass
 ----------------
@@ -145,17 +145,18 @@ order.
   one at position ``K-2`` ends the sweep (``sweep_last``).
 
 The pass points go through the same pacer, so a row takes at least 32
-cycles. The centres of the pass cover the last
-``h`` points of sub-band ``k`` and the first ``L-h`` points of sub-band
-``k+1``, all tagged ``stitch``. Track windows, re-search windows and
+cycles. The centres of the pass cover the last ``h`` points of sub-band
+``k`` and the first ``L-h`` points of sub-band ``k+1``, all tagged
+``stitch``. Track windows, re-search windows and
 single-tone sweeps are never stitched.
 
 Verification
 ------------
 
 The derivative filter is tested chained with the dip detector (see
-``dip_detect.rst``), including comb searches with a stitch pass. Every derivative point is compared bit for bit with a
-Python model of the definition above, and every interior value is also
+``dip_detect.rst``), including comb searches with a stitch pass. Every
+derivative point is compared bit for bit with a Python model of the
+definition above, and every interior value is also
 compared with SciPy's ``savgol_filter`` (window ``2h+1``, quadratic,
 ``deriv=1``). The allowed difference from SciPy is one count for the floor
 plus the coefficient rounding error times the magnitude differences. In the

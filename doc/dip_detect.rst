@@ -6,7 +6,7 @@ sends one candidate per accepted dip. It arms when the derivative falls
 clearly below zero, opens a window at the next negative-to-positive zero
 crossing, and decides the window 32 points later. The decision measures
 depth, prominence and half-depth width, interpolates the crossing to a
-sixteenth-bit fraction of a step, and keeps the candidate if its prominence
+16-bit fraction of a step, and keeps the candidate if its prominence
 passes ``cfg.prominence``. ``lr_cand_record`` formats each candidate as a DIP
 record for the report ring.
 
@@ -209,8 +209,8 @@ Structure and timing
   per cycle. Candidate bodies wait in a 4-entry queue, and the quotients
   arrive 17 cycles after the request.
 - ``chain_done`` pulses once after the point with ``sweep_last`` (the end
-  of the stitch pass in a stitched comb) has been processed and every candidate it caused has been taken by the record
-  formatter.
+  of the stitch pass in a stitched comb) has been processed and every
+  candidate it caused has been taken by the record formatter.
 
 The detector sustains one point per cycle while the decision queue has room.
 
@@ -255,8 +255,8 @@ What the rules do not cover
   gives no derivative there, so the slot cannot arm before it.
 - A dip whose minimum lies beyond the slot's last point never crosses zero
   and gives no candidate.
-- Two resonances closer than about the filter's half width give one
-  crossing and one candidate.
+- Two resonances less than one step apart give one crossing and one
+  candidate.
 
 Verification
 ------------
