@@ -56,7 +56,8 @@ formal:
 	@cd formal && status=0 && for proof in *.sby; do \
 	  sby -f -j $(JOBS) --prefix ../$(BUILD_DIR)/formal/$${proof%.sby} $$proof \
 	    > ../$(BUILD_DIR)/formal/$${proof%.sby}.log 2>&1 || status=1; \
-	  grep -h 'DONE' ../$(BUILD_DIR)/formal/$${proof%.sby}.log || echo "$$proof: no result"; \
+	  sed -nE 's#^SBY .*/([^]/]+)\] DONE \(([A-Z]+), rc=([0-9]+)\)#\1: engine result \2, exit code \3#p' \
+	    ../$(BUILD_DIR)/formal/$${proof%.sby}.log; \
 	done; exit $$status
 
 mutants:
