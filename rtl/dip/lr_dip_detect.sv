@@ -319,7 +319,7 @@ module lr_dip_detect
 
   logic                                     e_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  deriv_point_t                             e_point;  // slot position and stitch mark end here
+  deriv_point_t                             e_point;  // its flags are used up in stage C
   /* verilator lint_on UNUSEDSIGNAL */
   slot_state_t                              e_state;
   logic         [      HIST-1:0][MAG_W-1:0] e_history;
