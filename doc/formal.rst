@@ -253,8 +253,9 @@ checker under ``rtl/checkers/``. The rest are in ``rtl/checkers/formal_props/``:
        extra stall
    * - ``lr_rec_mux_props.sv``
      - ``lr_rec_mux``
-     - beats leave once and in the order taken, nothing hidden, each input
-       waits at most one round
+     - beats leave once and in the order taken, no more beats inside than
+       the output buffer holds, nothing hidden, a beat is taken whenever
+       there is room, each input waits at most one round
    * - ``lr_sweep_seq_end_props.sv``
      - ``lr_sweep_seq``
      - nothing is offered after the point that ends the sweep

@@ -2,8 +2,9 @@
 module lr_rec_mux_props
   import lr_pkg::*;
 #(
-    parameter  int unsigned INPUTS = 3,
-    localparam int unsigned SEL_W  = (INPUTS > 1) ? $clog2(INPUTS) : 1
+    parameter int unsigned INPUTS = 3,
+    localparam int unsigned SEL_W = (INPUTS > 1) ? $clog2(INPUTS) : 1,
+    localparam int unsigned OUT_DEPTH = 2  // output buffer of the merge
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -57,6 +58,8 @@ module lr_rec_mux_props
   rec_beat_t expected      [$];
   rec_beat_t expected_head;
   logic      expected_any;
+  logic      has_room;
+  logic      within_buffer;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -74,6 +77,8 @@ module lr_rec_mux_props
   always_comb begin
     expected_any  = (expected.size() != 0);
     expected_head = expected_any ? expected[0] : '0;
+    has_room      = (expected.size() < OUT_DEPTH);
+    within_buffer = (expected.size() <= OUT_DEPTH);
   end
 
   // TURNS
@@ -111,6 +116,15 @@ module lr_rec_mux_props
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
       out_valid |-> expected_any && (out_data == expected_head))
   else $error("merge output beat is not the oldest beat taken");
+
+  buffer_bounded :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) within_buffer)
+  else $error("merge holds more beats than its output buffer");
+
+  takes_when_room :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
+      has_room && (in_open ? in_valid[in_owner] : |in_valid) |-> any_fire)
+  else $error("merge left a beat waiting while its output buffer had room");
 
   nothing_hidden :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) expected_any |-> out_valid)
