@@ -176,8 +176,8 @@ This proof is bounded. A full proof of the sequencer would need many
 hand-written invariants on its segment, buffer and release state, and an
 unrolled search over a whole sweep is too slow beyond a few hundred cycles.
 We therefore fix the descriptor per task and restrict the job to one start
-right after reset. The unit holds no state between reset and start, so a
-later start gives the same behaviour shifted in time. Within the job, these
+right after reset, with no further reset. The unit holds no state between
+reset and start, so a later start gives the same behaviour shifted in time. Within the job, these
 inputs stay free in every cycle:
 
 - ``halt``, at any time while the job is active,
@@ -211,6 +211,23 @@ to the goal within the bound. ``reach_end`` reaches the release of the
 sweep's last point at cycle 60. ``reach_retry`` reaches the release of the
 last point after a re-measured segment at cycle 99, so the retry path is
 inside the bound of 100 cycles.
+
+Checking the harnesses
+----------------------
+
+A proof that cannot fail proves nothing, so we planted one fault at a time
+in a copy of the RTL and ran the matching task. Every fault below made its
+task fail:
+
+- tone generator: the base phase cleared whenever the owner word changes,
+- pacer: the wait count loaded with one cycle less than the spacing,
+- FIFO: the count not decremented on a simultaneous push and pop, and a
+  push to entry 0 dropped,
+- stream fork: ``in_ready`` given when either output is done, and an output
+  offered again after it took the input,
+- record merge: the lock never set inside a record, and the round-robin
+  search order reversed,
+- sweep sequencer: a measured segment released without a verdict.
 
 What is not proved
 ------------------
