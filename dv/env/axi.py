@@ -37,7 +37,7 @@ class AxiMemory:
         self.faults = []
         self.errors = []  # (write, address, response)
         self.bursts = []  # (write, id, address, beats)
-        self.silent_ranges = []  # addresses whose responses never come
+        self.listeners = []  # called with (write, response) for every burst response
         self._hook_channels()
 
     # FAULT INJECTION
@@ -91,6 +91,8 @@ class AxiMemory:
             if fault is not None:
                 b.bresp = AxiResp(fault.response)
                 self.errors.append((True, pending_write["address"], fault.response))
+            for listener in self.listeners:
+                listener(True, int(b.bresp))
             await original_b_send(b)
 
         write_if.b_channel.send = b_send
@@ -121,6 +123,9 @@ class AxiMemory:
             fault = pending_read.get("fault")
             if fault is not None:
                 r.rresp = AxiResp(fault.response)
+            if r.rlast:
+                for listener in self.listeners:
+                    listener(False, int(r.rresp))
             await original_r_send(r)
 
         read_if.r_channel.send = r_send

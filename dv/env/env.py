@@ -55,6 +55,7 @@ class LurioEnv(uvm_env):
         self.loop = SampleLoop(self.dut, self.build, self.feedline)
         self.host = Host(self.apb, self.memory, self.build)
         self.apb.listeners.append(lambda write, address, data, error: coverage.sample_apb(write, coverage.register_group(address), error))
+        self.memory.listeners.append(coverage.sample_axi)
 
 
 class LurioTest(uvm_test):

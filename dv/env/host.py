@@ -3,8 +3,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from model import registers as regs
 from model.records import read_ring
 
-RING_NAMES = ("trace", "report", "readout")
-
+from . import coverage
 
 class Ring:
     def __init__(self, index, base, size):
@@ -64,6 +63,8 @@ class Host:
         ring = self.rings[index]
         head = await self.apb.read(regs.ring_base(index) + 8)
         records = read_ring(self.memory.word, ring.base, ring.size, ring.tail, head, ring.sequence)
+        if records.pads:
+            coverage.sample_event("ring_wrap_pad")
         ring.sequence += len(records)
         ring.records += records
         if advance_tail:

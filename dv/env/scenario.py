@@ -106,7 +106,7 @@ async def run_search(test, descriptor, config, name, references=None, timeout_cy
     result.trace, result.report = await drain_until_idle(test, limit)
     kinds = split_report(result.report)
     positions = len(descriptor.slots(build))
-    result.done = check_job_end(board, result.report, descriptor.tag, 0, descriptor.points * positions, name)
+    result.done = check_job_end(board, result.report, descriptor.tag, 0, descriptor.points * positions, name, descriptor)
 
     # trace records: one per step, in order, K points each
     traces = [record for record in result.trace if record.kind == TYPE_TRACE]

@@ -156,13 +156,15 @@ def dip_frequency(descriptor, dip):
     return to_signed(left, 32) + dip["fraction"] * to_signed(descriptor.step, 32)
 
 
-def check_job_end(board, records, tag, status, points, name):
-    """Error record then done record, last, with the expected status."""
+def check_job_end(board, records, tag, status, points, name, descriptor=None):
+    """Error record then done record, last, with the expected status. Samples job coverage."""
     kinds = [record.kind for record in records]
     board.check(len(records) >= 2 and kinds[-2:] == [TYPE_ERROR, TYPE_DONE], f"{name}: job does not end with error and done records ({kinds[-4:]})")
     if len(records) < 2 or kinds[-1] != TYPE_DONE:
         return None
     done = records[-1].done()
+    if descriptor is not None:
+        coverage.sample_job(descriptor, done["status"])
     board.check(records[-1].header.tag == tag, f"{name}: done record tag {records[-1].header.tag}, expected {tag}")
     board.check(done["status"] == status, f"{name}: done status {done['status']}, expected {status}")
     if points is not None:

@@ -131,13 +131,19 @@ class RingFormatError(AssertionError):
     pass
 
 
+class RingWalk(list):
+    """Records of one ring walk, with the number of pads passed."""
+
+    pads = 0
+
+
 def read_ring(read_word, base, size, start, end, expect_sequence=None):
     """Records between byte offsets start and end of a ring, in order.
 
     read_word(address) returns the 64-bit word at a byte address. Pads are skipped, and
     sequence numbers are checked when expect_sequence is the number of the first record.
     """
-    records = []
+    records = RingWalk()
     offset = start
     words = size // 8
     sequence = expect_sequence
@@ -153,6 +159,7 @@ def read_ring(read_word, base, size, start, end, expect_sequence=None):
         if header.kind == TYPE_PAD:
             if header.length != left:
                 raise RingFormatError(f"pad at offset {offset:#x} does not reach the ring end")
+            records.pads += 1
             offset = 0
             continue
         body = [read_word(base + offset + 8 * (k + 1)) for k in range(header.length - 1)]

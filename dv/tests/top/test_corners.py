@@ -59,7 +59,7 @@ async def abnormal_end(test, descriptor, status, cause, name):
     await ClockCycles(test.dut.clk, 20)
     await test.host.collect(regs.RING_TRACE)
     records = await test.host.collect(regs.RING_REPORT)
-    check_job_end(board, records, descriptor.tag, status, None, name)
+    check_job_end(board, records, descriptor.tag, status, None, name, descriptor)
     errors = [record for record in records if record.kind == TYPE_ERROR]
     if errors:
         causes = errors[-1].error()["causes"]
@@ -387,7 +387,7 @@ class FullRingTest(LurioTest):
         board.check(len(rows) == descriptor.points, f"model saw {len(rows)} steps")
         compare_raw(board, rows, [record for record in traces if record.kind == 0x01], "full ring")
         report = await self.host.collect(regs.RING_REPORT)
-        check_job_end(board, report, descriptor.tag, 0, descriptor.points * len(descriptor.slots(self.build)), "full ring")
+        check_job_end(board, report, descriptor.tag, 0, descriptor.points * len(descriptor.slots(self.build)), "full ring", descriptor)
 
     async def _hold_full(self, descriptor):
         """Leave the tail alone until the head stops moving for a long time with the job active."""
@@ -452,7 +452,7 @@ class PulseJobRefused(LurioTest):
         await self.host.wait_sweep_idle(20_000)
         await ClockCycles(self.dut.clk, 200)
         records = await self.host.collect(regs.RING_READOUT)
-        check_job_end(board, records, 23, STATUS_DESCRIPTOR, None, "readout job")
+        check_job_end(board, records, 23, STATUS_DESCRIPTOR, None, "readout job", descriptor)
         run = await self.apb.read(regs.PULSE_RUN)
         board.check(((run >> 16) & 0xFF) == 23 and ((run >> 24) & 0xF) == STATUS_DESCRIPTOR, f"PULSE_RUN {run:#x}")
         irq_status = await self.apb.read(regs.IRQ_STATUS)

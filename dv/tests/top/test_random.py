@@ -42,7 +42,7 @@ class RandomJobs(LurioTest):
                 await self.host.push(descriptor)
                 await self.host.wait_sweep_idle(20_000)
                 records = await self.host.collect(regs.RING_REPORT)
-                check_job_end(board, records, tag, STATUS_DESCRIPTOR, 0, f"refused comb {index}")
+                check_job_end(board, records, tag, STATUS_DESCRIPTOR, 0, f"refused comb {index}", descriptor)
                 continue
             if kind < 0.5 and build.num_slots >= 2:
                 slots = rng.choice((2, 3, 4))
