@@ -36,6 +36,11 @@ floating-point dip positions come from SciPy's ``savgol_filter`` and the
 zero crossings of its derivative, and ``find_peaks`` gives an independent
 check of the model's dip detector.
 
+When raw points differ from the model, the scoreboard also tries window and
+phasor offsets of up to three cycles and reports the offsets, if any, under
+which the model reproduces the design exactly. The report is a diagnosis and
+never turns a failure into a pass.
+
 The AXI memory checks every burst (INCR, size 3, at most 16 beats, no 4 KB
 crossing, cache, lock and protection values), applies random backpressure on
 all five channels, answers chosen address ranges with SLVERR or DECERR, and
