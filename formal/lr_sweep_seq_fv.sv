@@ -18,7 +18,6 @@ module lr_sweep_seq_fv
     // Job
     input logic start,
     input logic halt,
-    input logic finish, // the job ends, as by its done
 
     // Surroundings
     input logic         quiet,
@@ -77,7 +76,7 @@ module lr_sweep_seq_fv
       active <= 1'b0;
     end else if (start) begin
       active <= 1'b1;
-    end else if (halt || finish) begin
+    end else if (halt) begin
       active <= 1'b0;
     end
   end
@@ -86,10 +85,9 @@ module lr_sweep_seq_fv
     if (!first_cycle) begin
       assume (rst_n);
       assume (start == second_cycle);
-      assume (!finish);
       assume (!(halt && !active));
-      // one pass of the verdict handshake per request, with a defined verdict
-      assume (!verdict_ack || u_dut.verdict.req);
+      // acknowledge only while a verdict is requested, with a defined verdict
+      assume (!verdict_ack || verdict.req);
       assume (verdict_value <= VERDICT_ABORT);
     end
   end
@@ -112,7 +110,7 @@ module lr_sweep_seq_fv
   assign job.cfg = '0;
   assign job.abort = 1'b0;
   assign job.halt = halt;
-  assign job.done = finish;
+  assign job.done = 1'b0;
   assign job.status = DONE_OK;
 
   assign pulse_state.busy = '0;
