@@ -210,7 +210,9 @@ assertion to fail. The task passes only when the engine returns a trace
 to the goal within the bound. ``reach_end`` reaches the release of the
 sweep's last point at cycle 60. ``reach_retry`` reaches the release of the
 last point after a re-measured segment at cycle 99, so the retry path is
-inside the bound of 100 cycles.
+inside the bound of 100 cycles. The reachability tasks use the same bound as
+the safety task, so a design change that moves a goal past the bound fails
+``make formal``, and the depth must then be raised.
 
 Checking the harnesses
 ----------------------
