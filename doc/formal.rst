@@ -231,14 +231,29 @@ task fail:
   search order reversed,
 - sweep sequencer: a measured segment released without a verdict.
 
+Longer sweep check
+------------------
+
+``formal/long/`` holds proofs that are too slow for ``make formal``. They
+are run by hand from that folder, for example::
+
+   sby -f --prefix ../../build/formal/long lr_sweep_seq_two_points.sby
+
+``lr_sweep_seq_two_points.sby`` runs the sweep properties on a two-point
+sweep to a depth of 135 cycles, with the same reachability check for the end
+of the sweep. On the development machine the end was reached at cycle 126
+and the bounded check found no failure, in about 4 minutes for both tasks
+together.
+
 What is not proved
 ------------------
 
 - The rule that no tone slot is ever assigned twice is not proved, because
   the bin assigner is not built yet.
-- Sweeps of more than one point, comb sweeps (at least 64 points), track
+- Sweeps of more than two points, comb sweeps (at least 64 points), track
   windows and sweeps of more than one segment lie beyond any bound that
-  finishes in a few minutes. Simulation covers them.
+  finishes in a few minutes. Simulation covers them. The two-point sweep is
+  checked only by the longer proof above, outside ``make formal``.
 - The tone generator's sine tables, amplitude scaling and DAC sum are not
   part of the phase proof.
 - The pulse side is not built and has no proofs.
