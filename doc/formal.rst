@@ -11,9 +11,10 @@ assumptions and writes each property as an immediate assertion in an
 ``always_comb`` block. Each ``.sby`` file holds one proof, and its tasks run
 the proof at different sizes.
 
-``make formal`` runs every task of every ``.sby`` file in ``formal/``. Work
-directories and one log per proof go to ``build/formal/``. The target prints
-one line per task with the engine result and the exit code, and any task
+``make formal`` runs every task of every ``.sby`` file directly in
+``formal/``. Work directories and one log per proof go to ``build/formal/``.
+The target prints one line per task with the engine result and the exit
+code, and any task
 with a nonzero exit code (failed, undecided or broken) fails the target. A
 bounded task passes only when no assertion fails up to its stated depth. A
 reachability task passes only when the engine finds a trace to its goal, as
