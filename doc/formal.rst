@@ -14,11 +14,11 @@ the proof at different sizes.
 ``make formal`` runs every task of every ``.sby`` file directly in
 ``formal/``. Work directories and one log per proof go to ``build/formal/``.
 The target prints one line per task with the engine result and the exit
-code, and any task
-with a nonzero exit code (failed, undecided or broken) fails the target. A
-bounded task passes only when no assertion fails up to its stated depth. A
-reachability task passes only when the engine finds a trace to its goal, as
-explained below, so its line shows the engine result FAIL with exit code 0.
+code, and any task with a nonzero exit code (failed, undecided or broken)
+fails the target. A bounded task passes only when no assertion fails up to
+its stated depth. A reachability task passes only when the engine finds a
+trace to its goal, as explained below, so its line shows the engine result
+FAIL with exit code 0.
 
 Every harness starts with reset low in the first cycle, because no register
 may rely on an initial value. After that cycle reset is free unless the
