@@ -44,10 +44,28 @@ elab: $(foreach build,$(BUILDS),elab-$(build))
 test:
 	cd dv && $(PYTHON) -m pytest -n $(JOBS) $(PYTEST_ARGS)
 
-# NOT SET UP YET
+# COVERAGE
+# Line and branch coverage of the design (checkers and SRAM models left out)
+# over the whole test suite in Verilator. Exclusions are marked in the RTL
+# with verilator coverage_off and a written reason.
+COVERAGE_DIR := $(abspath $(BUILD_DIR))/coverage
+COVERAGE_MIN := 90
+LCOV := lcov --branch-coverage --quiet --ignore-errors unused
+
 coverage:
-	@echo "make $@: not set up yet" >&2
-	@exit 1
+	rm -rf $(COVERAGE_DIR)
+	mkdir -p $(COVERAGE_DIR)
+	status=0; \
+	(cd dv && SIM=verilator HDL_COVERAGE=$(COVERAGE_DIR)/data TEST_BUILD_ROOT=$(COVERAGE_DIR)/runs \
+	  $(PYTHON) -m pytest -n $(JOBS) $(PYTEST_ARGS)) || status=1; \
+	verilator_coverage --write-info $(COVERAGE_DIR)/all.info $(COVERAGE_DIR)/data/*.dat; \
+	$(LCOV) --extract $(COVERAGE_DIR)/all.info '$(abspath rtl)/*' -o $(COVERAGE_DIR)/design.info; \
+	$(LCOV) --remove $(COVERAGE_DIR)/design.info '*/rtl/checkers/*' '*/rtl/common/macros/*' \
+	  -o $(COVERAGE_DIR)/design.info; \
+	lcov --branch-coverage --summary $(COVERAGE_DIR)/design.info 2>&1 | grep -E 'lines|branches' | tee $(COVERAGE_DIR)/summary.txt; \
+	awk -v least=$(COVERAGE_MIN) '{ sub("%", "", $$2); if ($$2 + 0 < least) low = 1 } \
+	  END { if (NR < 2 || low) { print "coverage below " least "%"; exit 1 } }' $(COVERAGE_DIR)/summary.txt || status=1; \
+	exit $$status
 
 # FORMAL
 # Every task of every proof runs, and any failed or undecided task fails the target.

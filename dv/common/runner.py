@@ -112,7 +112,8 @@ def _run_verilator(job):
     binary = obj_dir / "sim"
     harness = cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp"
     libs = cocotb_config.libs_dir
-    coverage = os.environ.get("COVERAGE", "") not in ("", "0")
+    # HDL_COVERAGE names a folder that collects one coverage file a build
+    coverage = os.environ.get("HDL_COVERAGE", "")
 
     command = [
         "verilator",
@@ -167,7 +168,9 @@ def _run_verilator(job):
             run.append("--trace")
         run += ["+verilator+rand+reset+2", f"+verilator+seed+{job.seed}"]
         if coverage:
-            run.append(f"+verilator+coverage+file+{job.build_dir / 'coverage.dat'}")
+            Path(coverage).mkdir(parents=True, exist_ok=True)
+            name = hashlib.sha256(str(job.build_dir).encode()).hexdigest()[:16]
+            run.append(f"+verilator+coverage+file+{Path(coverage).resolve() / name}.dat")
         run += job.plusargs
         log.write("$ " + " ".join(run) + "\n")
         log.flush()
