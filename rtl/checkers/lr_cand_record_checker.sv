@@ -13,16 +13,28 @@ module lr_cand_record_checker
     input logic [                  1:0] beat
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   rec_beat_t word;
   assign word = records_data;
 
   // HANDSHAKE
   records_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) records_valid && !records_ready && !halt |=> records_valid)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) records_valid && !records_ready && !halt |=> records_valid)
   else $error("record valid dropped before ready");
 
   records_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
       records_valid && !records_ready && !halt |=> $stable(
       records_data
   ))
@@ -30,11 +42,11 @@ module lr_cand_record_checker
 
   // FRAMING
   taken_with_last :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) cands_valid && cands_ready |-> word.last)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) cands_valid && cands_ready |-> word.last)
   else $error("candidate taken before the last record word");
 
   header_first :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
       records_valid && beat == 2'd0 |-> word.data[7:0] == REC_DIP && word.data[15:8] == 8'(REC_DIP_WORDS))
   else $error("DIP record does not start with its header");
 

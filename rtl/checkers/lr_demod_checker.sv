@@ -24,25 +24,37 @@ module lr_demod_checker
     input logic signed [NUM_SLOTS-1:0][ACC_W-1:0] addend_q
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // PHASORS
   a_phasor_valid_in_dwell :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
       (ctrl_acc_en || acq_acc_en != '0) |-> phasor_valid)
   else $error("integration before the tone generator delivers phasors");
 
   // A sweep dwell on a slot the sweep side does not own happens when a readout takes the slot,
   // and the sequencer then measures the step again.
   c_dwell_on_foreign_slot :
-  cover property (@(posedge clk) disable iff (!rst_n || flush)
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
       ctrl_acc_en && (ctrl_slots & ~sweep_owned) != '0);
 
   // DUMP STREAM
   a_dump_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) dump_valid |-> dump_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) dump_valid |-> dump_ready)
   else $error("dump stream back-pressured");
 
   a_dump_ascending :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) dump_valid && $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) dump_valid && $past(
       dump_valid
   ) |-> dump_slot > $past(
       dump_slot
@@ -50,12 +62,12 @@ module lr_demod_checker
   else $error("dump slots out of order");
 
   a_dump_slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
       dump_valid |-> int'(dump_slot) < NUM_SLOTS)
   else $error("dump of a slot outside the build");
 
   a_no_dump_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) ctrl_dump |-> !ctrl_busy)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) ctrl_dump |-> !ctrl_busy)
   else $error("point dump while the previous point is still serialized");
 
   // INTEGRATOR RANGE
@@ -67,7 +79,7 @@ module lr_demod_checker
     assign wide_q = (ACC_W + 1)'($signed(acc_base_q[slot])) + (ACC_W + 1)'($signed(addend_q[slot]));
 
     a_acc_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         acc_update[slot] |-> (wide_i[ACC_W] == wide_i[ACC_W-1]) && (wide_q[ACC_W] == wide_q[ACC_W-1]))
     else $error("slot %0d: integrator overflow", slot);
   end

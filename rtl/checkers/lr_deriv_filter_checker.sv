@@ -17,28 +17,40 @@ module lr_deriv_filter_checker
     input logic                            push
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // HANDSHAKE
   out_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) out_valid && !out_ready && !halt |=> out_valid)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) out_valid && !out_ready && !halt |=> out_valid)
   else $error("derivative valid dropped before ready");
 
   out_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) out_valid && !out_ready && !halt |=> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) out_valid && !out_ready && !halt |=> $stable(
       out_data
   ))
   else $error("derivative point changed while waiting");
 
   // CREDIT
   credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) reserved <= COUNT_W'(OUT_DEPTH))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) reserved <= COUNT_W'(OUT_DEPTH))
   else $error("more points reserved than the output queue holds");
 
   credit_covers_queue :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) queued <= reserved)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) queued <= reserved)
   else $error("output queue holds points nobody reserved");
 
   no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) push |-> queue_room)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) push |-> queue_room)
   else $error("derivative output queue overflow");
 
 endmodule

@@ -11,22 +11,34 @@ module lr_deriv_stitch_checker (
     input logic out_accept
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // HEAD WINDOW
   single_port :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) !(head_write && head_read))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) !(head_write && head_read))
   else $error("head window written and read in one cycle");
 
   // PASS
   no_live_during_pass :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) active |-> !live_accept)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) active |-> !live_accept)
   else $error("live point taken during a stitch pass");
 
   offer_only_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) out_valid |-> active)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) out_valid |-> active)
   else $error("stitch point offered outside a pass");
 
   accept_only_offered :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) out_accept |-> out_valid)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) out_accept |-> out_valid)
   else $error("stitch point taken that was not offered");
 
 endmodule

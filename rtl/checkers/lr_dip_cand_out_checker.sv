@@ -21,39 +21,51 @@ module lr_dip_cand_out_checker
     input logic [$bits(cand_t)-1:0] cands_data
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // QUEUES AND DIVIDERS
   body_room :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) issue |-> body_count < OUT_COUNT_W'(OUT_DEPTH))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) issue |-> body_count < OUT_COUNT_W'(OUT_DEPTH))
   else $error("candidate body queue overflow");
 
   dividers_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
       left_valid == frac_valid && right_valid == frac_valid)
   else $error("divider outputs out of step");
 
   quotient_has_body :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) frac_valid |-> body_count != '0)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) frac_valid |-> body_count != '0)
   else $error("quotient without a waiting body");
 
   // CANDIDATE LIMIT
   limit_held :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) cand_count <= CAND_COUNT_W'(MAX_CANDIDATES))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) cand_count <= CAND_COUNT_W'(MAX_CANDIDATES))
   else $error("more than the candidate limit issued");
 
   overflow_only_at_limit :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) cand_overflow |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) cand_overflow |-> $past(
       cand_count
   ) == CAND_COUNT_W'(MAX_CANDIDATES))
   else $error("overflow counted below the limit");
 
   // OUTPUT HANDSHAKE
   cands_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
       cands_valid && !cands_ready && !flush |=> cands_valid)
   else $error("candidate valid dropped before ready");
 
   cands_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
       cands_valid && !cands_ready && !flush |=> $stable(
       cands_data
   ))

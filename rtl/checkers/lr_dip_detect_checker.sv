@@ -21,33 +21,45 @@ module lr_dip_detect_checker
     input logic                                       chain_done
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // SLOT READ AFTER WRITE
   // A point reads its slot state on leaving stage A, so no older point of the
   // same slot may still be in stages B to E, whose write is still to come.
   for (genvar stage = 0; stage < 4; stage++) begin : g_order
     slot_written_first :
-    assert property (@(posedge clk) disable iff (!rst_n || halt)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
         advance && a_valid |-> !(later_valid[stage] && later_slot[stage] == a_slot))
     else $error("slot state read before the previous point of the slot wrote it");
   end
 
   // DECISION QUEUE
   decision_room :
-  assert property (@(posedge clk) disable iff (!rst_n || halt)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
       push_first |-> queue_count + DECISION_COUNT_W'(push_second) < DECISION_COUNT_W'(DECISION_DEPTH))
   else $error("decision queue overflow");
 
   second_needs_first :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) push_second |-> push_first)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) push_second |-> push_first)
   else $error("second decision pushed alone");
 
   // END OF SWEEP
   done_is_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) chain_done |=> !chain_done)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) chain_done |=> !chain_done)
   else $error("chain_done held for more than one cycle");
 
   done_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) chain_done |-> !cands_valid && queue_count == '0)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) chain_done |-> !cands_valid && queue_count == '0)
   else $error("chain_done with candidates still pending");
 
 endmodule

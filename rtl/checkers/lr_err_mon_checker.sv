@@ -8,16 +8,28 @@ module lr_err_mon_checker
     input logic ack
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   ack_next_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> ack)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) req && !ack |=> ack)
   else $error("verdict not acknowledged in the next cycle");
 
   ack_after_req :
-  assert property (@(posedge clk) disable iff (!rst_n) ack |-> $past(req))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ack |-> $past(req))
   else $error("verdict acknowledged without a request");
 
   ack_single_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) ack |=> !ack)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ack |=> !ack)
   else $error("verdict acknowledge longer than one cycle");
 
 endmodule

@@ -14,6 +14,18 @@ module lr_err_side_checker
     input rec_beat_t rec_data
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic job_open;
   logic halt_seen;
 
@@ -37,31 +49,31 @@ module lr_err_side_checker
 
   // END
   done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> job_open && active)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) done |-> job_open && active)
   else $error("job done twice or while idle");
 
   halt_while_active :
-  assert property (@(posedge clk) disable iff (!rst_n) halt |-> active)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) halt |-> active)
   else $error("halt while no job is active");
 
   halt_once :
-  assert property (@(posedge clk) disable iff (!rst_n) halt |-> !halt_seen || bus_fault)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) halt |-> !halt_seen || bus_fault)
   else $error("halt pulsed twice in one job");
 
   // RECORD STREAM
   record_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) rec_valid && !rec_ready |=>
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) rec_valid && !rec_ready |=>
       rec_valid)
   else $error("end record valid dropped before ready");
 
   record_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n || halt) rec_valid && !rec_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) rec_valid && !rec_ready |=> $stable(
       rec_data
   ))
   else $error("end record beat changed while waiting");
 
   records_before_done :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> active && !done)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rec_valid |-> active && !done)
   else $error("end record outside its job");
 
 endmodule

@@ -18,81 +18,97 @@ module lr_job_queue_checker
     input desc_t                     pulse_desc
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // DEPTH
   queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= QUEUE_COUNT_W'(QUEUE_DEPTH))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) count <= QUEUE_COUNT_W'(QUEUE_DEPTH))
   else $error("job queue above its depth");
 
   // ORDER
   sweep_start_is_head :
-  assert property (@(posedge clk) disable iff (!rst_n) dispatch && !head_pulse_side |=>
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) dispatch && !head_pulse_side |=>
       sweep_start && (sweep_desc == $past(
       head
   )))
   else $error("sweep job is not the dispatched head");
 
   pulse_start_is_head :
-  assert property (@(posedge clk) disable iff (!rst_n) dispatch && head_pulse_side |=>
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) dispatch && head_pulse_side |=>
       pulse_start && (pulse_desc == $past(
       head
   )))
   else $error("pulse job is not the dispatched head");
 
   sweep_start_from_dispatch :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sweep_start |-> $past(
       dispatch && !head_pulse_side
   ))
   else $error("sweep job started without a dispatch");
 
   pulse_start_from_dispatch :
-  assert property (@(posedge clk) disable iff (!rst_n) pulse_start |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pulse_start |-> $past(
       dispatch && head_pulse_side
   ))
   else $error("pulse job started without a dispatch");
 
   // ONE JOB PER SIDE
   sweep_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |->
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sweep_start |->
       (sweep_desc.kind == JOB_SEARCH) || (sweep_desc.kind == JOB_TRACK))
   else $error("pulse-side job started on the sweep side");
 
   pulse_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) pulse_start |->
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pulse_start |->
       (pulse_desc.kind == JOB_READOUT) || (pulse_desc.kind == JOB_SEQUENCE))
   else $error("sweep-side job started on the pulse side");
 
   sweep_single_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> !$past(sweep_active))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sweep_start |-> !$past(
+      sweep_active
+  ))
   else $error("sweep job started while another was active");
 
   pulse_single_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) pulse_start |-> !$past(pulse_active))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pulse_start |-> !$past(
+      pulse_active
+  ))
   else $error("pulse job started while another was active");
 
   sweep_active_from_start :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> sweep_active)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sweep_start |-> sweep_active)
   else $error("sweep start without active");
 
   pulse_active_from_start :
-  assert property (@(posedge clk) disable iff (!rst_n) pulse_start |-> pulse_active)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pulse_start |-> pulse_active)
   else $error("pulse start without active");
 
   sweep_done_while_active :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_done |-> sweep_active)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sweep_done |-> sweep_active)
   else $error("sweep done while idle");
 
   pulse_done_while_active :
-  assert property (@(posedge clk) disable iff (!rst_n) pulse_done |-> pulse_active)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pulse_done |-> pulse_active)
   else $error("pulse done while idle");
 
   sweep_desc_held :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_active && !sweep_start |-> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sweep_active && !sweep_start |-> $stable(
       sweep_desc
   ))
   else $error("sweep descriptor changed during the job");
 
   pulse_desc_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pulse_active && !pulse_start |-> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pulse_active && !pulse_start |-> $stable(
       pulse_desc
   ))
   else $error("pulse descriptor changed during the job");

@@ -15,17 +15,29 @@ module lr_regs_checker
     input logic                  irq
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // REQUESTER RULES
   enable_needs_select :
-  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) penable |-> psel)
   else $error("apb penable without psel");
 
   setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) psel && !penable |=> psel && penable)
   else $error("apb setup phase not followed by an access phase");
 
   request_held :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) psel && !penable |=> $stable(
       paddr
   ) && $stable(
       pwrite
@@ -43,11 +55,11 @@ module lr_regs_checker
   else $error("apb ready differs from reset: access in reset or wait state");
 
   error_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pslverr |-> psel && penable && pready)
   else $error("apb pslverr outside an access phase");
 
   irq_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !$isunknown(irq))
   else $error("irq unknown");
 
 endmodule

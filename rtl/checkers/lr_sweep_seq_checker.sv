@@ -41,6 +41,18 @@ module lr_sweep_seq_checker
     input logic       [          2:0]            release_count
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS);
 
   // JOB SHAPE
@@ -124,21 +136,21 @@ module lr_sweep_seq_checker
 
   // Points leave in sweep order, so each leaves once, and the sweep ends after K*P of them
   a_point_order :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
   )) accept |-> (points_data.step == next_step) && (points_data.slot_pos == next_pos));
 
   a_sweep_count :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
   )) accept && points_data.sweep_last |-> (released + 1'b1 == total));
 
   a_last_flags :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
@@ -148,14 +160,14 @@ module lr_sweep_seq_checker
         (!track || (points_data.slot == top_slot)))));
 
   a_after_verdict :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
   )) accept |-> (released < allowed));
 
   a_slot_spacing :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
@@ -163,7 +175,7 @@ module lr_sweep_seq_checker
       (cycle - slot_time[points_data.slot[SLOT_BITS-1:0]] >= MIN_STEP_CYCLES));
 
   a_row_spacing :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
@@ -171,7 +183,7 @@ module lr_sweep_seq_checker
 
   // STREAM HANDSHAKES
   a_points_hold :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
@@ -180,7 +192,7 @@ module lr_sweep_seq_checker
   ));
 
   a_records_hold :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
@@ -189,7 +201,7 @@ module lr_sweep_seq_checker
   ));
 
   a_plan_hold :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
@@ -199,7 +211,7 @@ module lr_sweep_seq_checker
 
   // VERDICT HANDSHAKE
   a_verdict_hold :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
@@ -208,21 +220,21 @@ module lr_sweep_seq_checker
   ));
 
   a_verdict_ack :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
   )) verdict_ack |-> verdict_req);
 
   a_verdict_drop :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
   )) verdict_ack |=> !verdict_req);
 
   a_retry_limit :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
@@ -231,28 +243,28 @@ module lr_sweep_seq_checker
 
   // DEMODULATOR TIMING
   a_acc_in_flags :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
   )) acc_en |-> flag_en);
 
   a_acc_first :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
   )) acc_first |-> acc_en);
 
   a_flag_first :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
   )) flag_first |-> flag_en);
 
   a_dump_after_dwell :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
@@ -261,7 +273,7 @@ module lr_sweep_seq_checker
   ) && !acc_en && !flag_en);
 
   a_dump_idle :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
@@ -269,22 +281,24 @@ module lr_sweep_seq_checker
 
   // TONES
   a_quiet_mute :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !quiet |-> (tone_amp == '0));
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  )) !quiet |-> (tone_amp == '0));
 
   a_off_mute :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   )) (tone_on == '0) |-> (tone_amp == '0));
 
   a_quiet_start :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
   )) !quiet |-> !flag_first);
 
   a_quiet_dwell :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
@@ -292,14 +306,14 @@ module lr_sweep_seq_checker
 
   // SEGMENT BUFFER
   a_bank_owner :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
   )) buffer_write |-> !buffer_full[buffer_wr_bank]);
 
   a_release_room :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
@@ -307,7 +321,7 @@ module lr_sweep_seq_checker
 
   // HALT
   a_halt_flush :
-  assert property (@(posedge clk) disable iff (!$sampled(
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   )) halt |=> !points_valid && !seg_valid && !plan_valid && !verdict_req && !flag_en &&
       !demod_dump && (tone_on == '0));

@@ -16,6 +16,18 @@ module lr_tone_gen_checker
     input logic                                           quiet
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int unsigned LANE_SHIFT = $clog2(LANES);
 
   // BEAT INCREMENTS
@@ -55,7 +67,7 @@ module lr_tone_gen_checker
 
 `ifndef FORMAL
     a_phase_continuous :
-    assert property (@(posedge clk) disable iff (!rst_n) (warm == 2'd3) |-> phase[slot][0] == $past(
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) (warm == 2'd3) |-> phase[slot][0] == $past(
         phase[slot][0]
     ) + ($past(
         beat_inc[slot]
@@ -64,21 +76,21 @@ module lr_tone_gen_checker
 
     for (genvar lane = 1; lane < LANES; lane++) begin : g_lane
       a_lane_phase :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
           (warm == 2'd3) |-> phase[slot][lane] == phase[slot][0] + PHASE_W'(lane) * beat_inc[slot])
       else $error("slot %0d lane %0d: phase is not the base plus its increments", slot, lane);
     end
 
     // OWNERSHIP
     a_owner_exclusive :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         (warm != 2'd0) |-> !(sweep_owned[slot] && $past(
         pulse_on[slot]
     )))
     else $error("slot %0d: owned by both sides", slot);
 
     a_pulse_amplitude :
-    assert property (@(posedge clk) disable iff (!rst_n) (warm != 2'd0) && $past(
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) (warm != 2'd0) && $past(
         pulse_on[slot]
     ) |-> amp[slot] == $past(
         pulse_amp[slot]
@@ -86,7 +98,7 @@ module lr_tone_gen_checker
     else $error("slot %0d: pulse side owns the slot but its amplitude is not applied", slot);
 
     a_sweep_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         (warm != 2'd0) && sweep_owned[slot] && !$past(
         quiet
     ) |-> amp[slot] == '0)

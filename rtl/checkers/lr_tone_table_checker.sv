@@ -18,16 +18,28 @@ module lr_tone_table_checker
     input logic        [NUM_SLOTS-1:0] busy
 );
 
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_slot
     host_copy_whole :
-    assert property (@(posedge clk) disable iff (!rst_n) host_commit && host_commit_mask[s] |=>
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) host_commit && host_commit_mask[s] |=>
         pending_flag[s] && (pending_entry[s] == $past(
         stage[s]
     )))
     else $error("host commit did not copy the whole staging entry");
 
     sweep_copy_whole :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         sweep_commit && (32'(sweep_commit_slot) == s) && !(host_commit && host_commit_mask[s])
         |=> pending_flag[s] && (pending_entry[s] == $past(
         sweep_commit_entry
@@ -35,7 +47,7 @@ module lr_tone_table_checker
     else $error("sweep commit did not write the whole pending entry");
 
     active_from_pending :
-    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $changed(
         active_entry[s]
     ) |-> $past(
         pending_flag[s] && !busy[s]
@@ -45,7 +57,9 @@ module lr_tone_table_checker
     else $error("active entry changed other than by a whole pending copy");
 
     no_swap_while_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) busy[s] |=> $stable(active_entry[s]))
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) busy[s] |=> $stable(
+        active_entry[s]
+    ))
     else $error("active entry changed while the slot was busy");
   end
 
