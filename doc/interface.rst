@@ -351,7 +351,8 @@ A point carries these flags:
      - An integrated beat had ``adc_valid`` low
    * - 4
      - ``unlock``
-     - ``lo_lock`` was low during the point's segment
+     - ``lo_lock`` was low during any measurement of the point's segment,
+       including one that was repeated after relock
    * - 3
      - ``clamp``
      - The reference was clamped by the normalizer

@@ -391,8 +391,10 @@ readout ring to the pulse side.
      - 0
      - [31:0] shot records dropped on a full readout ring
 
-An accepted write to ``BASE`` or ``SIZE`` initializes the ring in the next
-cycle: its head and sequence number return to zero. ``BUS_TIMEOUT`` is not
+Offsets +0x10 to +0x1C of each ring are unmapped. An accepted write to
+``BASE`` or ``SIZE`` initializes the ring in the next cycle: its head and
+sequence number return to zero. ``SHOT_DROPS`` is cleared by reset and by an
+initialization of the readout ring. ``BUS_TIMEOUT`` is not
 shadowed and acts on the DMA at once.
 
 Tone table
