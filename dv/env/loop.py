@@ -54,13 +54,14 @@ class SampleLoop:
         self.log_valid = []
         self.log_lock = []
         self.log_clip = []
-        self.cycle_base = self.cycle
+        self.cycle_base = None  # cycle of the first logged beat
 
     # LOG ACCESS
     def stream(self, first, last):
         """Logged ADC beats, flags, lock and DAC clip for absolute cycles first..last-1."""
         lo = first - self.cycle_base
         hi = last - self.cycle_base
+        assert 0 <= lo <= hi <= len(self.log_i), f"cycles {first}..{last - 1} are not all logged"
         return (
             np.array(self.log_i[lo:hi], dtype=np.int64),
             np.array(self.log_q[lo:hi], dtype=np.int64),
@@ -110,6 +111,8 @@ class SampleLoop:
             self.tracker.advance()
         if clip:
             self.dac_clip_cycles.append(cycle)
+        if self.cycle_base is None:
+            self.cycle_base = cycle
         self.log_i.append(adc_i.tolist())
         self.log_q.append(adc_q.tolist())
         self.log_over.append(bool(over.any()))

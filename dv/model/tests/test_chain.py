@@ -13,23 +13,22 @@ from model.feedline import Feedline, Resonator, random_resonators
 from model.tests.test_tracker import generator_stream
 
 
-def closed_loop(build, descriptor, feedline, amplitude, retry_segment=None, gain_hook=None):
+def closed_loop(build, descriptor, feedline, amplitude, retry_segment=None, gain_hook=None, first_cycle=0):
     """Drive the sample loop with a reference tone generator that follows the specified step timing."""
     loop = SampleLoop(None, build, feedline, loop_delay=4)
     loop.tracker.plan = SearchPlan(descriptor, build, None)
     if gain_hook:
         loop.tracker.listeners.append(lambda event: gain_hook(loop, event))
     beats = generator_stream(build, descriptor, amplitude, word_cycle=5, tone_cycle=40, step_cycles=descriptor.step_cycles(build), retry_segment=retry_segment)
-    loop.cycle_base = 0
-    for cycle, (dac_i, dac_q) in enumerate(beats):
+    for cycle, (dac_i, dac_q) in enumerate(beats, start=first_cycle):
         loop.cycle = cycle
         beat = loop.next_adc(cycle)
         loop.take_dac(cycle, dac_i, dac_q, False, beat)
     return loop
 
 
-def search_values(build, descriptor, feedline, amplitude, **kwargs):
-    loop = closed_loop(build, descriptor, feedline, amplitude, **kwargs)
+def search_values(build, descriptor, feedline, amplitude, first_cycle=0, **kwargs):
+    loop = closed_loop(build, descriptor, feedline, amplitude, first_cycle=first_cycle, **kwargs)
     assert not loop.tracker.mismatches
     holder = SimpleNamespace(loop=loop, build=build, feedline=feedline)
     config = default_config(holder, descriptor, amplitude, divide=False)
@@ -48,6 +47,20 @@ def test_delay_register_flattens_the_phase():
     phases = np.angle([values[(step, 0)][0] for step in range(32)])
     assert np.ptp(np.unwrap(phases)) < 0.01
     assert len(rows) == 32
+
+
+def test_points_do_not_depend_on_the_first_logged_cycle():
+    # The testbench loop logs its first beat in cycle 1, this chain in cycle 0
+    build = SMALL
+    descriptor = Descriptor(points=32, start=int(15e6 / build.sample_rate * 2**32), step=int(150e3 / build.sample_rate * 2**32), dwell=16, settle=24)
+    results = []
+    for first_cycle in (0, 1, 7):
+        line = Feedline(sample_rate=build.sample_rate, gain=0.5 * np.exp(0.7j), cable_delay=15e-9, noise_rms=0.0, seed=6)
+        _, rows, _, _ = search_values(build, descriptor, line, 16000, first_cycle=first_cycle)
+        results.append({step: [(point.mant_i, point.mant_q, point.exponent) for point in row] for step, row in rows.items()})
+    assert len(results[0]) == 32
+    assert results[1] == results[0]
+    assert results[2] == results[0]
 
 
 def test_dips_found_near_the_resonators():
