@@ -1,9 +1,8 @@
 from pathlib import Path
 
-from common.runner import ROOT, run
+from common.runner import BUILD_ROOT, run
 
 SOURCES = ["rtl/lr_vna.f", "rtl/lr_checkers.f"]
-BUILD_ROOT = ROOT / "build" / "verif"
 
 
 def run_top(test_module, small, seed=None, testcase=None, timeout=900.0):
@@ -13,7 +12,7 @@ def run_top(test_module, small, seed=None, testcase=None, timeout=900.0):
         toplevel="lr_vna_top",
         sources=SOURCES,
         test_module=test_module,
-        build_dir=BUILD_ROOT / name,
+        build_dir=BUILD_ROOT / "top" / name,
         parameters={"SMALL_BUILD": small},
         plusargs=[f"+small_build={small}"] + ([f"+seed={seed}"] if seed is not None else []),
         test_dir=Path(__file__).parent,
