@@ -74,7 +74,7 @@ def run_test(tree, test):
     except subprocess.TimeoutExpired:
         return "timeout"
 
-    outcomes = [path.read_text().strip() for path in (tree / "build" / "test").rglob("outcome.txt")]
+    outcomes = [path.read_text().strip() for path in (tree / "build").rglob("outcome.txt")]
     if not outcomes:
         return "no run"
     for outcome in ("build_error", "fail", "timeout"):
