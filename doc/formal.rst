@@ -28,8 +28,8 @@ Results
 -------
 
 The times are wall clock on the development machine with other jobs
-running, so they vary by a factor of about two. The whole target took about
-3 minutes.
+running, so they vary by a factor of about two. The whole target took 3 to 3.5
+minutes.
 
 .. list-table::
    :header-rows: 1
@@ -51,7 +51,7 @@ running, so they vary by a factor of about two. The whole target took about
      - ``smtbmc yices``, k-induction
      - unbounded
      - proved
-     - 10 s
+     - 10 to 12 s
    * - ``lr_pacer`` (``spacing32``)
      - ``lr_pacer``, 4 slots, spacing 32
      - ``abc pdr``
@@ -93,7 +93,7 @@ running, so they vary by a factor of about two. The whole target took about
      - ``abc bmc3``
      - 100 cycles
      - goal reached at cycle 60
-     - 10 s
+     - 10 to 15 s
    * - ``lr_sweep_seq`` (``reach_retry``)
      - same
      - ``abc bmc3``
