@@ -21,4 +21,10 @@ checkers/lr_dma_write_checker.sv
 checkers/lr_dma_read_checker.sv
 checkers/lr_trace_pack_checker.sv
 checkers/lr_rec_mux_checker.sv
+checkers/formal_props/lr_fifo_order_props.sv
+checkers/formal_props/lr_pacer_stall_props.sv
+checkers/formal_props/lr_rec_mux_props.sv
+checkers/formal_props/lr_stream_fork_props.sv
+checkers/formal_props/lr_sweep_seq_end_props.sv
+checkers/formal_props/lr_tone_gen_owner_props.sv
 checkers/lr_vna_top_checker.sv
