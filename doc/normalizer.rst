@@ -89,9 +89,9 @@ side.
        conversion
      -
 
-Every multiplier wider than 8 x 8 registers two partial products and then
-their sum (``lr_norm_mul``), and no stage has more than one wide adder after
-a product.
+Every multiplier wider than 8 x 8 halves both operands, registers the four
+partial products and then their sum (``lr_norm_mul``), so no wide adder
+follows a product array in the same stage.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -80,15 +80,34 @@ module lr_norm_fixed #(
   end
 
   // ROUND AND SATURATE
-  logic [TERM_W-1:0] rounded;
+  // The half-up rounding adds the term's low bit to its upper bits. The
+  // increment is split into bytes whose carries come from byte-wide AND
+  // terms, because a single 32-bit increment synthesizes to a ripple chain
+  // that misses the clock.
+  localparam int unsigned BYTES = MAG_W / 8;
 
-  assign rounded = (term + 1'b1) >> 1;
+  logic [MAG_W-1:0] upper;
+  logic [BYTES-1:0] byte_full;
+  logic [  BYTES:0] carry;
+  logic [MAG_W-1:0] rounded;
+  logic             overflow;
+
+  assign upper    = term[MAG_W:1];
+  assign carry[0] = term[0];
+
+  for (genvar index = 0; index < BYTES; index++) begin : g_byte
+    assign byte_full[index] = &upper[8*index+:8];
+    assign carry[index+1] = carry[index] && byte_full[index];
+    assign rounded[8*index+:8] = upper[8*index+:8] + 8'(carry[index]);
+  end
+
+  assign overflow = (term[TERM_W-1:MAG_W+1] != '0) || carry[BYTES];
 
   always_ff @(posedge clk) begin
-    if (saturate || (rounded[TERM_W-1:MAG_W] != '0)) begin
+    if (saturate || overflow) begin
       mag <= '1;
     end else begin
-      mag <= MAG_W'(rounded);
+      mag <= rounded;
     end
   end
 

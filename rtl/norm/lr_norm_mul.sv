@@ -1,4 +1,4 @@
-// Two-stage multiplier that registers two partial products and then their sum.
+// Two-stage multiplier that registers four partial products and then their sum.
 module lr_norm_mul #(
     parameter  int unsigned A_W      = 24,
     parameter  int unsigned B_W      = 24,
@@ -13,16 +13,28 @@ module lr_norm_mul #(
 );
 
   localparam int unsigned HI_W = B_W - LO_W;
-  localparam int unsigned LO_P_W = A_W + LO_W + 1;
-  localparam int unsigned HI_P_W = A_W + HI_W + 1;
+  localparam int unsigned A_LO_W = A_W / 2;
+  localparam int unsigned A_HI_W = A_W - A_LO_W;
+  localparam int unsigned LL_W = A_LO_W + LO_W + 2;
+  localparam int unsigned LH_W = A_LO_W + HI_W + 2;
+  localparam int unsigned HL_W = A_HI_W + LO_W + 1;
+  localparam int unsigned HH_W = A_HI_W + HI_W + 1;
 
+  logic signed [  A_LO_W:0] a_low;
+  logic signed [A_HI_W-1:0] a_high;
   logic signed [    LO_W:0] b_low;
   logic signed [    HI_W:0] b_high;
-  logic signed [LO_P_W-1:0] part_low;
-  logic signed [HI_P_W-1:0] part_high;
+  logic signed [  LL_W-1:0] part_ll;
+  logic signed [  LH_W-1:0] part_lh;
+  logic signed [  HL_W-1:0] part_hl;
+  logic signed [  HH_W-1:0] part_hh;
 
   // OPERAND SPLIT
-  assign b_low = $signed({1'b0, b[LO_W-1:0]});
+  // Both operands are halved, so each partial product is about a quarter of
+  // the full array and its carry chain half as long.
+  assign a_low  = $signed({1'b0, a[A_LO_W-1:0]});
+  assign a_high = a[A_W-1:A_LO_W];
+  assign b_low  = $signed({1'b0, b[LO_W-1:0]});
   if (B_SIGNED) begin : g_signed_high
     assign b_high = $signed({b[B_W-1], b[B_W-1:LO_W]});
   end else begin : g_unsigned_high
@@ -31,13 +43,16 @@ module lr_norm_mul #(
 
   // PARTIAL PRODUCTS
   always_ff @(posedge clk) begin
-    part_low  <= LO_P_W'(a) * LO_P_W'(b_low);
-    part_high <= HI_P_W'(a) * HI_P_W'(b_high);
+    part_ll <= LL_W'(a_low) * LL_W'(b_low);
+    part_lh <= LH_W'(a_low) * LH_W'(b_high);
+    part_hl <= HL_W'(a_high) * HL_W'(b_low);
+    part_hh <= HH_W'(a_high) * HH_W'(b_high);
   end
 
   // SUM
   always_ff @(posedge clk) begin
-    p <= P_W'(part_low) + (P_W'(part_high) <<< LO_W);
+    p <= (P_W'(part_ll) + (P_W'(part_lh) <<< LO_W))
+       + ((P_W'(part_hl) <<< A_LO_W) + (P_W'(part_hh) <<< (A_LO_W + LO_W)));
   end
 
 endmodule
