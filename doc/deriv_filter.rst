@@ -94,9 +94,11 @@ Structure
 - The half width is decoded once into a one-hot select, and the taps are
   picked with an AND-OR. The subtraction has its own stage because the
   select lines fan out to every tap.
-- The 33 x 16 bit product is formed as two partial products, with the
-  signed high byte and the unsigned low byte of the coefficient, which are
-  added in the next stage. Only that one adder follows the multiply stage.
+- The 33 x 16 bit product is formed as four partial products, from the
+  signed high byte and the unsigned low byte of the coefficient times the
+  signed high 17 bits and the unsigned low 16 bits of the difference. The
+  multiply stage holds no adder beyond the partial product arrays, and the
+  next stage adds the four parts.
 - The pipeline never stalls. Every point that will produce an output takes
   one credit of the output queue when it is accepted and returns it when
   its output leaves the queue, so input ready falls when eight outputs are

@@ -330,16 +330,22 @@ module lr_deriv_filter
 
   // STAGES 4 AND 5 PRODUCTS
   // The coefficient is split into a signed high byte and an unsigned low
-  // byte. Stage 4 forms both partial products, stage 5 adds them.
-  localparam int unsigned PART_W = DIFF_W + 9;
+  // byte, and the difference into a signed high half and an unsigned low
+  // half. Stage 4 forms the four partial products, stage 5 adds them.
+  localparam int unsigned DIFF_LO_W = DIFF_W / 2;
+  localparam int unsigned DIFF_HI_W = DIFF_W - DIFF_LO_W;
+  localparam int unsigned PART_LO_W = DIFF_LO_W + 10;
+  localparam int unsigned PART_HI_W = DIFF_HI_W + 9;
 
-  logic                     s4_valid;
-  logic                     s5_valid;
-  logic signed [PART_W-1:0] s4_high  [MAX_HALF_TAPS];
-  logic signed [PART_W-1:0] s4_low   [MAX_HALF_TAPS];
-  logic signed [PROD_W-1:0] s5_prod  [MAX_HALF_TAPS];
-  meta_t                    s4_meta;
-  meta_t                    s5_meta;
+  logic                        s4_valid;
+  logic                        s5_valid;
+  logic signed [PART_LO_W-1:0] s4_low_high [MAX_HALF_TAPS];
+  logic signed [PART_LO_W-1:0] s4_low_low  [MAX_HALF_TAPS];
+  logic signed [PART_HI_W-1:0] s4_high_high[MAX_HALF_TAPS];
+  logic signed [PART_HI_W-1:0] s4_high_low [MAX_HALF_TAPS];
+  logic signed [   PROD_W-1:0] s5_prod     [MAX_HALF_TAPS];
+  meta_t                       s4_meta;
+  meta_t                       s5_meta;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -351,11 +357,28 @@ module lr_deriv_filter
     end
   end
 
+  logic signed [DIFF_LO_W:0] diff_low[MAX_HALF_TAPS];
+  logic signed [DIFF_HI_W-1:0] diff_high[MAX_HALF_TAPS];
+  logic signed [7:0] coef_high[MAX_HALF_TAPS];
+  logic signed [8:0] coef_low[MAX_HALF_TAPS];
+
+  always_comb begin
+    for (int k = 0; k < MAX_HALF_TAPS; k++) begin
+      diff_low[k]  = $signed({1'b0, s3_diff[k][DIFF_LO_W-1:0]});
+      diff_high[k] = s3_diff[k][DIFF_W-1:DIFF_LO_W];
+      coef_high[k] = coef[k][COEF_W-1:8];
+      coef_low[k]  = $signed({1'b0, coef[k][7:0]});
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int k = 0; k < MAX_HALF_TAPS; k++) begin
-      s4_high[k] <= PART_W'(s3_diff[k] * $signed(coef[k][COEF_W-1:8]));
-      s4_low[k]  <= PART_W'(s3_diff[k] * $signed({1'b0, coef[k][7:0]}));
-      s5_prod[k] <= PROD_W'(s4_high[k] <<< 8) + PROD_W'(s4_low[k]);
+      s4_low_high[k] <= PART_LO_W'(diff_low[k] * coef_high[k]);
+      s4_low_low[k] <= PART_LO_W'(diff_low[k] * coef_low[k]);
+      s4_high_high[k] <= PART_HI_W'(diff_high[k] * coef_high[k]);
+      s4_high_low[k] <= PART_HI_W'(diff_high[k] * coef_low[k]);
+      s5_prod[k] <= (PROD_W'(s4_low_low[k]) + (PROD_W'(s4_low_high[k]) <<< 8))
+                  + ((PROD_W'(s4_high_low[k]) <<< DIFF_LO_W) + (PROD_W'(s4_high_high[k]) <<< (DIFF_LO_W + 8)));
     end
     s4_meta <= s3_meta;
     s5_meta <= s4_meta;
