@@ -91,7 +91,8 @@ side.
 
 Every multiplier wider than 8 x 8 halves both operands, registers the four
 partial products and then their sum (``lr_norm_mul``), so no wide adder
-follows a product array in the same stage.
+follows a product array in the same stage. The low-low and high-high products
+do not overlap and are joined without an adder, so the sum has three terms.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~

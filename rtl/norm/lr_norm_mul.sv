@@ -15,16 +15,16 @@ module lr_norm_mul #(
   localparam int unsigned HI_W = B_W - LO_W;
   localparam int unsigned A_LO_W = A_W / 2;
   localparam int unsigned A_HI_W = A_W - A_LO_W;
-  localparam int unsigned LL_W = A_LO_W + LO_W + 2;
+  localparam int unsigned LL_W = A_LO_W + LO_W;
   localparam int unsigned LH_W = A_LO_W + HI_W + 2;
   localparam int unsigned HL_W = A_HI_W + LO_W + 1;
-  localparam int unsigned HH_W = A_HI_W + HI_W + 1;
+  localparam int unsigned HH_W = A_HI_W + HI_W;  // modulo the width of p
 
   logic signed [  A_LO_W:0] a_low;
   logic signed [A_HI_W-1:0] a_high;
   logic signed [    LO_W:0] b_low;
   logic signed [    HI_W:0] b_high;
-  logic signed [  LL_W-1:0] part_ll;
+  logic        [  LL_W-1:0] part_ll;
   logic signed [  LH_W-1:0] part_lh;
   logic signed [  HL_W-1:0] part_hl;
   logic signed [  HH_W-1:0] part_hh;
@@ -43,16 +43,21 @@ module lr_norm_mul #(
 
   // PARTIAL PRODUCTS
   always_ff @(posedge clk) begin
-    part_ll <= LL_W'(a_low) * LL_W'(b_low);
+    part_ll <= a[A_LO_W-1:0] * b[LO_W-1:0];
     part_lh <= LH_W'(a_low) * LH_W'(b_high);
     part_hl <= HL_W'(a_high) * HL_W'(b_low);
     part_hh <= HH_W'(a_high) * HH_W'(b_high);
   end
 
   // SUM
+  // The low-low product is unsigned and ends where the high-high product
+  // starts, so the two are joined without an adder and the sum has three terms.
+  logic signed [P_W-1:0] corners;
+
+  assign corners = {part_hh, part_ll};
+
   always_ff @(posedge clk) begin
-    p <= (P_W'(part_ll) + (P_W'(part_lh) <<< LO_W))
-       + ((P_W'(part_hl) <<< A_LO_W) + (P_W'(part_hh) <<< (A_LO_W + LO_W)));
+    p <= corners + (P_W'(part_lh) <<< LO_W) + (P_W'(part_hl) <<< A_LO_W);
   end
 
 endmodule
