@@ -97,8 +97,9 @@ Structure
 - The 33 x 16 bit product is formed as four partial products, from the
   signed high byte and the unsigned low byte of the coefficient times the
   signed high 17 bits and the unsigned low 16 bits of the difference. The
-  multiply stage holds no adder beyond the partial product arrays, and the
-  next stage adds the four parts.
+  multiply stage holds no adder beyond the partial product arrays. The next
+  stage joins the low-low and high-high parts, which do not overlap, and adds
+  the other two to them.
 - The pipeline never stalls. Every point that will produce an output takes
   one credit of the output queue when it is accepted and returns it when
   its output leaves the queue, so input ready falls when eight outputs are

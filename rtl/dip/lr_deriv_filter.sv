@@ -331,21 +331,25 @@ module lr_deriv_filter
   // STAGES 4 AND 5 PRODUCTS
   // The coefficient is split into a signed high byte and an unsigned low
   // byte, and the difference into a signed high half and an unsigned low
-  // half. Stage 4 forms the four partial products, stage 5 adds them.
+  // half. Stage 4 forms the four partial products, stage 5 adds them. The
+  // unsigned low-low product ends where the high-high product starts, so the
+  // two are joined without an adder.
   localparam int unsigned DIFF_LO_W = DIFF_W / 2;
   localparam int unsigned DIFF_HI_W = DIFF_W - DIFF_LO_W;
   localparam int unsigned PART_LO_W = DIFF_LO_W + 10;
   localparam int unsigned PART_HI_W = DIFF_HI_W + 9;
+  localparam int unsigned CORNER_LO_W = DIFF_LO_W + 8;
+  localparam int unsigned CORNER_HI_W = PROD_W - CORNER_LO_W;  // modulo the product width
 
-  logic                        s4_valid;
-  logic                        s5_valid;
-  logic signed [PART_LO_W-1:0] s4_low_high [MAX_HALF_TAPS];
-  logic signed [PART_LO_W-1:0] s4_low_low  [MAX_HALF_TAPS];
-  logic signed [PART_HI_W-1:0] s4_high_high[MAX_HALF_TAPS];
-  logic signed [PART_HI_W-1:0] s4_high_low [MAX_HALF_TAPS];
-  logic signed [   PROD_W-1:0] s5_prod     [MAX_HALF_TAPS];
-  meta_t                       s4_meta;
-  meta_t                       s5_meta;
+  logic                          s4_valid;
+  logic                          s5_valid;
+  logic signed [  PART_LO_W-1:0] s4_low_high [MAX_HALF_TAPS];
+  logic        [CORNER_LO_W-1:0] s4_low_low  [MAX_HALF_TAPS];
+  logic signed [CORNER_HI_W-1:0] s4_high_high[MAX_HALF_TAPS];
+  logic signed [  PART_HI_W-1:0] s4_high_low [MAX_HALF_TAPS];
+  logic signed [     PROD_W-1:0] s5_prod     [MAX_HALF_TAPS];
+  meta_t                         s4_meta;
+  meta_t                         s5_meta;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -374,11 +378,11 @@ module lr_deriv_filter
   always_ff @(posedge clk) begin
     for (int k = 0; k < MAX_HALF_TAPS; k++) begin
       s4_low_high[k] <= PART_LO_W'(diff_low[k] * coef_high[k]);
-      s4_low_low[k] <= PART_LO_W'(diff_low[k] * coef_low[k]);
-      s4_high_high[k] <= PART_HI_W'(diff_high[k] * coef_high[k]);
+      s4_low_low[k] <= s3_diff[k][DIFF_LO_W-1:0] * coef[k][7:0];
+      s4_high_high[k] <= CORNER_HI_W'(diff_high[k] * coef_high[k]);
       s4_high_low[k] <= PART_HI_W'(diff_high[k] * coef_low[k]);
-      s5_prod[k] <= (PROD_W'(s4_low_low[k]) + (PROD_W'(s4_low_high[k]) <<< 8))
-                  + ((PROD_W'(s4_high_low[k]) <<< DIFF_LO_W) + (PROD_W'(s4_high_high[k]) <<< (DIFF_LO_W + 8)));
+      s5_prod[k] <= {s4_high_high[k], s4_low_low[k]} + (PROD_W'(s4_low_high[k]) <<< 8)
+                  + (PROD_W'(s4_high_low[k]) <<< DIFF_LO_W);
     end
     s4_meta <= s3_meta;
     s5_meta <= s4_meta;
