@@ -94,8 +94,8 @@ for an input change in cycle ``c``.
 =====  ================================================  ==============
 Cycle  Work                                              Adder levels
 =====  ================================================  ==============
-1      owner select, amplitude mute                      none
-2      lane phases, base plus ``k`` increments           one, 3 inputs
+1      owner select, amplitude mute, lane offsets        one, 32 bits
+2      lane phases, base plus lane offset                one, 32 bits
 3      table lookups, 8x8 slope product, correction      one, 17 bits
 4      ``s(x)`` and quadrant signs                       one and negation
 5      amplitude partial products (8 x 16 bits)          none
@@ -109,6 +109,9 @@ registered in cycle 5 and added in cycle 6, so it has two register stages and
 one wide adder after its first stage. The slot sum is a pairwise tree, with
 one level in the cycle after the multiplier and the rest in the next cycle.
 The phasors are delayed by four registers to stay aligned with the DAC port.
+The lane offsets ``k * inc`` are registered next to the increment in cycle 1,
+from the same selected frequency word, so each lane phase in cycle 2 is the
+base plus one registered offset.
 
 ``dac_valid`` and ``phasor.valid`` are low for the first 8 cycles after reset
 and the DAC samples are zero until then, so no value from before reset reaches

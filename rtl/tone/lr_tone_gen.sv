@@ -68,6 +68,23 @@ module lr_tone_gen
     end
   end
 
+  // LANE OFFSETS
+  // The lane offsets k*inc are registered beside inc, so each lane phase
+  // takes a single adder after the base.
+  logic [NUM_SLOTS-1:0][LANES-1:0][PHASE_W-1:0] lane_offset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_offset <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          lane_offset[slot][lane] <= lane_phase('0, freq_next[slot], lane);
+        end
+      end
+    end
+  end
+
   // PHASE ACCUMULATORS
   logic [NUM_SLOTS-1:0][PHASE_W-1:0] base;
   logic [NUM_SLOTS-1:0][LANES-1:0][PHASE_W-1:0] phase;
@@ -80,7 +97,7 @@ module lr_tone_gen
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         base[slot] <= base[slot] + (inc[slot] << LANE_SHIFT);
         for (int lane = 0; lane < LANES; lane++) begin
-          phase[slot][lane] <= lane_phase(base[slot], inc[slot], lane);
+          phase[slot][lane] <= base[slot] + lane_offset[slot][lane];
         end
       end
     end
