@@ -223,8 +223,8 @@ Latency
 Cycle  Work                                             Adder levels
 =====  ===============================================  ===============
 1      port registers, flag latches                     none
-2      mixing partial products (8 x 16 bits)            one, 26 bits
-3      partial product sum                              one, 33 bits
+2      mixing partial products (8 x 16 bits)            none
+3      partial product pairs and their sum              two, 26 and 33 bits
 4      lane pairs                                       one, 35 bits
 5      lane total, and the rounded readout lane sum     one, or 3 inputs
 6      sweep integrators                                one, 50 bits
@@ -237,8 +237,10 @@ A row gives the stage whose registers hold the result in cycle ``c + n`` for
 a beat on the port in cycle ``c``.
 
 The 16 x 16 mixing multipliers and the 24 x 16 weight multipliers both have
-two register stages, and each is followed by one wide adder only. The phasors
-are registered at the port together with the ADC beat.
+two register stages, and each is followed by one wide adder only. The eight
+mixing partial products are registered before they are paired, because every
+sample register drives the mixers of all slots. The phasors are registered at
+the port together with the ADC beat.
 
 Flush
 ~~~~~
