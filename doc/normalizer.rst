@@ -93,6 +93,9 @@ Every multiplier wider than 8 x 8 halves both operands, registers the four
 partial products and then their sum (``lr_norm_mul``), so no wide adder
 follows a product array in the same stage. The low-low and high-high products
 do not overlap and are joined without an adder, so the sum has three terms.
+The complex multiply forms the same partial products itself and reduces the
+six terms of each output to a sum and a carry word in its second stage, so
+its only carry chain is the final add in the third stage.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
