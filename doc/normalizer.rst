@@ -95,7 +95,9 @@ follows a product array in the same stage. The low-low and high-high products
 do not overlap and are joined without an adder, so the sum has three terms.
 The complex multiply forms the same partial products itself and reduces the
 six terms of each output to a sum and a carry word in its second stage, so
-its only carry chain is the final add in the third stage.
+its only carry chain is the final add in the third stage. The squared
+magnitude of the reference is the real part of the same complex multiply of
+the reference by its own conjugate.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~

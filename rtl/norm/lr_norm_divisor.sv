@@ -80,8 +80,13 @@ module lr_norm_divisor #(
   end
 
   // REFERENCE SQUARED MAGNITUDE
-  logic signed [SQUARE_W-1:0] square_i;
-  logic signed [SQUARE_W-1:0] square_q;
+  // The real part of r times conj(r) is the squared magnitude. The complex
+  // multiply keeps its sum in carry-save form until the final add.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The imaginary part is zero, and the sign bit of the real part is zero.
+  logic signed [  SQUARE_W:0] square_sum;
+  logic signed [  SQUARE_W:0] square_cross;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [SQUARE_W-1:0] ref_square;
   logic signed [   EXP_W-1:0] ref_exp_held;
   logic        [SQUARE_W-1:0] ref_aligned;
@@ -89,25 +94,20 @@ module lr_norm_divisor #(
   logic                       ref_zero;
   logic                       divide_late;
 
-  lr_norm_mul #(
+  lr_norm_cmul #(
       .A_W(MANT_W),
       .B_W(MANT_W)
-  ) u_square_i (
-      .clk(clk),
-      .a  (ref_i),
-      .b  (ref_i),
-      .p  (square_i)
+  ) u_square (
+      .clk    (clk),
+      .point_i(ref_i),
+      .point_q(ref_q),
+      .ref_i  (ref_i),
+      .ref_q  (ref_q),
+      .out_i  (square_sum),
+      .out_q  (square_cross)
   );
 
-  lr_norm_mul #(
-      .A_W(MANT_W),
-      .B_W(MANT_W)
-  ) u_square_q (
-      .clk(clk),
-      .a  (ref_q),
-      .b  (ref_q),
-      .p  (square_q)
-  );
+  assign ref_square = square_sum[SQUARE_W-1:0];
 
   lr_norm_delay #(
       .WIDTH (EXP_W),
@@ -117,10 +117,6 @@ module lr_norm_divisor #(
       .in (ref_exp),
       .out(ref_exp_held)
   );
-
-  always_ff @(posedge clk) begin
-    ref_square <= $unsigned(square_i) + $unsigned(square_q);
-  end
 
   // The aligned reference squared lies in [2^(TOP-3), 2^TOP], so three
   // leading positions are possible, plus zero.
