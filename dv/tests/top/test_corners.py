@@ -517,6 +517,7 @@ class ClippedSegmentJoinsNeighbours(LurioTest):
         self.logger.info(f"clipped segment: normalization error {worst}")
 
 
+@pytest.mark.parametrize("case", ["OverrangeMidDwell", "NearZeroReference", "CloseResonances", "ResetDuringBurst", "LoUnlockMidSegment", "AdcGapRemeasured", "AdcGapReleasedFlagged", "BusTimeout", "AxiWriteSlverr", "AxiWriteDecerr", "AxiReferenceReadSlverr", "TraceRingFullSingleTone", "TraceRingFullComb", "CombBoundaryDip", "PulseJobRefused", "HostAbort", "Watchdog", "ClippedSegmentJoinsNeighbours"])
 @pytest.mark.parametrize("small", [0, 1])
-def test_corners(small):
-    run_top("test_corners", small)
+def test_corners(small, case):
+    run_top("test_corners", small, testcase=case)

@@ -71,7 +71,8 @@ class RandomSeedB(RandomJobs):
     seed_offset = 1000
 
 
+@pytest.mark.parametrize("case", ["RandomSeedA", "RandomSeedB"])
 @pytest.mark.parametrize("seed", SEEDS)
 @pytest.mark.parametrize("small", [0, 1])
-def test_random(small, seed):
-    run_top("test_random", small, seed=seed)
+def test_random(small, seed, case):
+    run_top("test_random", small, seed=seed, testcase=case)

@@ -88,6 +88,7 @@ class SingleToneDividedSearch(SearchTest):
     divide = True
 
 
+@pytest.mark.parametrize("case", ["SingleToneRawSearch", "SingleToneDividedSearch"])
 @pytest.mark.parametrize("small", [0, 1])
-def test_search(small):
-    run_top("test_search", small)
+def test_search(small, case):
+    run_top("test_search", small, testcase=case)

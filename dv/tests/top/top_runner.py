@@ -6,8 +6,8 @@ SOURCES = ["rtl/lr_vna.f", "rtl/lr_checkers.f"]
 
 
 def run_top(test_module, small, seed=None, testcase=None, timeout=900.0):
-    """Run one top-level test module on one build."""
-    name = f"{test_module}_{'small' if small else 'large'}" + (f"_{seed}" if seed is not None else "")
+    """Run one top-level test module on one build, or only its cocotb test named testcase."""
+    name = f"{test_module}_{'small' if small else 'large'}" + (f"_{seed}" if seed is not None else "") + (f"_{testcase}" if testcase else "")
     return run(
         toplevel="lr_vna_top",
         sources=SOURCES,
@@ -16,7 +16,7 @@ def run_top(test_module, small, seed=None, testcase=None, timeout=900.0):
         parameters={"SMALL_BUILD": small},
         plusargs=[f"+small_build={small}"] + ([f"+seed={seed}"] if seed is not None else []),
         test_dir=Path(__file__).parent,
-        testcase=testcase,
+        testcase=rf"\.{testcase}$" if testcase else None,
         timeout=timeout,
         seed=seed,
     )
