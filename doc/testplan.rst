@@ -25,8 +25,11 @@ the feedline model, which is quasi-static:
 - the ADC beat of cycle c answers the DAC beat of cycle c - L (L is 4).
 
 The loop also drops ``adc_valid`` and ``lo_lock`` on chosen cycles and can
-force ``adc_over``. Every fed beat is logged, so the model demodulates the
-same stream and predicts leakage between tones instead of assuming none.
+force ``adc_over``. Every fed beat is logged under the cycle in which it is on
+the ADC port, so the model demodulates the same stream and predicts leakage
+between tones instead of assuming none. The model mixes the ADC beat of cycle
+c with the phasor of the DAC beat of cycle c, as *Interface specification*
+requires.
 
 The model groups the tracker's step events into segment attempts, applies
 the verdict table, converts the released accumulators to block floating
@@ -48,9 +51,13 @@ is reset with the block.
 
 Model self-tests in ``dv/model/tests`` check the tone tables against their
 formulas, the tracker against a reference tone generator (single tone with
-an unknown amplitude, comb with a retry), descriptor rules, block floating
-point, ring walking, the Savitzky-Golay coefficients against SciPy and the
-float dip detector against ``find_peaks``.
+an unknown amplitude, comb with a retry), the loop's log against absolute
+cycles, descriptor rules, block floating point, ring walking, the
+Savitzky-Golay coefficients against SciPy and the float dip detector against
+``find_peaks``. One chain test starts the loop in cycles 0, 1 and 7 and
+expects the same points, because a log read one cycle off adds a phase of
+``LANES`` times the tone's phase increment to every point. The self-tests
+run with the rest of the suite.
 
 Features and tests
 ------------------
@@ -135,8 +142,9 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_random`` RandomSeedA, RandomSeedB on two fixed seeds
      - Single tones, combs and refused combs against the model
    * - Dip accuracy and detection (long)
-     - ``test_targets`` DipTargets
-     - 12 sweeps of 512 points with 4 seeded resonators each
+     - ``test_targets`` DipTargetsFirstHalf, DipTargetsSecondHalf
+     - 12 sweeps of 512 points with 4 seeded resonators each, six sweeps
+       per half
    * - Normalization over 60 dB (long)
      - ``test_targets`` NormalizationTarget
      - A 20 dB notch at feedline levels of 0, -20 and -40 dB
@@ -144,10 +152,18 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
 Targets
 -------
 
-``test_targets`` is marked ``long`` and can be left out with
-``-m "not long"``. Every other top test keeps to about a minute of
-simulation. The target tests print one line per target, starting with ``TARGET`` and
-the test's name. A miss fails the test.
+Every cocotb test at the top runs as its own pytest item on each build, so
+the suite spreads over the workers. ``test_targets`` is marked ``long``,
+is handed out first and can be left out with ``-m "not long"``. Every other
+top test keeps to about a minute of simulation. The target tests print one
+line per target, starting with ``TARGET`` and the test's name. A miss fails
+the test.
+
+The dip sweeps are split in two halves to keep each run under five minutes.
+Each half must meet the figures on its own 24 resonators. Two halves that
+both meet a share also meet it together, so the split never relaxes the
+target, although a half with two inaccurate dips fails where the whole set
+of 48 would not.
 
 .. list-table::
    :header-rows: 1
