@@ -80,10 +80,9 @@ module lr_norm_fixed #(
   end
 
   // ROUND AND SATURATE
-  // The half-up rounding adds the term's low bit to its upper bits. The
-  // increment is split into bytes whose carries come from byte-wide AND
-  // terms, because a single 32-bit increment synthesizes to a ripple chain
-  // that misses the clock.
+  // The half-up rounding adds the term's low bit to the 32 bits above it,
+  // byte by byte with carries from byte-wide AND terms. The term bits above
+  // those only flag an overflow, so they stay off the carry chain.
   localparam int unsigned BYTES = MAG_W / 8;
 
   logic [MAG_W-1:0] upper;
