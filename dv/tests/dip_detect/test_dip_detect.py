@@ -229,6 +229,7 @@ class Bench:
         ready_chance=0.7,
         gap_chance=0.1,
         halt_after=None,
+        halt_at_sweep_end=False,
         drain=64,
         count_stalls=False,
         ready_hold=0,
@@ -260,12 +261,16 @@ class Bench:
         limit = len(points) * 40 + 4000
         after_done = None
         halted_at = None
+        sweep_end_taken = False
         cycle = 0
         while True:
             cycle += 1
             if cycle > limit:
                 raise AssertionError(f"job did not finish within {limit} cycles ({index} of {len(points)} points in)")
             if halt_after is not None and halted_at is None and index >= halt_after:
+                halted_at = cycle
+                dut.job_halt.value = 1
+            elif sweep_end_taken and halted_at is None:
                 halted_at = cycle
                 dut.job_halt.value = 1
             elif halted_at is not None:
@@ -288,6 +293,7 @@ class Bench:
                 presenting = False
             if dut.deriv_valid.value and dut.deriv_ready.value:
                 result.derivs.append(DERIV_POINT.unpack(int(dut.deriv_data.value)))
+                sweep_end_taken = halt_at_sweep_end and bool(result.derivs[-1]["sweep_last"])
             if dut.cand_valid.value and dut.cand_ready.value:
                 result.cands.append(CAND.unpack(int(dut.cand_data.value)))
             if dut.rec_valid.value and dut.rec_ready.value:
@@ -802,6 +808,52 @@ async def halt_and_restart(dut):
     points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
     result = await bench.run_job(points, settings)
     check_exact(dut, points, settings, result)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def halt_on_last_point(dut):
+    """A halt in the cycle after the detector takes the sweep's last point drops that point too."""
+    bench = Bench(dut, seeded(dut, "halt_on_last_point"))
+    rng = np.random.default_rng(seeded(dut, "halt_on_last_point"))
+    await bench.reset()
+    settings = Settings()
+    points_per_slot = 96
+    for _ in range(2):
+        sweeps = [random_sweep(rng, slot, points_per_slot, 0.01) for slot in range(bench.num_slots)]
+        points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings, ready_chance=1.0, halt_at_sweep_end=True, drain=40)
+        assert result.derivs and result.derivs[-1]["sweep_last"], "the sweep's last derivative point never left the filter"
+        assert result.done_count == 0, "chain_done after a halt"
+        assert result.late_outputs == 0, f"{result.late_outputs} transfers more than 16 cycles after the halt"
+
+    sweeps = [random_sweep(rng, slot, points_per_slot, 0.01) for slot in range(bench.num_slots)]
+    points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+    result = await bench.run_job(points, settings)
+    check_exact(dut, points, settings, result)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def comb_two_sub_bands(dut):
+    """A comb of two sub-bands, the lowest on slot 0, is stitched and suppressed like a wider one."""
+    bench = Bench(dut, seeded(dut, "comb_two_sub_bands"))
+    rng = np.random.default_rng(seeded(dut, "comb_two_sub_bands"))
+    await bench.reset()
+    slots = [0, bench.num_slots - 3]
+    mask = sum(1 << slot for slot in slots)
+    for sweep_number in range(3):
+        points_per_slot = int(rng.integers(96, 161))
+        settings = Settings(comb=(mask, points_per_slot))
+        slices, truth = comb_layout(rng, slots, points_per_slot)
+        points = interleave(slices, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings)
+        check_exact(dut, points, settings, result)
+        assert any(d["stitch"] for d in result.derivs), f"sweep {sweep_number}: no stitch pass"
+
+        located = locate(result, slots, points_per_slot)
+        for centre in truth:
+            near = [cand for place, cand in located if abs(place - centre) <= MATCH_STEPS]
+            assert len(near) == 1, f"sweep {sweep_number}: dip at {centre:.1f} gave {len(near)} candidates"
+    dut._log.info("two sub-bands on slots %s: every dip found once", slots)
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
