@@ -23,7 +23,9 @@ known-issues list of the README.
      - Every unit with per-slot state restores the 32-cycle spacing with a
        pacer at its input, and keeps per-slot state in flops or a one-read
        one-write RAM.
-     - Not yet covered
+     - Top ``test_corners`` TraceRingFullSingleTone and TraceRingFullComb,
+       the pacer spacing proof in *Formal proofs*, and the dip detector's
+       stall test with its read-after-write assertion
    * - A window re-search of a comb read as a running stream divides by
        another slot's reference entries, and four times the dwell makes the
        magnitude about 12 dB high.
@@ -31,7 +33,7 @@ known-issues list of the README.
      - Reference addresses come from the step index and slot position of
        the recording sweep, and extra integration is power-of-two repeats
        taken off the exponent.
-     - Not yet covered
+     - Not yet covered (re-search not built)
    * - A re-search at four times the longest dwell with 16 repeats wraps the
        accumulator into a false minimum, and weighted readout integration
        reaches 2^58.
@@ -39,7 +41,9 @@ known-issues list of the README.
      - 50-bit accumulators with an overflow assertion, re-search repeats at
        most 16, track windows at most 512 points, lane sums rounded to 24
        bits before the weight multiply.
-     - Not yet covered
+     - Top ``test_targets`` MaximumDwellFullScale with the accumulator
+       overflow assertion. The weighted readout window waits for the pulse
+       side
    * - A sequence job on every slot blocks tracking until the experiment
        ends.
      - high
@@ -59,21 +63,27 @@ known-issues list of the README.
        dispatch, single-slot track windows, sweep tones muted while the
        pulse side is busy, and a reference model that demodulates the
        sample stream.
-     - Not yet covered
+     - Top ``test_corners`` CombBoundaryDip, through a model that
+       demodulates the sample stream, and the descriptor checks of
+       *Sweep sequencer*. A sweep beside a pulse job waits for the pulse
+       side
    * - Dips in the last 32 points are never decided, and a 16 by 32 comb
        suppresses every dip.
      - high
      - Open crossings are decided at the end of a slot's data as edge
        candidates, combs need 64 points per sub-band, and only sub-bands
        with a contiguous neighbour below suppress their first 32 points.
-     - Not yet covered
+     - Dip detector tests edge_dips and comb_boundaries, top
+       ``test_corners`` CombBoundaryDip
    * - An SLVERR on a shared ring either shows a stale record or stalls the
        other side.
      - high
      - One producing side per ring, the head never passes a failed record,
        cause and address in per-side status registers, sequence numbers,
        and a bus timeout that only reset clears.
-     - Not yet covered
+     - DMA tests of SLVERR and DECERR on each ring and on reads while the
+       other side runs, top ``test_corners`` AxiWriteSlverr,
+       AxiWriteDecerr and AxiReferenceReadSlverr
    * - A tone table swap during an acquisition judges an old-frequency
        integral with the new angle and threshold.
      - medium
@@ -86,13 +96,14 @@ known-issues list of the README.
      - medium
      - The attenuation shifts the full-precision product before the single
        rounding.
-     - Not yet covered
+     - Top ``test_corners`` ClippedSegmentJoinsNeighbours
    * - The candidate list, filter taps and detector history exceed 4,096
        bits but are read in parallel.
      - medium
      - These arrays are flops and the detector compares its history in
        parallel.
-     - Not yet covered
+     - ``make synth``: the only SRAM macros are the segment buffer, the
+       head window and the normalizer output buffer
    * - A retune changes the frequency but leaves the discriminator angle
        stale, turning the integral by 90 degrees at 500 ns of delay and
        500 kHz of drift.
@@ -112,13 +123,15 @@ known-issues list of the README.
      - The host has its own staging entry, copied whole at its commit. The
        sweep side commits whole entries, and the host wins a same-cycle
        commit.
-     - Not yet covered
+     - Tone table checker (entries copied whole, host wins). No top test
+       yet
    * - The DAC clip flag latched only over the dwell misses clipping of the
        samples that the dwell integrates after the loop delay.
      - high
      - The clip flag is latched from the first settle cycle to the last
        integrated beat.
-     - Not yet covered
+     - Demodulator checker on the flag window. No top test with a clip
+       in settle yet
    * - A re-search window across a sub-band boundary reads entries beyond
        the reference trace.
      - high
