@@ -152,8 +152,10 @@ module lr_normalizer_checker
   else $error("result without a point in flight");
 
   // NUMERIC RANGE
+  // The divisor's copy of the divide bit lags the descriptor, so the check
+  // only holds while a job runs.
   clamp_only_when_dividing :
-  assert property (@(posedge clk) disable iff (!checking) clamp |-> divide)
+  assert property (@(posedge clk) disable iff (!checking || !active) clamp |-> divide)
   else $error("clamp flag without division");
 
   renormalized :
