@@ -112,10 +112,15 @@ Timing
 
 A trial synthesis of the unit alone at the slow corner (1.08 V, 125 C), with
 the two RAMs as black boxes, met the 96 MHz clock by the synthesis tool's
-layout estimate with 0.29 ns to spare, in about 52,000 cells. The worst
-paths are the partial products of the complex multiply and of the reference
-gain, and a two-iteration CORDIC stage, all within 0.1 ns of each other. No
-layout of the unit has been run.
+layout estimate with 0.29 ns to spare, in about 52,000 cells, before the
+multipliers were split into four partial products.
+
+In the full-chip synthesis after that split, the layout estimate meets the
+clock in the large build, and in the small build a vectoring CORDIC stage is
+the latest path of the chip, 0.001 ns over. The timing report of the same
+netlists with longer wires and no repair still shows up to 2.6 ns of
+negative slack on the magnitude rounding, the two-iteration CORDIC stages and
+the three-term product sums. No layout of the unit has been run.
 
 Numeric rules
 -------------
