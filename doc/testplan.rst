@@ -135,6 +135,22 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
    * - Clipped segment retried three times
      - ``test_corners`` ClippedSegmentJoinsNeighbours
      - Three retries, normalized points within the target
+   * - DAC clip in the settle cycles only
+     - ``test_review`` DacClipInSettle
+     - Two in-phase comb tones just above full scale with a long settle.
+       Every attempt whose flag window clipped, settle included, is measured
+       again one level lower, segment words and ``dac_clip`` and ``retried``
+       flags agree, and at least one attempt clipped in its settle only
+   * - Tone staging and commit
+     - ``test_review`` ToneStagingAtomic
+     - Staged fields stay inactive until ``TONE_COMMIT``, all four fields and
+       ``TONE_PENDING`` switch in the same cycle, a later partial staging
+       write and a commit of unbuilt slots change nothing active
+   * - Comb descriptors refused
+     - ``test_review`` CombDescriptorRefused
+     - Comb spacing, ``P`` below 64 and a dwell of 24: error and done records
+       only (status 3, descriptor cause), no trace record, silent DAC port,
+       ``SWEEP_RUN``, ``SWEEP_ABORT``, interrupt
    * - Maximum dwell and repeats at full scale (long)
      - ``test_targets`` MaximumDwellFullScale
      - Raw points exactly, so no accumulator overflow
