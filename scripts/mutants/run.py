@@ -11,6 +11,8 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
+PROOFS = ROOT / "formal" / "mutants" / "proofs.tsv"
+PROVE = ROOT / "formal" / "mutants" / "prove.py"
 COPIED = ["rtl", "dv", "tools", "lint", "Makefile"]
 
 # Wall-clock limit of one row; the watchdogs in the testbenches are the only timing kill
@@ -131,12 +133,21 @@ def main():
     with ThreadPoolExecutor(args.jobs) as pool:
         results = dict(pool.map(run_row, rows))
 
+    # A survivor with an equivalence proof is accepted only when the proof
+    # passes again now.
+    proofs = {row["id"]: row for row in read_table(PROOFS, ["id", "script", "method", "result"])}
+    for row in rows:
+        proof_row = proofs.get(row["id"])
+        if results[row["id"]] == "survived" and proof_row and proof_row["method"].startswith("eqy"):
+            proof = subprocess.run([sys.executable, str(PROVE), row["id"]], cwd=ROOT)
+            results[row["id"]] = "equivalent" if proof.returncode == 0 else "survived"
+
     failures = 0
     report = ["id\tunit\tstatus\twaiver"]
     for row in rows:
         status = results[row["id"]]
         waiver = waivers.get(row["id"], "")
-        ok = status == "killed" or (status == "survived" and waiver)
+        ok = status in ("killed", "equivalent") or (status == "survived" and waiver)
         failures += not ok
         report.append(f"{row['id']}\t{row['unit']}\t{status}\t{waiver}")
         print(f"{row['id']:6} {row['unit']:16} {status:12} {'waived: ' + waiver if waiver else ''}")
