@@ -1,0 +1,141 @@
+# Lurio-VNA
+
+Lurio-VNA is a multiplexed superconducting-qubit readout subsystem in
+SystemVerilog. It sweeps tones across a feedline, measures each resonator's
+transmission, normalizes it against a through reference and finds the
+resonance dips. The large build has 16 tone slots over a 384 MS/s complex
+baseband (four samples per cycle), the small build 8 slots at 192 MS/s (two
+samples per cycle), both on one 96 MHz clock. The host programs it through
+an APB4 target, and an AXI4 manager moves reference traces and records.
+
+```
+  APB4 --> lr_regs: registers, job queue and dispatcher, tone table, status, irq
+              |
+              | sweep jobs
+              v
+  +------------------------------------------------------------------------+
+  |  lr_sweep_seq ---- tones ----> lr_tone_gen -----------------> DAC I/Q   |
+  |  segments, retries                 | phasors                           |
+  |  segment buffer   <--- dumps --- lr_demod <---------------- ADC I/Q    |
+  |       |                                                                |
+  |       | points                                                         |
+  |       v                                                                |
+  |  lr_normalizer --> lr_deriv_filter --> lr_dip_detect --> lr_cand_record |
+  +------------------------------------------------------------------------+
+  lr_err_mon: segment verdicts, watchdog, error and done records
+  lr_dma: reference prefetch, trace / report / readout rings ----> AXI4
+```
+
+## Features
+
+- Single-tone and comb searches of up to 1,024 points per slot, with settle,
+  dwell up to 4,096 samples and up to 16 power-of-two repeats. A comb
+  descriptor off the integrate-and-dump null grid is refused.
+- Track jobs: one centred single-tone window of up to 512 points per slot,
+  measured one slot at a time.
+- Phase-continuous NCOs with a quarter-wave table and first-order
+  correction, per-slot amplitude, retry attenuation on the full-precision
+  product, saturating sum and DAC clip detection.
+- Coherent demodulation into 50-bit accumulators, block floating point
+  points, and flags for ADC overrange, DAC clip (from the first settle
+  cycle), missing ADC beats and LO unlock.
+- Segments of 16 steps with recovery: a clipped segment is measured again
+  6 dB lower up to three times, an unlocked one after relock, one with a
+  missing beat once more. Every point leaves once, measured or flagged.
+- Cable-delay removal by CORDIC rotation, division by the through reference
+  with a clamp for near-zero entries, and CORDIC magnitude.
+- Savitzky-Golay derivative of 5 to 15 taps, dip detection with hysteresis,
+  prominence and half-depth width, sub-step interpolation, edge candidates,
+  and a stitch pass across comb sub-band boundaries.
+- AXI4 DMA with three rings, pad records at the ring end, sequence numbers,
+  a head that moves only after OKAY responses, per-side abort on SLVERR or
+  DECERR, and a bus timeout.
+- One error record and one done record per job, a watchdog, host abort and
+  queue flush, per-side status registers and an interrupt.
+
+The pulse side (readout engine and feedback sequencer), the bin assigner
+with tracking decisions, and window re-search are not built. See the
+known issues below.
+
+## Documents
+
+The design is described in `doc/`: `interface.rst` (ports, descriptors,
+records and rings), `registers.rst` (register map), one note per unit,
+`testplan.rst`, `formal.rst` and `design_review.rst`. Software uses
+`include/lr_vna_regs.h`. The tools each step uses, and their versions, are
+listed in `tools/README.rst`.
+
+## Building and testing
+
+The test command, which CI runs through `.ci/run`:
+
+```
+make lint elab test
+```
+
+`make lint` runs Verilator and slang on both builds, `make elab` checks that
+synthesis reads the design with no latch, loop, undriven or multiply driven
+net, and `make test` runs the unit and top-level tests under pytest. Python
+packages are listed in `dv/requirements.txt`. Other targets: `make formal`,
+`make mutants`, `make coverage` and `make synth`.
+
+## Measured results
+
+Every figure below was measured on this repository by the make target
+named with it. The targets are the requirements' figures.
+
+| Measure | Target | Result | Target run |
+| --- | --- | --- | --- |
+| Dip frequency within 0.1 step of the floating-point model | 95% of cases | 100% (48 of 48 dips at the top per build, 313 and 309 in the dip detector's own test) | `make test` (`test_targets`, `tests/dip_detect`) |
+| Dips found | 98% of dips 3 dB above the noise | 100% on the same dips, which lie far above the noise (depth 6 to 20 dB, noise of a few ADC counts); dips 3 dB above the noise are not yet measured | `make test` |
+| False detections | 1% or fewer | 0 | `make test` |
+| Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
+| Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
+| Feedback latency | 24 cycles | not measured, pulse side not built | none |
+| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | large build -2.81 ns, small build -2.44 ns by static timing of the unplaced netlist; the synthesis tool's own placement estimate meets the clock with 0.31 ns to spare (large) and misses it by 0.001 ns (small) | `make synth` |
+| Cells after synthesis | none given | 1,132,617 (large), 496,107 (small) | `make synth` |
+| Formal proofs | every proof decided | 12 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork and record merge proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*) | `make formal` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 26 rows drawn so far (the rest wait for the units not built): 19 killed, 3 proved equivalent with eqy, 2 waived with reasons, 2 surviving | `make mutants` |
+
+The top-level suite runs 100 pytest items (both builds) in about eight
+minutes on eight cores under the team's simulator.
+
+## Known issues
+
+Each line is a feature not built, a missed target or a weakness, with its
+reason.
+
+- The pulse side is not built: no readout engine, envelope and weight
+  memories, discriminator or feedback sequencer. Readout and sequence jobs
+  end at once with a descriptor error, `trigger_out`, `fb_mask` and
+  `fb_valid` stay low, and the feedback latency target is unmeasured.
+- The bin assigner is not built: no candidate sort, design-list matching,
+  slot assignment, tracking decisions, retunes or sweep-side tone table
+  commits. Track jobs measure their windows and report dips only. The
+  invariant that no slot is assigned twice has no proof yet.
+- Window re-search is not built. The DMA engine walks a window plan, but
+  nothing issues one.
+- Timing is not closed. Static timing of the unplaced netlist misses
+  96 MHz by 2.81 ns (large build) and 2.44 ns (small build), on adders that
+  synthesis sized to its own placement estimate. The estimate itself meets
+  the clock in the large build and misses it by 0.001 ns in the small
+  build, and moves by up to 1 ns with small edits. No layout has been run,
+  so `make pnr`, the equivalence check of a routed netlist and the
+  gate-level test are not set up.
+- The block is large: about 1.1 million cells in the large build, mostly
+  the dip detector's history flops, the multipliers and pipeline registers.
+- Dip detection is measured only on dips far above the noise. The target
+  of 98% of dips 3 dB above the noise is not yet measured.
+- In a stitched comb, a dip within a few points of the 32-point split
+  between two sub-bands can be reported twice or not at all (see
+  *Dip detector*).
+- A dip in the first `h` points of a slot's data is not seen, because the
+  derivative filter gives no output there.
+- A record longer than its ring minus one word stalls that ring until the
+  ring is initialized again.
+- Line and branch coverage (`make coverage`) has not been measured on the
+  whole suite. Coverage of the test plan's cover points is sampled but not
+  yet checked against a goal.
+- Two mutants survive (m017 in the register file and m022 in the sweep
+  sequencer) with neither a killing test nor an equivalence proof, so
+  `make mutants` fails and is not yet part of CI.
