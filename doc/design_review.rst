@@ -123,15 +123,15 @@ known-issues list of the README.
      - The host has its own staging entry, copied whole at its commit. The
        sweep side commits whole entries, and the host wins a same-cycle
        commit.
-     - Tone table checker (entries copied whole, host wins). No top test
-       yet
+     - Top ``test_review`` ToneStagingAtomic and the tone table checker
+       (entries copied whole, host wins). A same-cycle sweep-side commit
+       waits for the bin assigner
    * - The DAC clip flag latched only over the dwell misses clipping of the
        samples that the dwell integrates after the loop delay.
      - high
      - The clip flag is latched from the first settle cycle to the last
        integrated beat.
-     - Demodulator checker on the flag window. No top test with a clip
-       in settle yet
+     - Top ``test_review`` DacClipInSettle
    * - A re-search window across a sub-band boundary reads entries beyond
        the reference trace.
      - high

@@ -226,3 +226,28 @@ Not covered yet
 - Window re-search, tracking, LO unlock during tracking and the pulse side
   beyond the refused job have no top test, because those units are not
   built.
+
+Planned tests for the parts not built yet
+-----------------------------------------
+
+These cases come from the review of the plan. Each rule is in *Interface
+specification*, section *Rules for the parts not built yet*, and each case
+becomes a directed top test when its unit is built.
+
+- Retune with a loop delay of 500 ns and a drift of 500 kHz: after the
+  commit, the discriminator angle is corrected by the frequency change
+  times the delay, and the state mask of the next shots matches the model.
+- A sequence job that waits 20 us between two measurements: no sweep tone
+  sounds outside the intervals the program marks free, none sounds within
+  the ring-down time before such an interval ends, and the second readout
+  integral matches the model with no sweep leakage.
+- A window re-search that starts in sub-band 0 of a comb with K = 4 and
+  P = 128 and crosses into sub-band 1: every point is divided by the
+  reference entry of its own grid position, and the window is clipped to
+  the recorded span.
+- A play of 600 cycles with an acquisition that ends at cycle 440, and a
+  play with no acquisition: the slot stays busy until the play ends, a
+  waiting commit takes effect only then, and sweep tones stay muted until
+  then and no longer.
+- A track job and a host tone commit of the same slot in the same cycle:
+  the host's whole entry becomes active.
