@@ -347,5 +347,58 @@ together, measured with Verilator, leaves no line of ``rtl/dip`` unexercised.
 
 The float model was also run alone with more noise. With the same prominence
 setting, 0.03 to 0.06 rms noise gave 30 false detections among 632
-candidates, so the prominence must be raised with the noise level. We have
-not characterized the detector below 24 dB depth-to-noise ratio.
+candidates, so the prominence must be raised with the noise level.
+
+Dips 3 dB above the noise
+-------------------------
+
+The test ``detection_near_noise`` measures detection on dips whose depth in
+linear magnitude is exactly sqrt(2) times the rms magnitude noise of one
+point. The depth is ``gain * (1 - |S21|min)`` without noise, and the rms
+magnitude noise is the standard deviation of ``gain * |1 + n|`` with ``n``
+complex Gaussian noise, taken from the Rice distribution. Every job draws one
+notch shape (``Ql/Qc`` and ``phi``, at least 6 dB deep) and one gain, and the
+noise per quadrature is solved from the depth. Every slot holds one to three
+dips of that shape with its own loaded Q (5,000 to 50,000) and 2.5 to 8
+points per linewidth, and sweeps have 128 to 512 points. The 16-slot build
+runs 20 jobs and the 8-slot build 40.
+
+The settings follow from the noise level alone, as a user would set them
+for the smallest dip wanted:
+
+- ``h = 4``, the filter used for the whole linewidth range,
+- hysteresis of 2 times the rms derivative noise, that is the rms magnitude
+  noise times ``sqrt(2 * sum c_k^2)``,
+- prominence of sqrt(2) times the rms magnitude noise, the depth of the
+  dips sought.
+
+The candidates are checked bit for bit against the integer model as in the
+other cases, and scored against the true minima with the same 2-step match.
+Candidates beyond the 64 of a job are dropped by the limit and do not count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Measure (seeded run)
+     - Target
+     - 16 slots
+     - 8 slots
+     - Result
+   * - dips found
+     - >= 98 %
+     - 95 of 616
+     - 124 of 608
+     - missed
+   * - false detections
+     - <= 1 %
+     - 1,027 of 1,122
+     - 1,275 of 1,399
+     - missed
+
+Both builds miss both targets by far, so the test fails. Both simulators
+gave the same counts. At this noise a single point can be as deep as the
+dip, and the largest of 32 history points lies well above the mean level,
+so noise crossings pass the same prominence test as real dips. In the
+16-slot build 13 of the 20 jobs reached the 64-candidate limit, which drops
+the later dips of the sweep (1 of 40 jobs in the 8-slot build).

@@ -108,3 +108,29 @@ def interleave(sweeps, points, start_word, step_word, slot_positions=None):
                 )
             )
     return stream
+
+
+def shaped_sweep(rng, slot, points, noise, gain, shape, max_notches=3, margin=40, spacing=40):
+    """Like random_sweep, but every notch has the coupling and mismatch of shape."""
+    count = int(rng.integers(1, max_notches + 1))
+    centres = []
+    for _ in range(200):
+        if len(centres) == count:
+            break
+        centre = float(rng.uniform(margin, points - margin))
+        if all(abs(centre - other) >= spacing for other in centres):
+            centres.append(centre)
+    ratio = shape.loaded_q / shape.coupling_q
+    notches = []
+    for centre in sorted(centres):
+        loaded_q = float(rng.uniform(5000, 50000))
+        notches.append(
+            Notch(
+                centre=centre,
+                loaded_q=loaded_q,
+                coupling_q=loaded_q / ratio,
+                mismatch=shape.mismatch,
+                points_per_linewidth=float(rng.uniform(2.5, 8.0)),
+            )
+        )
+    return make_sweep(rng, slot, points, notches, noise, gain=gain)

@@ -5,7 +5,9 @@ import numpy as np
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
+from scipy.optimize import brentq
 from scipy.signal import find_peaks, savgol_filter
+from scipy.special import i0e, i1e
 
 from common.runner import run, simulator
 from dip_model import (
@@ -26,7 +28,7 @@ from dip_model import (
     sg_coefficients_q15,
     stitched_input,
 )
-from notch import FULL_SCALE, Notch, interleave, make_sweep, random_notch, random_sweep
+from notch import FULL_SCALE, Notch, interleave, make_sweep, random_notch, random_sweep, shaped_sweep
 
 # Targets from the requirements
 FREQ_TOLERANCE_STEPS = 0.1
@@ -41,6 +43,8 @@ HALF_TAPS = 4
 HYSTERESIS = int(0.01 * FULL_SCALE)
 PROMINENCE = int(0.2 * FULL_SCALE)
 NOISE_RANGE = (0.003, 0.03)
+NEAR_NOISE_RATIO = 2**0.5  # dip depth over rms magnitude noise, 3 dB
+NEAR_NOISE_HYSTERESIS = 2.0  # in rms derivative noise
 JOB_SEARCH = 0
 JOB_TRACK = 1
 START_WORD = 0x1234_5678
@@ -875,6 +879,73 @@ async def short_and_single_slot(dut):
     result = await bench.run_job(points, settings)
     check_exact(dut, points, settings, result)
     assert len(result.derivs) == 2 and all(d["deriv"] == 0 for d in result.derivs)
+
+
+def magnitude_noise(noise):
+    """Rms of |1 + n| for complex Gaussian n with the given rms per quadrature (Rice distribution)."""
+    # Scaled Bessel functions keep the Laguerre term finite at small noise.
+    ratio = 1.0 / (2.0 * noise * noise)
+    laguerre = (1.0 + ratio) * i0e(ratio / 2.0) + ratio * i1e(ratio / 2.0)
+    mean = noise * np.sqrt(np.pi / 2.0) * laguerre
+    return float(np.sqrt(max(0.0, 2.0 * noise * noise + 1.0 - mean * mean)))
+
+
+def noise_for_depth(depth):
+    """Noise per quadrature that puts a dip of this linear depth 3 dB above the magnitude noise."""
+    return brentq(lambda noise: magnitude_noise(noise) - depth / NEAR_NOISE_RATIO, 0.01, 2.0)
+
+
+def near_noise_settings(magnitude_rms):
+    """Settings from the rms magnitude noise in counts, the way a user would set them."""
+    weights = sg_coefficients(HALF_TAPS)
+    deriv_rms = magnitude_rms * float(np.sqrt(2 * sum(w * w for w in weights)))
+    return Settings(
+        hysteresis=int(NEAR_NOISE_HYSTERESIS * deriv_rms),
+        prominence=int(NEAR_NOISE_RATIO * magnitude_rms),
+    )
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def detection_near_noise(dut):
+    """Found and false fractions on dips 3 dB above the magnitude noise of one point."""
+    bench = Bench(dut, seeded(dut, "detection_near_noise"))
+    rng = np.random.default_rng(seeded(dut, "detection_near_noise"))
+    await bench.reset()
+    score = Score()
+    jobs = 320 // bench.num_slots
+    for job in range(jobs):
+        points_per_slot = int(rng.integers(128, 513))
+        gain = float(rng.uniform(0.4, 1.0))
+
+        # One notch shape per job, so every dip has the same depth
+        shape = random_notch(rng, 0.0)
+        # S21 runs on a circle of centre 1 - (a/2) e^{j phi} and radius a/2, with a = Ql/Qc
+        ratio = shape.loaded_q / shape.coupling_q
+        floor = abs(1 - 0.5 * ratio * np.exp(1j * shape.mismatch)) - 0.5 * ratio
+        noise = noise_for_depth(1.0 - floor)
+        magnitude_rms = gain * magnitude_noise(noise) * FULL_SCALE
+        settings = near_noise_settings(magnitude_rms)
+
+        slots = list(range(bench.num_slots))
+        sweeps = [shaped_sweep(rng, slot, points_per_slot, noise, gain, shape) for slot in slots]
+        points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings, ready_chance=0.4 + 0.5 * (job % 2))
+        check_exact(dut, points, settings, result)
+        float_cands = settings.float_model(points).candidates
+        score.add(sweeps, points_per_slot, settings, result.cands, float_cands)
+        dut._log.info(
+            "job %d: %d points per slot, depth %.3f, noise %.3f per quadrature, hysteresis %d, prominence %d, %d candidates",
+            job,
+            points_per_slot,
+            1.0 - floor,
+            noise,
+            settings.hysteresis,
+            settings.prominence,
+            len(result.cands),
+        )
+    _, found, false, _ = score.report(dut._log)
+    assert found >= FOUND_MIN, f"detection target missed near the noise ({score.found} of {score.dips})"
+    assert false <= FALSE_MAX, f"false detection target missed near the noise ({score.false} of {score.candidates})"
 
 
 @pytest.mark.parametrize("small_build", [0, 1])
