@@ -70,14 +70,15 @@ listed in `tools/README.rst`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test
+make lint elab test formal
 ```
 
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
 synthesis reads the design with no latch, loop, undriven or multiply driven
-net, and `make test` runs the unit and top-level tests under pytest. Python
-packages are listed in `dv/requirements.txt`. Other targets: `make formal`,
-`make mutants`, `make coverage` and `make synth`.
+net, `make test` runs the unit and top-level tests under pytest, and
+`make formal` runs the proofs. Python packages are listed in
+`dv/requirements.txt`. Other targets: `make mutants`, `make coverage` and
+`make synth`.
 
 ## Measured results
 
@@ -87,17 +88,17 @@ named with it. The targets are the requirements' figures.
 | Measure | Target | Result | Target run |
 | --- | --- | --- | --- |
 | Dip frequency within 0.1 step of the floating-point model | 95% of cases | 100% (48 of 48 dips at the top per build, 313 and 309 in the dip detector's own test) | `make test` (`test_targets`, `tests/dip_detect`) |
-| Dips found | 98% of dips 3 dB above the noise | 100% on the same dips, which lie far above the noise (depth 6 to 20 dB, noise of a few ADC counts); dips 3 dB above the noise are not yet measured | `make test` |
-| False detections | 1% or fewer | 0 | `make test` |
+| Dips found, 3 dB above the noise | 98% | missed: 15.4% (large) and 20.4% (small) of dips whose depth is 3 dB above the RMS magnitude noise of one point; 100% on dips far above the noise | `make test` (`tests/dip_detect`, detection_near_noise and the other dip tests) |
+| False detections | 1% or fewer | 0 far above the noise, 91% of candidates 3 dB above the noise (missed) | `make test` |
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
 | Feedback latency | 24 cycles | not measured, pulse side not built | none |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | large build -2.81 ns, small build -2.44 ns by static timing of the unplaced netlist; the synthesis tool's own placement estimate meets the clock with 0.31 ns to spare (large) and misses it by 0.001 ns (small) | `make synth` |
 | Cells after synthesis | none given | 1,132,617 (large), 496,107 (small) | `make synth` |
 | Formal proofs | every proof decided | 12 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork and record merge proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*) | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 26 rows drawn so far (the rest wait for the units not built): 19 killed, 3 proved equivalent with eqy, 2 waived with reasons, 2 surviving | `make mutants` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 26 rows drawn so far (the rest wait for the units not built): 19 killed, 3 proved equivalent with eqy, 2 waived with reasons, 2 not accepted | `make mutants` |
 
-The top-level suite runs 100 pytest items (both builds) in about eight
+`make test` runs about 110 pytest items (both builds) in about seven
 minutes on eight cores under the team's simulator.
 
 ## Known issues
@@ -124,8 +125,11 @@ reason.
   gate-level test are not set up.
 - The block is large: about 1.1 million cells in the large build, mostly
   the dip detector's history flops, the multipliers and pipeline registers.
-- Dip detection is measured only on dips far above the noise. The target
-  of 98% of dips 3 dB above the noise is not yet measured.
+- The detection target is missed on dips 3 dB above the noise (15.4% and
+  20.4% found, about 91% of candidates false, measured by the dip
+  detector's test `detection_near_noise`, which stays in the suite as an
+  expected failure). The detector's rules and the 64-candidate limit were
+  set for dips well above the noise.
 - In a stitched comb, a dip within a few points of the 32-point split
   between two sub-bands can be reported twice or not at all (see
   *Dip detector*).
@@ -136,6 +140,8 @@ reason.
 - Line and branch coverage (`make coverage`) has not been measured on the
   whole suite. Coverage of the test plan's cover points is sampled but not
   yet checked against a goal.
-- Two mutants survive (m017 in the register file and m022 in the sweep
-  sequencer) with neither a killing test nor an equivalence proof, so
-  `make mutants` fails and is not yet part of CI.
+- Two mutants are not accepted, so `make mutants` fails and is not yet part
+  of CI. m017 (a padding bit of the register file's ring busy vector) is
+  proved equal by a Yosys induction script, not by eqy. m022 (the sweep
+  sequencer's segment record unit no longer flushed) has no killing test
+  yet: a halt between the two beats of a segment record should expose it.
