@@ -313,7 +313,7 @@ compared with the model's address walk.
      - Whole records, per-input order, round robin, flush in a record, for
        two and three inputs
 
-All tests pass under Poppy and Verilator (``cd dv && python3 -m pytest
+All tests pass under both supported simulators (``cd dv && python3 -m pytest
 tests/dma``, ``SIM=verilator`` for Verilator). A one-line fault in each of
 ten places (commit before the last burst, commit of a burst from before a
 ring init, no pad, no space reuse after an error or a halt, every readout
