@@ -10,6 +10,8 @@ if/lr_verdict_if.sv
 if/lr_tone_table_if.sv
 if/lr_dma_csr_if.sv
 if/lr_err_event_if.sv
+if/lr_window_if.sv
+if/lr_pulse_cmd_if.sv
 common/lr_sync.sv
 common/lr_ram_sp.sv
 common/lr_ram_2p.sv

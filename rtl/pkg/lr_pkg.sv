@@ -374,6 +374,30 @@ package lr_pkg;
     logic bus_fault;
   } err_bits_t;
 
+  // WINDOW RE-SEARCH
+  // One single-tone window that the bin assigner asks the sweep sequencer to
+  // measure after a pass. Search windows lie on the grid of the original
+  // sweep: the first point is step first_step of grid position first_pos,
+  // and the walk carries into position first_pos + 1 after step P - 1.
+  localparam int unsigned RESEARCH_POINTS = 64;  // search re-search window
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]        slot;          // slot that plays the window
+    logic [FREQ_W-1:0]        start;         // frequency word of the first point
+    logic [POINTS_W-1:0]      points;        // 1 to 1,024
+    logic [SLOT_W-1:0]        first_pos;     // grid position of the first point
+    logic [STEP_W-1:0]        first_step;    // grid step of the first point
+    logic [REPEAT_LOG2_W-1:0] repeats_log2;  // at most 4
+    logic                     last;          // last window of this pass
+  } window_t;
+
+  // PULSE SIDE
+  localparam int unsigned ENV_ROWS = 1024;  // envelope and weight rows
+  localparam int unsigned ENV_ADDR_W = 10;
+  localparam int unsigned ENV_LEN_W = 11;  // 1 to 1,024 cycles
+  localparam int unsigned ACQ_DELAY_W = 16;
+  localparam int unsigned PROG_DEPTH = 256;
+
   // Reference read plan for one sweep or window. Entries are addressed on the
   // grid of the recording sweep: entry = step * rec_slots + slot_pos, and the
   // position carries into the next sub-band after step rec_points - 1.
