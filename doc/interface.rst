@@ -423,6 +423,289 @@ Each slot's magnitudes ``m[n]`` pass a Savitzky-Golay first derivative with
 ``d[n] = sat32((sum_{k=1..h} c_k (m[n+k] - m[n-k])) >>> 15)`` for
 ``h <= n <= P - 1 - h``. The dip rules are in *Dip detector*.
 
+Resonator assignment
+~~~~~~~~~~~~~~~~~~~~
+
+At the end of a search the bin assigner turns the job's candidates into
+tone slot assignments, writes one ASSIGN record per resonator and commits
+the new tone table entries. A track job is not touched by it.
+
+Every accepted candidate (a transfer on the candidate stream of the dip
+detector) is kept in a list sorted by its candidate frequency word
+
+``cf = (freq + ((frac * step + 2^15) >>> 16)) mod 2^32``
+
+where ``freq`` and ``frac`` are the candidate's fields, ``step`` is the
+descriptor's step word read as signed and ``frac`` as unsigned, so the
+fraction is rounded half up to a whole frequency word. The list is ordered
+by ``cf`` read as signed, and candidates with equal ``cf`` keep their arrival
+order. The list holds 64 entries, which is the detector's own limit.
+
+Terms used below:
+
+- A candidate is unreliable when the detector set its ``unreliable`` flag
+  (its history or window held a clipped, overrange, gap, unlocked, clamped
+  or flagged point). It is reported with its flags and never matched,
+  counted or assigned. Every other candidate is usable.
+- ``w_min`` is the smallest width among the usable candidates of the list.
+  A usable candidate is wide when ``width >= 2 * w_min + 16`` (widths in
+  sixteenths of a step). A wide candidate is taken to hold two resonances
+  closer than one step. It carries the wide flag and is otherwise treated
+  like any other.
+- ``d - c >= MIN_SPACING`` is the spacing test of a candidate frequency
+  ``d`` against an earlier one ``c``, with ``d - c`` taken modulo
+  2\ :sup:`32` and compared unsigned with the job's ``MIN_SPACING``.
+- ``|cf - D| <= TOLERANCE`` is the match test against a design frequency
+  ``D``, with ``cf - D`` taken as a signed 33-bit difference of the two
+  signed words, and its magnitude compared with the job's ``TOLERANCE``.
+- The masked slots are the slots of ``desc.slot_mask`` below ``NUM_SLOTS``.
+  Slots are handed out from them in ascending order, and each one at most
+  once. Slots outside the mask are never written.
+
+The assigner keeps a slot-used bit per slot, cleared at the job start and
+set by each assignment, and a slot whose bit is set is never assigned
+again in that job.
+
+Without a design list
+^^^^^^^^^^^^^^^^^^^^^
+
+When descriptor word 7 bit 7 is clear, the expected count ``E`` is word 7
+bits 6:0, and ``E = 0`` means no limit. The list is walked once in
+ascending order, and each candidate gets one of these outcomes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Condition, first that applies
+     - Outcome
+   * - Unreliable
+     - Reported unreliable
+   * - A counted candidate exists and the candidate fails the spacing test
+       against the last counted one
+     - Reported spacing, left out
+   * - ``E = 0``, or fewer than ``E`` candidates counted
+     - Counted. It takes the next masked slot (assigned), or is flagged
+       no slot when none is left
+   * - Otherwise
+     - Reported extra
+
+Of two candidates closer than ``MIN_SPACING`` the lower one is kept and
+the higher one is left out. When fewer than ``E`` candidates were counted,
+``E`` minus the count missing records follow, which carry no candidate
+and no design index.
+
+With a design list
+^^^^^^^^^^^^^^^^^^
+
+When word 7 bit 7 is set, the design list holds ``N = min(E, NUM_SLOTS)``
+design frequencies ``D[0]`` to ``D[N-1]``, loaded by the host through
+``MEM_SELECT`` 3 (see *Register map*). The host must load them in ascending
+order (signed). The rules below work in design index order whatever the
+list holds, so an unsorted list gives defined but useless spacing results.
+Design index ``n`` belongs to the ``n``-th masked slot (counted from 0),
+whatever the outcome. A design index at or above the number of masked
+slots has no slot.
+
+Matching. For each design index ``n`` the matched candidate is the usable
+candidate nearest to ``D[n]`` that passes the match test, the lower one
+of two at the same distance. Design indices are matched independently,
+so two of them can match the same candidate. Then both are merged: the
+lowest such index owns the candidate, and the others are reported merged
+with no slot. A design index with no matched candidate is missing. A
+usable candidate matched by no design index is extra.
+
+Re-search. When the first pass leaves any design index missing, the
+assigner requests one re-search window for each of them (see below) in the
+same job. Every candidate of the re-search pass that passes the match test
+against a design frequency that was missing after the first pass joins the
+list, and the others are dropped (they still have their DIP records). The
+matching is then computed again from the start over the whole list, and
+its result is final. There is one re-search pass per job at most.
+
+Assignment. The design indices are then walked in ascending order. An
+owner whose candidate passes the spacing test against the last owner that
+passed it (or the first such owner) is assigned to its own slot, or is
+flagged no slot when the index has none. An owner that fails the spacing
+test is reported spacing, and its slot is not assigned. A design index
+still missing leaves its slot unassigned.
+
+Window re-search
+^^^^^^^^^^^^^^^^
+
+The windows lie on the grid of the job's own sweep. With ``K`` the number
+of masked slots in a comb and 1 otherwise, and ``P`` the points per slot,
+the grid has ``G = K P`` points, and global index ``g = pos * P + step``
+(``pos`` the slot position, ``step`` the step index) has the frequency word
+``start + g * step`` (modulo 2\ :sup:`32`). For a missing design frequency
+``D`` the nearest grid index ``g*`` is found as follows, with
+``x = D - start`` as a signed 33-bit difference and the step read unsigned:
+
+- ``x < 0`` gives ``g* = 0``.
+- Otherwise ``q = floor(x / step)`` and ``r = x - q step``, and
+  ``g* = q + 1`` when ``2 r >= step``, else ``q``. A step of 0 gives
+  ``g* = G - 1``.
+- ``g*`` is clamped to ``G - 1``.
+
+The window has ``RESEARCH_POINTS`` (64) points from
+``g0 = min(max(g* - 32, 0), G - 64)``, or all ``G`` points from
+``g0 = 0`` when ``G <= 64``. The request on the window interface
+carries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``slot``
+     - The lowest masked slot
+   * - ``start``
+     - ``start + g0 * step`` (modulo 2\ :sup:`32`)
+   * - ``points``
+     - ``min(G, 64)``
+   * - ``first_pos``, ``first_step``
+     - ``floor(g0 / P)`` and ``g0 - first_pos * P``
+   * - ``repeats_log2``
+     - ``min(desc repeats_log2 + 2, 4)``
+   * - ``last``
+     - Set on the window of the highest missing design index
+
+The windows of a pass are sent back to back in ascending design index
+order. The sweep side measures them after the job's own sweep, and the
+re-search pass ends with a second ``chain_done`` from the dip detector.
+Overlapping windows are measured once each.
+
+ASSIGN record
+^^^^^^^^^^^^^
+
+After the final matching the assigner writes its ASSIGN records to the
+report ring, after every DIP record of the job (re-search candidates
+included) and ahead of the job's error and done records. With a design
+list, one record per design index in ascending order comes first, then one
+per candidate that no design index matched (extra or unreliable), in
+ascending candidate order. Without a design list, one record per candidate
+in ascending order comes first, then the missing records.
+
+The header's auxiliary field holds the assigned slot in bits 3:0 with bit 7
+set, or zero when no slot was assigned. Its information field holds the
+outcome flags:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bit
+     - Flag
+     - Set when
+   * - 0
+     - ``matched``
+     - The design index has a matched candidate (owner or merged), or the
+       candidate was counted (no design list)
+   * - 1
+     - ``assigned``
+     - A slot was assigned and its entry committed
+   * - 2
+     - ``missing``
+     - No candidate for the design index or the expected resonance
+   * - 3
+     - ``extra``
+     - A usable candidate left unmatched or beyond the expected count
+   * - 4
+     - ``merged``
+     - Two or more design indices matched this record's candidate
+   * - 5
+     - ``wide``
+     - The candidate is wide
+   * - 6
+     - ``spacing``
+     - Left out by the spacing test
+   * - 7
+     - ``unreliable``
+     - The candidate is unreliable
+   * - 8
+     - ``no_slot``
+     - Counted or owning, but no slot was available
+   * - 9
+     - ``researched``
+     - The design index was missing after the first pass and got a window
+   * - 10
+     - ``from_research``
+     - The candidate came from the re-search pass
+   * - 15:11
+     - reserved
+     - Zero
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 1
+     - 31:0
+     - Candidate ``freq`` (the point left of the crossing)
+   * - 1
+     - 47:32
+     - Candidate ``frac``
+   * - 1
+     - 63:48
+     - Candidate width
+   * - 2
+     - 31:0
+     - Candidate frequency word ``cf``, the word committed when assigned
+   * - 2
+     - 38:32
+     - Design index
+   * - 2
+     - 39
+     - Set in a design record
+   * - 2
+     - 47:40
+     - The detector's candidate flags
+   * - 2
+     - 51:48
+     - Slot that measured the candidate
+
+The candidate fields are zero in a record without a candidate, and the
+design fields are zero in a record without a design index. Other bits are
+zero.
+
+Tone table commit
+^^^^^^^^^^^^^^^^^
+
+Each assigned slot gets a whole entry through the sweep-side commit port,
+which writes the slot's pending copy:
+
+- ``freq`` is the candidate frequency word ``cf``,
+- ``amp`` and ``threshold`` are kept from the slot's active entry, so the
+  slot keeps the amplitude the job swept with,
+- ``angle`` is corrected for the frequency change in the same update.
+
+The angle rule is shared with tracking retunes. With ``delta`` the new
+minus the old frequency word as a signed 32-bit value (modulo
+2\ :sup:`32`), ``DELAY`` the job's delay in samples with 8 fraction bits,
+and the angle in turns times 2\ :sup:`16`:
+
+``angle_new = (angle_old - round(delta * DELAY / 2^24)) mod 2^16``
+
+rounded half up, that is ``floor((delta * DELAY + 2^23) / 2^24)``. The old
+frequency, angle, amplitude and threshold are read together from the
+active entry at most four cycles before the commit.
+
+The commits follow the last ASSIGN record, one slot per cycle in
+ascending slot order. The assigner then ends its pass, and only after that
+does the job's end sequence (error and done records) start. A host commit
+of the same slot in the same cycle wins, as for any sweep-side commit. A
+halt seen before the last ASSIGN record has been handed on cancels every
+commit of the job. Once the first commit has been started, a halt no
+longer stops the others, so a job commits all of its assignments or none.
+
+A search with the design list in use and a missing design frequency
+waits for the sweep side to accept its re-search windows. The job's
+watchdog ends it if that never happens.
+
 Records and rings
 -----------------
 
@@ -469,6 +752,10 @@ Records are sequences of 64-bit words. Each starts with a header word.
      - report
      - 4
      - One candidate. Auxiliary is the slot, information the step index.
+   * - 0x03 assign
+     - report
+     - 3
+     - One resonator's outcome, see *Resonator assignment*.
    * - 0x04 segment
      - report
      - 2
@@ -631,6 +918,11 @@ Requests that meet
      - Only the sweep job ends
    * - Two sides' records for AXI at once
      - Order between rings is free, order within a ring is kept
+   * - ``MEM_DATA`` write with ``MEM_SELECT`` 3 while the sweep side is
+       active
+     - ``pslverr``, ignored, so the design list never changes under a job
+   * - Halt of a search during its tone table commits
+     - The commits already started all complete
 
 Rules for the parts not built yet
 ---------------------------------
@@ -653,7 +945,8 @@ built. They are written here so that the units already built keep to them.
   active.
 - When a retune is committed, the entry's discriminator angle is corrected
   by the frequency change times the delay register in the same entry
-  update, because every readout integral carries the loop-delay phase.
+  update, because every readout integral carries the loop-delay phase. The
+  rule is the one given under *Tone table commit*.
 - A window re-search walks the grid of the sweep that recorded the
   reference. After step ``P - 1`` of slot position ``k`` it continues at step
   0 of position ``k + 1``, and it is clipped to the recorded span, so every
@@ -662,8 +955,9 @@ built. They are written here so that the units already built keep to them.
 Not built yet
 -------------
 
-The pulse side (readout engine and feedback sequencer), the bin assigner
-with its tracking decisions and tone table commits, and window re-search
-are not built. A track job measures its windows and reports their dips,
-but nothing is retuned. A readout or sequence job ends at once with a
+The pulse side (readout engine and feedback sequencer), tracking
+decisions and the sweep side's measurement of re-search windows are not
+built. A track job measures its windows and reports their dips, but
+nothing is retuned. A search that requests re-search windows waits until
+its watchdog ends it, because nothing accepts the windows yet. A readout or sequence job ends at once with a
 descriptor error, and the trigger and feedback outputs stay low.

@@ -26,7 +26,9 @@ these cases:
 - a push to a full queue (the queue is unchanged),
 - a write to a ring's ``BASE`` or ``SIZE`` while the ring's side is active,
   or in the cycle in which a job of that side is dispatched,
-- any access to a per-slot register of a slot at or above ``NUM_SLOTS``.
+- any access to a per-slot register of a slot at or above ``NUM_SLOTS``,
+- a write to ``MEM_DATA`` with ``MEM_SELECT`` 3 (the design list) while the
+  sweep side is active.
 
 Overview
 --------
@@ -320,12 +322,12 @@ cycle, or during the job, affects only later jobs.
      - ``TOLERANCE``
      - RW
      - 0
-     - [31:0] design match tolerance, frequency word
+     - [31:0] design match tolerance, frequency word, unsigned
    * - 0x12C
      - ``MIN_SPACING``
      - RW
      - 0
-     - [31:0] minimum tone spacing, frequency word
+     - [31:0] minimum tone spacing, frequency word, unsigned
    * - 0x130
      - ``RETUNE_THRESHOLD``
      - RW
@@ -490,3 +492,20 @@ Each write to ``MEM_DATA`` sends one word to the selected memory in the next
 cycle and then increments ``MEM_ADDR`` (wrapping at 2\ :sup:`16`), so a
 block is loaded by one address write and a series of data writes. The word
 layout of each memory is given with the unit that owns it.
+
+Design list
+~~~~~~~~~~~
+
+With ``MEM_SELECT`` 3, word ``n`` is design frequency ``n`` of the bin
+assigner, a 32-bit frequency word (signed). The list holds ``NUM_SLOTS``
+words, and writes at ``MEM_ADDR`` ``NUM_SLOTS`` or above are ignored. The
+list is cleared by reset and keeps its contents from job to job. A search
+uses it when its descriptor word 7 bit 7 is set, and then takes its first
+``min(E, NUM_SLOTS)`` words, ``E`` being word 7 bits 6:0. The host must
+load it sorted ascending. A write to ``MEM_DATA`` with ``MEM_SELECT`` 3
+while the sweep side is active gets ``pslverr`` and is ignored, so a search
+always sees one list. The host cannot read the list back.
+
+``TOLERANCE`` and ``MIN_SPACING`` are used as given in *Interface
+specification*, section *Resonator assignment*. The bin assigner needs no
+register of its own.
