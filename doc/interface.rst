@@ -296,9 +296,11 @@ count the masked slots in ascending order) covers
 A track job measures one single-tone window of ``P`` steps for each masked
 slot, one slot after another in ascending order. The window of a slot is
 centred on the frequency of its active tone table entry, taken when the
-window starts, and begins at that frequency minus ``floor(P / 2) * step``.
+job starts, and begins at that frequency minus ``floor(P / 2) * step``.
 Its points have slot position 0, and its segment records carry the slot in
 the auxiliary field. The comb and divide bits are ignored in a track job.
+The windows are followed by the tracking decisions and, where a decision
+needs one, by re-search windows (see *Tracking decisions*).
 
 Every sweep tone plays at the amplitude of its slot's active tone table
 entry, taken when the job starts, so the host sets the probe power through
@@ -423,6 +425,153 @@ Each slot's magnitudes ``m[n]`` pass a Savitzky-Golay first derivative with
 ``d[n] = sat32((sum_{k=1..h} c_k (m[n+k] - m[n-k])) >>> 15)`` for
 ``h <= n <= P - 1 - h``. The dip rules are in *Dip detector*.
 
+Window re-search
+~~~~~~~~~~~~~~~~
+
+Once a job's own windows (the search sweep, or every track window) have been
+measured, the job can measure further single-tone windows, called re-search
+windows. In a track job the tracking decisions ask for them, and in a search
+job the bin assigner does. Windows come in passes. The job's own windows
+are the first pass, and every later pass is a run of re-search windows whose
+final window is marked as the last of the pass.
+
+A window names a slot ``s``, a start frequency word ``F``, a point count
+``N`` (1 to 1,024), its repeats ``r`` (log2, 0 to 4) and the grid position of
+its first point (position ``k0`` and step ``n0``). It is measured as a
+single tone on slot ``s`` alone:
+
+- Step ``n`` plays ``F + n * step`` (mod 2\ :sup:`32`), with the
+  descriptor's step, settle and dwell and ``2^r`` repeats. The exponent
+  takes off ``r`` as in *Measurement of a point*, so the points keep the
+  scale of the job's own sweep.
+- Segments of 16 steps count from the window's first step, with verdicts and
+  retries as in the job's own sweep. Each gives a SEGMENT record whose
+  auxiliary field is ``s`` and whose information is the segment index within
+  the window.
+- The points of slot ``s`` walk the grid of the job's own sweep. The first
+  point has position ``k0`` and step ``n0``, and after step ``P - 1`` the walk
+  continues at step 0 of the next position. A trace record of a window
+  point carries that step as its information.
+- The derivative filter and the dip detector take each window as a slot's
+  whole data. Window points are never stitched and no dip in them is
+  suppressed. An open crossing is decided at the window's last point as an
+  edge candidate.
+
+In a search job a window is clipped to the recorded span. With ``K``
+positions of ``P`` points, ``min(N, K P - (k0 P + n0))`` points are
+measured, so the walk never passes step ``P - 1`` of position ``K - 1``. The
+first point must lie in the span (``k0 < K``, ``n0 < P``). With division on,
+each window reads its reference entries on the same walk, so every point is
+divided by the entry of its own grid position. Trace records of window
+points hold one point each.
+
+In a track job windows are not clipped and read no reference. Their first
+point is at position 0, step 0, so a window of ``2P`` points walks steps 0
+to ``P - 1`` of position 0 and then of position 1.
+
+The detector's limit of 64 candidates counts over the whole job, re-search
+windows included. The job's error and done records follow the last pass and
+every record that its decisions produce.
+
+Tracking decisions
+~~~~~~~~~~~~~~~~~~
+
+A track job decides for every masked slot below ``NUM_SLOTS`` whether its
+tone is retuned, held or lost. The decisions use the slot's DIP candidates
+and the configuration shadowed at the job's start (``RETUNE_THRESHOLD``,
+``CAPTURE_RANGE``, ``DELAY``). Each slot's reference is its active tone table
+entry taken when the job starts, with frequency ``f0``, amplitude, angle
+``a0`` and threshold. It is also the centre of every window of the slot.
+
+The frequency of a candidate is its frequency word plus its fraction of a
+step, rounded half up to a whole word:
+
+``fc = (freq + floor((frac * step + 2^15) / 2^16)) mod 2^32``
+
+with ``freq``, ``frac`` and ``step`` unsigned (``freq`` and ``frac`` as in
+the DIP record, ``step`` the descriptor's). The drift is
+``d = (fc - f0) mod 2^32`` read as a signed 32-bit value, and ``|d|`` is its
+magnitude as an unsigned 32-bit value (``|-2^31| = 2^31``).
+
+A candidate is reliable when its ``unreliable`` flag is clear. Edge
+candidates count as reliable. Of the reliable candidates of a slot's window
+the one with the smallest ``|d|`` is chosen. Between equal ``|d|`` the
+deeper one (larger depth) is chosen, and between equal depths the one that
+left the detector first.
+
+A window gives the first outcome of this list that applies:
+
+#. The window held a point with the ``unlock`` flag. If the slot has not
+   been re-measured for an unlock yet, the same window (same start and
+   width) is measured again in the next pass. Otherwise the slot is lost.
+   Such a window never gives a retune or a hold.
+#. It has no reliable candidate: lost.
+#. ``|d| > CAPTURE_RANGE``: lost.
+#. ``|d| < RETUNE_THRESHOLD``: hold.
+#. Otherwise, that is ``RETUNE_THRESHOLD <= |d| <= CAPTURE_RANGE``: retune
+   to ``fc``.
+
+When the detector dropped a candidate beyond its limit during the pass, an
+outcome of retune or lost from that pass becomes a final lost, because the
+dropped candidate may have been the slot's nearest. A hold stands.
+
+A lost outcome from a window of ``P`` points gives the slot one wide
+re-search in the next pass: ``2P`` points (at most 1,024, since ``P`` is at
+most 512) from ``f0 - P * step``, so it is centred on ``f0``, on the same
+step, with the job's repeats. Its outcome follows the same list, and a lost
+from it is final. A slot therefore gets at most one wide re-search and at
+most one unlock re-measure, and at most three windows in all. The
+re-search windows of a pass are measured in ascending slot order, one per
+slot that needs one.
+
+The boundaries, with ``RT`` for ``RETUNE_THRESHOLD`` and ``CR`` for
+``CAPTURE_RANGE``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Outcome
+   * - ``|d| = RT - 1``
+     - Hold
+   * - ``|d| = RT``
+     - Retune
+   * - ``|d| = CR``
+     - Retune
+   * - ``|d| = CR + 1``
+     - Lost
+   * - ``RT > CR``
+     - Never a retune. ``|d| <= CR`` holds, a larger drift is lost.
+   * - ``RT = CR = 0`` (reset values)
+     - ``d = 0`` retunes to an unchanged frequency, any other drift is lost
+   * - Two reliable candidates at equal ``|d|`` on both sides of ``f0``
+     - The deeper one, then the first to leave the detector
+
+A retune commits a whole entry through the sweep side's commit port: the
+frequency ``fc``, the amplitude and threshold taken at the job's start, and
+the angle
+
+``a_new = (a0 - floor((d * DELAY + 2^23) / 2^24)) mod 2^16``
+
+where ``d`` is the frequency change as a signed 32-bit value and ``DELAY``
+is the unsigned 24-bit register (samples with 8 fraction bits). This is the
+product rounded half up, the same correction that every sweep-side commit
+uses, because every readout integral carries the loop-delay phase. The
+entry becomes active at the slot's next pulse boundary, as every commit
+does. A retune changes only its own slot's entry. Hold and lost commit
+nothing, so a slot's frequency never changes from a window with an unlocked
+point, from a window without a reliable candidate, or from a pass that lost
+a candidate.
+
+When the last pass leaves no slot that needs a window, the job writes one
+TRACK record per masked slot below ``NUM_SLOTS`` on the report ring, in
+ascending slot order. A retune's entry is committed in the cycle in which
+the last word of its record is taken towards the ring. The error and done
+records follow the last TRACK record. A job that ends abnormally before
+then writes no further TRACK record and makes no further commit. Records
+and commits already made stand.
+
 Records and rings
 -----------------
 
@@ -481,6 +630,11 @@ Records are sequences of 64-bit words. Each starts with a header word.
      - side's
      - 2
      - The job's completion, always the job's last record.
+   * - 0x07 track
+     - report
+     - 3
+     - One slot's tracking decision. Auxiliary is the slot, information the
+       outcome.
 
 A trace point word holds the I mantissa in bits 63:40, the Q mantissa in
 39:16, the exponent in 15:8 and the flags in 7:0, all signed but the flags.
@@ -522,6 +676,56 @@ Segment record body: bits 1:0 attenuation, 3:2 clip retries, 5:4 gap
 retries, 8:6 final verdict (0 release, 1 retry lower, 2 released clipped,
 3 wait for lock, 4 re-measure, 5 released with gap), 9 clipped seen, 10
 unlock seen, 11 gap seen.
+
+TRACK record, information field and body:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 49:48
+     - Outcome: 0 hold, 1 retune, 2 lost
+   * - 0
+     - 50
+     - A wide re-search ran
+   * - 0
+     - 51
+     - An unlock re-measure ran
+   * - 0
+     - 52
+     - Lost because a window held an unlocked point after the re-measure
+   * - 0
+     - 53
+     - Lost because the detector dropped a candidate in the deciding pass
+   * - 0
+     - 54
+     - A reliable candidate was chosen in the slot's last window
+   * - 1
+     - 31:0
+     - Old frequency ``f0``
+   * - 1
+     - 63:32
+     - New frequency, ``fc`` for a retune, else ``f0``
+   * - 2
+     - 31:0
+     - Drift ``d`` of the chosen candidate, 0 when none was chosen
+   * - 2
+     - 39:32
+     - Flags of the chosen candidate (DIP record layout), 0 when none
+   * - 2
+     - 46:40
+     - Candidates of the slot received from its last window (0 to 64)
+   * - 2
+     - 63:48
+     - Angle of the entry, ``a_new`` for a retune, else ``a0``
+
+Header bits 63:55 and body bits 47 of word 2 are zero. The chosen candidate
+is reported whenever the last window had one, even when the outcome is lost
+for an unlock or a dropped candidate.
 
 Error record body, counters of points saturating at 65,535:
 
@@ -631,6 +835,17 @@ Requests that meet
      - Only the sweep job ends
    * - Two sides' records for AXI at once
      - Order between rings is free, order within a ring is kept
+   * - Host tone commit of a slot while a track job of that slot runs
+     - The decision still uses the entry taken at the job's start, and a
+       retune's commit replaces the host's entry, pending or active
+   * - Host tone commit and retune commit of one slot in one cycle
+     - The host's entry wins and the retune is lost, while its TRACK record
+       still reports the retune
+   * - LO unlock during a track window
+     - The window is measured again once after relock and gives no retune.
+       An unlocked point in a later window of the slot makes it lost.
+   * - Halt during tracking decisions or TRACK records
+     - No further TRACK record or commit, earlier ones stand
 
 Rules for the parts not built yet
 ---------------------------------
@@ -651,19 +866,12 @@ built. They are written here so that the units already built keep to them.
   copies whole into the pending copy. The sweep side writes and commits a
   whole entry in one cycle. A half-written entry therefore never becomes
   active.
-- When a retune is committed, the entry's discriminator angle is corrected
-  by the frequency change times the delay register in the same entry
-  update, because every readout integral carries the loop-delay phase.
-- A window re-search walks the grid of the sweep that recorded the
-  reference. After step ``P - 1`` of slot position ``k`` it continues at step
-  0 of position ``k + 1``, and it is clipped to the recorded span, so every
-  point is divided by its own reference entry.
 
 Not built yet
 -------------
 
-The pulse side (readout engine and feedback sequencer), the bin assigner
-with its tracking decisions and tone table commits, and window re-search
-are not built. A track job measures its windows and reports their dips,
-but nothing is retuned. A readout or sequence job ends at once with a
-descriptor error, and the trigger and feedback outputs stay low.
+The pulse side (readout engine and feedback sequencer) and the bin
+assigner with its search commits and re-search requests are not built. A
+search job measures no re-search window. A readout or sequence job ends at
+once with a descriptor error, and the trigger and feedback outputs stay
+low.

@@ -76,6 +76,9 @@ Ports
    * - ``ref_plan``
      - ``lr_stream_if.source`` (``ref_plan_t``)
      - Reference read plan of a search with division on
+   * - ``window``
+     - ``lr_window_if.sequencer``
+     - Re-search window requests, and ``windows_on``
    * - ``desc_error``
      - output, pulse
      - The descriptor was refused
@@ -122,8 +125,9 @@ the masked slots in ascending order. The slot at position ``k`` plays
 A track job runs one single-tone window of ``P`` steps for each masked slot,
 in ascending slot order. The window of slot ``s`` plays
 ``f_s - floor(P / 2) * step + n * step`` on step ``n``, where ``f_s`` is the
-frequency of the slot's active tone table entry, read when the window
-starts. The comb and divide bits are ignored in a track job.
+frequency of the slot's active tone table entry, taken at the start of the
+job together with the amplitudes. The comb and divide bits are ignored in a
+track job.
 
 All frequencies are built with adders: a register holds position 0 of the
 current step, and each slot adds its offset (``k * P * step``, zero in a
@@ -315,6 +319,71 @@ and the window's slot in a track job.
    * - 63:12
      - Zero
 
+Window mode
+-----------
+
+Once the final segment of the job's own windows has been released, the
+sequencer measures re-search windows on request. Tracking sends them in a
+track job and the bin assigner in a search job, through ``window`` as
+``window_t``. The sequencer waits for a request with ``window.ready`` high.
+``ready`` is high in every cycle of that wait in which no reference plan is
+waiting to be taken, and low in every other cycle, so the sequencer takes a
+request only between windows. A request is taken in a cycle with ``valid``
+and ``ready`` high. ``windows_on`` is high from the cycle after the first
+request of the job is taken until the job ends.
+
+With the request taken in cycle ``t``, the sequencer forms the window's
+constants in cycles ``t + 1`` to ``t + 5``: the grid offset ``k0 * P`` by
+shift and add over the four bits of ``first_pos``, the number of points
+``N'``, the segment count and the step timing for the window's repeats. The
+window then starts like a segment. With its bank free and ``quiet`` high,
+cycle 0 of its first step is cycle ``t + 8``. In a search with division on
+the window's plan is valid from cycle ``t + 6`` and held until it is taken.
+
+A window is measured as a single tone on ``data.slot``:
+
+- Step ``n`` plays ``data.start + n * desc.step``. The slot's amplitude is
+  the one taken at the job's start, and every other slot is off.
+- ``R = 2^data.repeats_log2`` sets the integration cycles and the settle
+  stretch as in *Step timing*, and ``exp_adjust`` is
+  ``atten - data.repeats_log2``.
+- ``N'`` is ``data.points`` in a track job. In a search it is clipped to the
+  recorded span, ``min(data.points, K P - (first_pos P + first_step))``.
+- Segments are counted from the window's first step, and the last holds
+  ``N' - 16 * floor((N' - 1) / 16)`` steps. Verdicts, retries, flags and
+  the restarts around pulses work as in the job's own windows. The SEGMENT
+  record's ``aux`` is ``data.slot`` in both job types, and its ``info`` is
+  the segment index within the window.
+
+The released points of a window carry:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Point field
+     - Value
+   * - ``slot``
+     - ``data.slot``
+   * - ``slot_pos``, ``step``
+     - The grid walk: the first point has ``first_pos`` and ``first_step``.
+       After step ``desc.points - 1`` the step returns to 0 and the position
+       goes up by one.
+   * - ``freq``
+     - Frequency word the point was measured at
+   * - ``last``
+     - On the window's final point
+   * - ``sweep_last``
+     - On the final point of a window with ``data.last``
+
+The plan of a search window with division on is ``{base = ref_base,
+rec_slots = K, rec_points = P, first_pos, first_step, count = N',
+window = 1}``, so the DMA engine reads each point's own reference entry. A
+track window sends no plan, and its walk is not clipped. The requester must
+keep ``data.points`` within 1 to 1,024, ``data.repeats_log2`` at 4 or
+below, and in a search the first point inside the span (``first_pos < K``
+and ``first_step < P``). The checker flags a request outside these limits.
+
 Halt and job end
 ----------------
 
@@ -386,9 +455,5 @@ leave about 4 ns.
 Not built
 ---------
 
-- Window re-search (a plan with ``window = 1`` walking the recording grid,
-  and four times the repeats) is not built. The sequencer never sends such a
-  plan.
-- Tracking decisions and tone table commits (retune, hold, lost) belong to
-  the bin assigner and are not built. A track job measures its windows and
-  releases the points, but nothing acts on them yet.
+- The bin assigner, which sends the re-search windows of a search job, is
+  not built, so in a search the sequencer never gets a request.

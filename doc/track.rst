@@ -1,0 +1,169 @@
+Tracking decisions
+==================
+
+The tracking unit (``lr_track``) decides, in a track job, whether each
+masked slot is retuned, held or lost. It watches the candidates of the dip
+detector as they leave towards the record formatter, keeps the best one of
+each slot, and at the end of every pass decides the slots measured in it.
+A slot that needs another window gets one in the next pass, which the unit
+requests from the sweep sequencer. When no slot needs a window, it writes one
+TRACK record per slot, commits the retuned entries to the tone table and
+signals the end of the job's chain to the error monitor.
+
+The rules seen at the ports (candidate frequency, drift, choice, outcomes,
+wide re-search, unlock re-measure, angle correction and the TRACK record)
+are in *Interface specification*, section *Tracking decisions*. This note
+describes how the unit carries them out.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Port
+     - Type
+     - Use
+   * - ``job``
+     - ``lr_job_if.unit``
+     - Start, descriptor, configuration shadow and halt
+   * - ``cands``
+     - ``lr_stream_if.monitor`` (``cand_t``)
+     - Candidates, taken in a cycle with ``valid`` and ``ready``
+   * - ``points``
+     - ``lr_stream_if.monitor`` (``point_t``)
+     - Released points of the sweep sequencer, for their ``unlock`` flag
+   * - ``cand_overflow``
+     - input
+     - The detector dropped a candidate beyond its limit
+   * - ``chain_done``
+     - input
+     - The dip detector's end of a pass
+   * - ``window``
+     - ``lr_window_if.requester``
+     - Re-search windows to the sweep sequencer
+   * - ``tone_table``
+     - ``lr_tone_table_if.writer``
+     - Reference entries and retune commits
+   * - ``records``
+     - ``lr_stream_if.source`` (``rec_beat_t``)
+     - TRACK records to the report ring
+   * - ``done``
+     - output, pulse
+     - Every decision is made, recorded and committed
+
+The unit acts only in track jobs. In a search job it stays idle and never
+drives a request, a record, a commit or ``done``.
+
+Job start
+---------
+
+In the start cycle of a track job the unit takes the active entry of every
+slot (frequency ``f0``, amplitude, angle ``a0``, threshold), which is the
+same copy the sweep sequencer centres its windows on. The slots of the job
+are the masked slots below ``NUM_SLOTS``. Over the next 11 cycles it forms
+``floor(P / 2) * step`` and ``P * step`` by shift and add, the offsets of
+the first window and of the wide window below ``f0``.
+
+Candidates
+----------
+
+Every candidate taken on ``cands`` passes an eleven-stage pipeline:
+
+#. The candidate's fields are registered.
+#. ``frac * step`` (16 by 32 bits) is formed over two register stages.
+#. The product is rounded, ``prod[47:16] + prod[15]``.
+#. The rounded fraction is added to the candidate's frequency, giving ``fc``.
+#. ``d = fc - f0`` of the candidate's slot.
+#. ``|d|`` is formed, and ``d * DELAY`` (32 by 24 bits, signed) over two
+   register stages.
+#. The correction is rounded to 16 bits, ``prod[39:24] + prod[23]``.
+#. The new angle ``a0 - correction`` is formed.
+#. The candidate is compared with its slot's best and replaces it when it
+   is reliable and nearer, or equally near and deeper. The slot's candidate
+   count goes up by one, saturating at 127.
+
+The best of each slot is held in flops: valid, ``d``, ``|d|``, depth, flags
+and the new angle. The compare reads and writes a slot's best in one cycle,
+so candidates of one slot in consecutive cycles need no forwarding. A
+candidate that leaves the detector first sits earlier in the pipeline, so
+equal candidates keep the first.
+
+The ``unlock`` flag of every released point is or-ed into its slot's unlock
+bit, and ``cand_overflow`` into the pass's drop bit.
+
+Passes
+------
+
+The job's own windows are the first pass. The dip detector pulses
+``chain_done`` when every candidate of a pass has been taken. The unit then
+waits until its candidate pipeline is empty and decides the slots of the
+pass, one slot per cycle in ascending order, as the list in *Interface
+specification* gives. A slot either reaches its final outcome or is marked
+for a window in the next pass:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Next window
+     - Points
+     - Start
+   * - Unlock re-measure of a first window
+     - ``P``
+     - ``f0 - floor(P / 2) * step``
+   * - Wide re-search
+     - ``2P``
+     - ``f0 - P * step``
+   * - Unlock re-measure of a wide window
+     - ``2P``
+     - ``f0 - P * step``
+
+Every request has ``first_pos = 0``, ``first_step = 0`` and the job's
+repeats. The requests of a pass leave in ascending slot order, one per
+marked slot, and the last one carries ``data.last``. Each request is formed
+in the cycle before it is presented and is held until it is taken. The
+best, the count and the unlock bit of a marked slot, and the pass's drop
+bit, are cleared before its first request, so only the slot's latest window
+counts. The unit then waits for the pass's ``chain_done`` again.
+
+Records and commits
+-------------------
+
+After a pass that marks no slot, the unit writes the TRACK records in
+ascending slot order, each of three beats held until taken. In the cycle in
+which the last beat of a retune's record is taken, the unit raises
+``tone_table.commit`` for one cycle with the slot and the entry
+``{fc, amplitude, a_new, threshold}``, where ``fc`` is ``f0 + d``. ``done``
+pulses for one cycle in the cycle after the last beat of the last record is
+taken. In the top level it replaces the dip detector's ``chain_done`` as the
+error monitor's end of the chain in a track job, so the error and done
+records follow the TRACK records on the report ring.
+
+Halt and job end
+----------------
+
+``job.halt``, and the end of the job, clear every register of the unit in
+the next clock edge. From the cycle after the halt no request, record,
+commit or ``done`` is presented. Records already taken, and the commits
+made with them, stand.
+
+Assertions
+----------
+
+``lr_track_checker`` is bound to the unit and disabled in reset and in the
+halt cycle. It checks:
+
+- Every masked slot gets exactly one TRACK record per job, in ascending
+  slot order, and ``done`` comes only after the last one.
+- A commit comes only with the last beat of a record whose outcome is
+  retune, for that record's slot, and with the amplitude and threshold
+  taken at the job's start.
+- A record's outcome and flags agree: a retune has a chosen candidate, no
+  unlock or drop flag, and a new frequency ``f0 + d``. A hold keeps ``f0``.
+- Window requests hold ``valid`` and ``data`` until taken, name a slot of
+  the job, have 1 to 1,024 points (``P`` or ``2P``), ``first_pos`` and
+  ``first_step`` of zero, and come in ascending slot order within a pass,
+  the last one with ``data.last``.
+- Requests, records, commits and ``done`` appear only in track jobs.
