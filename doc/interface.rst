@@ -423,6 +423,253 @@ Each slot's magnitudes ``m[n]`` pass a Savitzky-Golay first derivative with
 ``d[n] = sat32((sum_{k=1..h} c_k (m[n+k] - m[n-k])) >>> 15)`` for
 ``h <= n <= P - 1 - h``. The dip rules are in *Dip detector*.
 
+Pulse-side jobs
+~~~~~~~~~~~~~~~
+
+A pulse job drives the readout engine through two commands, a play and an
+acquisition, each issued for one cycle on ``lr_pulse_cmd_if``. The readout
+engine starts a command a fixed number of cycles after its issue (see the
+readout engine's latencies), so the issue cycles below fix the pulse timing
+exactly. At most one play and one acquisition are active at a time, and they
+may overlap each other.
+
+Times are counted from the job's start cycle ``s``, the first cycle in which
+the job is active. Every pulse job begins with a lead of ``R`` cycles, where
+``R`` is the ``RINGDOWN`` register taken when the job is dispatched. The
+pulse side is not quiet during the lead, so a sweep tone that sounded before
+the job has rung down before the first pulse. The job's first instruction
+cycle is ``s + R + 1``. A command of the instruction in cycle ``e`` is issued
+in cycle ``e + 1``.
+
+A play or acquisition is outstanding from its issue cycle through the cycle
+in which it ends: an acquisition through its result (``result_valid``, in
+the cycle of ``fb_valid`` on the port), a play through the cycle in which
+the engine reports its last row played. Every
+command's slot set is the instruction's or descriptor's slot field ANDed
+with the descriptor's slot mask, with slots at or above ``NUM_SLOTS``
+removed.
+
+Readout job
+~~~~~~~~~~~
+
+A readout job (type 2) plays and acquires the same shot ``N`` times, one shot
+period ``T`` apart. Each shot issues one play and one acquisition in the same
+cycle, and the acquisition writes a shot record. The job runs like a program
+of ``N`` shots, each followed by a wait of ``T - 1`` cycles, and an ``END``.
+Shot ``n`` (from 0) has its instruction cycle at ``e_n = s + R + 1 + n T``
+and is issued one cycle later, and the ``END`` falls in cycle
+``s + R + 1 + N T``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field (readout job)
+   * - 1
+     - 15:0
+     - Slot mask, the slots of every play and acquisition
+   * - 2
+     - 9:0
+     - Envelope row of the play
+   * - 2
+     - 26:16
+     - Play length, cycles (1 to 1,024)
+   * - 3
+     - 9:0
+     - Weight row of the acquisition
+   * - 3
+     - 26:16
+     - Acquisition length, cycles (1 to 1,024)
+   * - 4
+     - 23:0
+     - Shot period ``T``, cycles (1 or more)
+   * - 6
+     - 15:0
+     - Shots ``N`` (1 to 65,535)
+   * - 7
+     - 8
+     - Shot records carry the integrals
+   * - 7
+     - 9
+     - Shot gaps are free for the sweep side
+   * - 7
+     - 31:16
+     - Acquisition delay, cycles from the acquisition's issue to its window
+
+Word 0 and the watchdog in word 5 are used as for every job. The remaining
+bits are ignored. A readout descriptor is refused with a descriptor error,
+and nothing is issued, when the mask holds no slot below ``NUM_SLOTS``,
+``N`` or ``T`` is 0, or either length is 0 or above 1,024. A period too short
+for a shot's play or acquisition to end before the next shot is not refused.
+The engine then refuses the next command and the job ends with an overlap
+error.
+
+Sequence job
+~~~~~~~~~~~~
+
+A sequence job (type 3) runs a program from the 256-entry instruction memory,
+starting at the address in word 6 bits 23:16. Word 1 is the slot mask that
+limits every play and acquisition of the program, and word 7 bit 8 selects
+integrals in shot records as for a readout job. Word 0 and the watchdog are
+used as for every job and the other words are ignored. A sequence descriptor
+is refused with a descriptor error when its mask holds no slot below
+``NUM_SLOTS``.
+
+The host loads the memory through ``MEM_SELECT`` 2 while no pulse job is
+active. Instruction ``i`` takes two words: bits 31:0 at ``MEM_ADDR`` ``2i``
+and bits 63:32 at ``2i + 1``. The instruction is written when its high word
+arrives, together with the low word last written to an even address.
+Addresses of 512 and above are ignored. The memory keeps its contents over
+jobs and reset, and its contents after power-up are unknown.
+
+The sequencer executes one instruction per cycle. Bits 63:60 hold the opcode.
+The table gives the fields of each instruction. Bits not listed are ignored,
+and a count or width field of 0 is taken as 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 22 54
+
+   * - Opcode
+     - Name
+     - Bits
+     - Field
+   * - 0x1
+     - ``PLAY``
+     - 15:0, 25:16, 42:32
+     - Slots, envelope row, length in cycles (1 to 1,024)
+   * - 0x2
+     - ``ACQUIRE``
+     - 15:0, 25:16, 26, 42:32, 59:44
+     - Slots, weight row, write a shot record, length in cycles
+       (1 to 1,024), delay in cycles from the issue to the window
+   * - 0x3
+     - ``WAIT``
+     - 31:0, 33:32, 34
+     - Count ``K``, mode (0 cycles, 1 trigger, 2 result), free for the sweep
+       side
+   * - 0x4
+     - ``BRANCH``
+     - 15:0, 31:16, 39:32
+     - Select, value, target address
+   * - 0x5
+     - ``TRIGGER``
+     - 7:0
+     - Width ``W`` of the output pulse, cycles
+   * - 0x6
+     - ``LOOP``
+     - 15:0
+     - Count ``K``, the number of times the body runs
+   * - 0x7
+     - ``NEXT``
+     - none
+     - End of a loop body
+   * - 0x8
+     - ``END``
+     - none
+     - End of the program
+   * - 0x0, 0x9 to 0xF
+     - illegal
+     - none
+     - Program error
+
+The instruction in cycle ``e`` at address ``a`` does the following, and the
+next instruction runs in the cycle given. Every instruction but a taken
+branch or a jumping ``NEXT`` continues at ``a + 1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - Instruction
+     - Action
+     - Next instruction
+   * - ``PLAY``
+     - Issues a play in ``e + 1``
+     - ``e + 1``
+   * - ``ACQUIRE``
+     - Issues an acquisition in ``e + 1``
+     - ``e + 1``
+   * - ``WAIT`` cycles
+     - Waits ``K`` cycles, including ``e``
+     - ``e + K``
+   * - ``WAIT`` trigger
+     - Waits for the first trigger edge in a cycle ``c >= e``
+     - ``c + 1``, or ``c + 1 + R`` when free
+   * - ``WAIT`` result
+     - Waits for the first cycle ``c >= e`` in which no acquisition is
+       outstanding, a result in ``c`` counting as ended
+     - ``c + 1``
+   * - ``BRANCH``
+     - Jumps to the target when ``(mask & select) == value``
+     - ``e + 1``
+   * - ``TRIGGER``
+     - ``trigger_out`` is high from ``e + 1`` to ``e + W``. A trigger issued
+       while the output is high restarts the pulse, which then ends in
+       ``e + W``
+     - ``e + 1``
+   * - ``LOOP``
+     - Pushes the address ``a + 1`` and the count ``K`` on the loop stack
+     - ``e + 1``
+   * - ``NEXT``
+     - With a count above 1 on top of the stack, decrements it and jumps to
+       its address. Otherwise pops the entry and continues
+     - ``e + 1``
+   * - ``END``
+     - Issues nothing more, and the job ends
+     - none
+
+The loop stack holds 4 entries, so loops nest four deep. ``mask`` is the
+state mask of the latest ended acquisition of the job, zero before the
+first. A branch in cycle ``e`` sees the results of cycles before ``e`` only.
+A trigger edge is a cycle in which the synchronized trigger is high and was
+low in the cycle before. A ``trigger_in`` sampled high at the clock edge that
+ends cycle ``k``, after low at the edge before, is an edge in cycle
+``k + 2``. Edges before a wait's first cycle are not remembered.
+
+Quiet time
+~~~~~~~~~~
+
+``pulse_state.quiet`` is high in every cycle in which no pulse job is active.
+During a pulse job it is high in a cycle only when all of these hold:
+
+- the cycle lies in a free interval, and at least ``R`` cycles remain before
+  the interval ends,
+- no slot is busy,
+- no play or acquisition is outstanding.
+
+The free intervals are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Source
+     - Interval (inclusive)
+     - Quiet possible in
+   * - ``WAIT`` cycles, free, in ``e`` to ``e + K - 1``
+     - ``e + 1`` to ``e + K - 1``
+     - ``e + 1`` to ``e + K - 1 - R``
+   * - ``WAIT`` trigger, free, edge in ``c``
+     - ``e + 1`` to ``c``
+     - ``e + 1`` to ``c``
+   * - Readout shot ``n`` with free gaps, instruction cycle ``e_n``
+     - ``e_n + 1`` to ``e_n + T - 1``
+     - ``e_n + 1`` to ``e_n + T - 1 - R``
+
+A free wait on a trigger cannot know its end in advance, so it runs ``R``
+cycles longer: the pulse side stops being quiet in the cycle after the edge
+and the next instruction runs ``R + 1`` cycles after it. The free bit has no
+effect on a wait for a result, because the acquisition it waits for is
+outstanding. Every other cycle of a pulse job, including the lead, the
+cycles after ``END`` and the job's end records, is not free. So, with a
+ring-down ``R``, at least ``R`` cycles without quiet precede every
+instruction that follows a free interval and every pulse job's first
+instruction. Sweep tones are muted with the tone generator's latency
+(*Sample path*).
+
 Records and rings
 -----------------
 
@@ -548,9 +795,13 @@ Error record body, counters of points saturating at 65,535:
      - 40:34
      - AXI error, bus fault, watchdog, descriptor error, FIFO overflow,
        candidate overflow, host abort (bit 34 first)
+   * - 3
+     - 45:41
+     - Illegal instruction, stack overflow, stack underflow, program counter
+       overrun, overlap (bit 41 first)
 
 Done record body: bits 3:0 status (0 ok, 1 host abort, 2 watchdog,
-3 descriptor error, 4 AXI error, 5 bus fault), 15:8 candidates reported,
+3 descriptor error, 4 AXI error, 5 bus fault, 7 program error), 15:8 candidates reported,
 31:16 points processed, 63:32 cycles from start to end.
 
 Each ring has base, size, head and tail registers. Sizes are in bytes and a
@@ -587,13 +838,52 @@ ended job, and of the last abnormal end its cause and failing address,
 because the failed ring may not be able to carry the error record.
 
 A job ends abnormally on a host abort, its watchdog, an SLVERR or DECERR
-response to one of its transactions, a bus fault or a descriptor error. The
+response to one of its transactions, a bus fault, a descriptor error or,
+on the pulse side, a program error. The
 side then stops at a point boundary, drops its records that were not yet
 written and writes its error and done records. An AXI error aborts only the
 job that issued the transaction. The failed record's ring head does not
 move, and the space is reused by the next record. A response that does not
 arrive within ``BUS_TIMEOUT`` cycles sets the bus fault. The AXI manager
 then stops issuing, and only a reset clears it.
+
+Pulse-side job end
+~~~~~~~~~~~~~~~~~~
+
+The normal end of a pulse job is the first cycle after its ``END`` in which
+no play or acquisition is outstanding and the readout engine holds no shot
+record on its way to the ring (``records_idle``). The error monitor then
+writes the error and done records as for a sweep job, 16 cycles later and
+once the readout ring is idle.
+
+The sequencer stops with a program error, and issues nothing more, on:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cause
+     - Condition
+   * - Illegal instruction
+     - Opcode 0 or 9 to 15, a ``WAIT`` of mode 3, or a ``PLAY`` or
+       ``ACQUIRE`` of length 0 or above 1,024. Nothing of it is issued
+   * - Stack overflow
+     - ``LOOP`` with 4 entries on the stack
+   * - Stack underflow
+     - ``NEXT`` with an empty stack
+   * - Program counter overrun
+     - The instruction at address 255 continues at the next address. Its own
+       action is done first
+   * - Overlap
+     - The readout engine refused a play or an acquisition (``overlap``)
+
+A program error ends the job abnormally with status 7 and its bit in the
+error record. A wait that never ends is stopped by the watchdog. A host
+abort, the watchdog, an AXI error or a bus fault stop the sequencer in the
+cycle of ``halt``, and a command not yet issued then is dropped. The error
+record of a pulse job has words 1 and 2 zero. Its done record counts the
+job's ended acquisitions in the points field (bits 31:16, saturating at
+65,535) and zero candidates.
 
 Reset
 -----
@@ -631,6 +921,21 @@ Requests that meet
      - Only the sweep job ends
    * - Two sides' records for AXI at once
      - Order between rings is free, order within a ring is kept
+   * - ``MEM_DATA`` write to the envelope, weight or program memory while a
+       pulse job is active, or in the cycle one is dispatched
+     - ``pslverr``, nothing is written and ``MEM_ADDR`` is unchanged
+   * - ``MEM_DATA`` write to the design list while a sweep job is active,
+       or in the cycle one is dispatched
+     - ``pslverr``, nothing is written and ``MEM_ADDR`` is unchanged
+   * - Host abort or watchdog after a pulse job's ``END``
+     - The job ends abnormally, unless its normal end (*Pulse-side job end*)
+       falls in the same or an earlier cycle
+   * - Trigger edge before a trigger wait's first cycle
+     - Lost, the wait takes the next edge
+   * - Result in the cycle of a branch
+     - The branch tests the previous mask
+   * - ``TRIGGER`` while ``trigger_out`` is high
+     - The pulse restarts and ends ``W`` cycles after the new instruction
 
 Rules for the parts not built yet
 ---------------------------------
@@ -642,11 +947,6 @@ built. They are written here so that the units already built keep to them.
   been issued and has not ended. The one busy signal governs the muting of
   sweep tones, the restart of sweep steps and the activation of committed
   tone entries. A play with no acquisition is busy for its own length only.
-- Sweep tones sound only while the pulse side is quiet. A sequence job is
-  quiet only in waits and shot gaps that its program marks free, and it
-  stops being quiet a programmable ring-down time before such an interval
-  ends, so no sweep tone reaches a readout resonator during a circuit or
-  leaks into the next integral.
 - The host writes a tone entry into its own staging copy, which a commit
   copies whole into the pending copy. The sweep side writes and commits a
   whole entry in one cycle. A half-written entry therefore never becomes
@@ -662,8 +962,6 @@ built. They are written here so that the units already built keep to them.
 Not built yet
 -------------
 
-The pulse side (readout engine and feedback sequencer), the bin assigner
-with its tracking decisions and tone table commits, and window re-search
-are not built. A track job measures its windows and reports their dips,
-but nothing is retuned. A readout or sequence job ends at once with a
-descriptor error, and the trigger and feedback outputs stay low.
+The readout engine, the bin assigner with its tracking decisions and tone
+table commits, and window re-search are not built. A track job measures its
+windows and reports their dips, but nothing is retuned.

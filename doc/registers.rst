@@ -26,7 +26,9 @@ these cases:
 - a push to a full queue (the queue is unchanged),
 - a write to a ring's ``BASE`` or ``SIZE`` while the ring's side is active,
   or in the cycle in which a job of that side is dispatched,
-- any access to a per-slot register of a slot at or above ``NUM_SLOTS``.
+- any access to a per-slot register of a slot at or above ``NUM_SLOTS``,
+- a write to ``MEM_DATA`` that breaks the load rule of *Pulse-side
+  memories*.
 
 Overview
 --------
@@ -87,6 +89,10 @@ Overview
      - ``BUS_TIMEOUT``
      - RW
      - AXI response timeout
+   * - 0x13C
+     - ``RINGDOWN``
+     - RW
+     - Pulse-side ring-down time, shadowed
    * - 0x200 to 0x25C
      - Rings
      - mixed
@@ -246,7 +252,7 @@ The sweep side's registers are at 0x050 and the pulse side's at 0x060.
        of this side that had one
 
 End status codes are 0 ok, 1 host abort, 2 watchdog, 3 descriptor error,
-4 AXI error and 5 bus fault. ``ABORT`` is updated at every abnormal end and
+4 AXI error, 5 bus fault and 7 program error (pulse side). ``ABORT`` is updated at every abnormal end and
 keeps its contents until the next one. Its valid bit clears only on reset.
 The AXI response field is 0 when the job saw no failed transaction.
 
@@ -336,6 +342,11 @@ cycle, or during the job, affects only later jobs.
      - RW
      - 0
      - [31:0] largest drift that retunes, frequency word
+   * - 0x13C
+     - ``RINGDOWN``
+     - RW
+     - 0x00000100
+     - [15:0] ring-down time ``R``, cycles
 
 The filter resets to the 5-tap Savitzky-Golay first derivative
 (``c1`` = 0.1, ``c2`` = 0.2). A write to ``SG_TAPS`` below 2 stores 2 and one
@@ -343,6 +354,12 @@ above 7 stores 7. The clamp resets to a threshold of one unit, which only
 guards against a zero reference. The detector and assignment thresholds
 reset to zero, so they must be set to the scale of the measurement before a
 search that relies on them.
+
+``RINGDOWN`` sets how long before the end of a free interval, and for how
+long at the start of every pulse job, the pulse side is not quiet (see
+*Interface specification*, section *Quiet time*). Its reset value of 256
+cycles covers the ring-down of a high-Q readout resonator. Note that the
+register sits after ``BUS_TIMEOUT``, which is not shadowed.
 
 Rings and bus
 -------------
@@ -489,4 +506,13 @@ Pulse-side memories
 Each write to ``MEM_DATA`` sends one word to the selected memory in the next
 cycle and then increments ``MEM_ADDR`` (wrapping at 2\ :sup:`16`), so a
 block is loaded by one address write and a series of data writes. The word
-layout of each memory is given with the unit that owns it.
+layout of each memory is given with the unit that owns it. The program
+memory (``MEM_SELECT`` 2) takes two words per instruction, as described in
+*Interface specification*, section *Sequence job*.
+
+The envelope, weight and program memories can be loaded only while no pulse
+job is active, and the design list only while no sweep job is active. A
+``MEM_DATA`` write that breaks this rule, or that completes in the cycle in
+which a job of that side is dispatched, gets ``pslverr``, writes nothing and
+leaves ``MEM_ADDR`` unchanged. A write that completes in the cycle before the
+dispatch decision lands in the memory before the job starts.
