@@ -728,6 +728,11 @@ Records are sequences of 64-bit words. Each starts with a header word.
      - side's
      - 2
      - The job's completion, always the job's last record.
+   * - 0x10 shot
+     - readout
+     - ``K + 2``
+     - One acquisition's states, see *Shot records*. Information is the
+       shot index.
 
 A trace point word holds the I mantissa in bits 63:40, the Q mantissa in
 39:16, the exponent in 15:8 and the flags in 7:0, all signed but the flags.
@@ -896,6 +901,193 @@ access may start in the first cycle after ``rst_n`` rises. A host abort
 (``CMD``) stops a side at a point boundary without reset, and a queue flush
 drops every queued job that has not started.
 
+Readout engine
+--------------
+
+The readout engine plays pulses and integrates readout windows on the
+commands of the feedback sequencer, discriminates every window into one state
+bit per slot and writes shot records to the readout ring. A command is
+issued in one cycle (see *Pulse-side jobs* for the cycle of each
+instruction), and the engine starts it a fixed number of cycles later, so the
+timing below is exact. In this section ``p`` is the issue cycle of a play and
+``a`` that of an acquisition.
+
+Plays
+~~~~~
+
+A play has a slot set ``M``, a first envelope row ``R`` and a length ``L``.
+Row ``n`` of the play (``n`` from 0 to ``L - 1``) is envelope row
+``(R + n) mod 1,024``, and it reaches the DAC port in cycle ``p + 12 + n``.
+For every slot ``s`` of ``M`` it plays at frequency ``F_s`` and amplitude
+
+``A'_s = (A_s * E_s + 2^15) >> 16``
+
+where ``A_s`` and ``F_s`` are the amplitude and frequency of the slot's tone
+entry active in cycle ``p``, ``E_s`` is the slot's unsigned envelope value in
+the row, and the attenuation is 0. ``A'_s`` lies in 0 to 65,534. The DAC
+samples then follow *Tone generation*.
+
+The play is active (``play_active``) from ``p + 1`` to ``p + L + 3``, which
+covers its last row at the tone generator's input. A length of 0 is taken as
+1 and one above 1,024 as 1,024.
+
+Acquisitions
+~~~~~~~~~~~~
+
+An acquisition has a slot set ``M``, a first weight row ``R``, a delay ``d``
+(0 to 65,535), a length ``N`` (taken as for a play) and a record bit. Its
+window is the ``N`` ADC beats on the port in cycles ``w_i = a + 3 + d + i``,
+``i`` from 0 to ``N - 1``. Beat ``i`` is weighted for slot ``s`` by the signed
+weight ``W_{i,s}`` of weight row ``(R + i) mod 1,024``.
+
+Each beat is mixed as in *Measurement of a point*: the lane sum ``Y`` of
+``y_i + j y_q`` over the lanes of the beat, with the unit phasor of the DAC
+beat on the port in the same cycle. It is rounded and weighted, and the
+integral of slot ``s`` is
+
+``r = (Y + 2^(D - 1)) >>> D``, separately for I and Q, with ``D = 10`` in
+the large build and 9 in the small build
+
+``Z_s = sum over the window's beats with adc_valid high of r * W_{i,s}``
+
+``r`` fits 24 bits and ``Z_s`` fits 50 bits, both signed. A beat with
+``adc_valid`` low is left out, and the window is not flagged. A window
+without a single valid beat returns the slot's integrator unchanged, which is
+the last readout or sweep integral of that slot.
+
+The discriminator angle ``theta_s`` and threshold ``T_s`` of every slot are
+taken from the tone entries active in cycle ``a``. The unit cosine ``cos``
+and sine ``sin`` of the angle are the tone generator's, computed from the
+phase ``phi = theta_s * 2^16`` as in *Tone generation*. The integral
+``Z_I + j Z_Q`` is rotated by minus the angle at full precision and scaled
+by 2\ :sup:`-33` with the floor:
+
+``v_re = (Z_I cos + Z_Q sin) >>> 33``
+
+``v_im = (Z_Q cos - Z_I sin) >>> 33``
+
+Both fit signed 32 bits. The state of slot ``s`` is 1 when ``s`` is in ``M``
+and ``v_re > T_s`` as signed numbers, otherwise 0.
+
+With the last beat of the window in ``c = a + 2 + d + N``:
+
+- the state mask is on ``result_mask`` with ``result_valid`` in cycle
+  ``c + 13``, which is the cycle in which the acquisition ends,
+- ``fb_mask`` carries it with ``fb_valid`` high for one cycle in ``c + 14``,
+  and holds it until the next ``fb_valid`` (zero after reset). The feedback
+  latency is therefore 14 cycles, against the specification's limit of 24.
+
+The acquisition is active (``acq_active``) from ``a + 1`` to ``c + 13``.
+
+Ownership and busy
+~~~~~~~~~~~~~~~~~~
+
+A slot is busy in a cycle when a play on it is issued and accepted in that
+cycle or is active, or an acquisition on it is issued and accepted in that
+cycle or is active. So a play busies its slots from ``p`` to ``p + L + 3``
+and an acquisition from ``a`` to ``c + 13``. ``pulse_state.busy`` carries
+this mask.
+
+The pulse side owns a slot at the tone generator's input in every cycle
+after a cycle in which the slot is busy, and so owns the slot's DAC beats in
+cycles ``t`` with the slot busy in ``t - 9``. An owned slot plays the
+frequency of the tone entry taken when the busy time began (the entry cannot
+change while the slot is busy) and zero amplitude outside the rows of a
+play. Note that the first beats of a window that starts before ``a + 9``,
+without a play on the slot, are mixed with the phase of the slot's previous
+owner.
+
+Refused commands
+~~~~~~~~~~~~~~~~
+
+A play issued while a play is active, or an acquisition issued while an
+acquisition is active, is refused. It has no effect at all, and ``overlap``
+is high for one cycle in the cycle after the issue. A play and an
+acquisition issued in the same cycle both start.
+
+Shot records
+~~~~~~~~~~~~
+
+Every accepted acquisition with its record bit set produces a shot record
+when it ends. The record enters a queue of two records in the engine in cycle
+``c + 13``. When the queue is full, the record is dropped there and counted
+in the auxiliary field of the next shot record that enters the queue. The
+readout ring drops shot records that do not fit and counts them in
+``SHOT_DROPS`` (*Records and rings*). A full readout ring or a slow bus
+never delays a play, an acquisition or a result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - header
+     - Type 0x10, length ``2 + K``, job tag, auxiliary = shot records
+       dropped in the engine since the previous record entered its queue
+       (saturating at 255), information = shot index
+   * - 1
+     - 15:0
+     - State mask
+   * - 1
+     - 31:16
+     - Slot set ``M`` of the acquisition
+   * - 1
+     - 63:32
+     - Zero
+   * - 2 to ``K + 1``
+     - 31:0, 63:32
+     - ``v_re`` and ``v_im`` of each slot of ``M`` in ascending slot order
+
+``K`` is the number of slots in ``M`` when the job's descriptor has word 7
+bit 8 set, and 0 otherwise. The shot index counts the acquisitions accepted
+in the pulse job before this one, from 0 at the job's start, modulo
+2\ :sup:`16`, whether they write records or not. ``records_idle`` is low
+from the cycle after the issue of an acquisition with its record bit until
+the last word of its record has left the engine for the readout ring, or the
+record was dropped.
+
+Job end, halt and reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An abnormal end of a pulse job (``halt``) stops the engine in the cycle of
+the halt. The active play and acquisition end without a result, busy falls in
+the next cycle, and the shot records held in the engine are dropped. A reset
+does the same and also clears ``fb_mask``. The envelope and weight memories
+keep their contents over reset. Their contents after power-up are unknown.
+
+Latencies
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - From
+     - To
+     - Cycles
+   * - Play issue ``p``
+     - Row 0 on the DAC port
+     - 12
+   * - Acquisition issue ``a``, delay ``d``
+     - First window beat on the ADC port
+     - ``3 + d``
+   * - Last window beat on the ADC port
+     - ``result_valid``
+     - 13
+   * - Last window beat on the ADC port
+     - ``fb_valid``
+     - 14
+   * - Busy in cycle ``t``
+     - Pulse ownership of the DAC beat
+     - 9
+
+So a play and an acquisition issued in the same cycle integrate exactly the
+returning pulse when ``d`` is 9 plus the loop delay from the DAC port to the
+ADC port, in cycles.
+
 Requests that meet
 ------------------
 
@@ -915,6 +1107,13 @@ Requests that meet
      - The host's entry wins
    * - Tone commit while the slot is busy with a pulse
      - The entry becomes active when the slot stops being busy
+   * - Play issued while a play is active, or acquisition while an
+       acquisition is active
+     - Refused, ``overlap`` for one cycle (*Refused commands*)
+   * - Play and acquisition issued in one cycle
+     - Both start
+   * - Shot record while the engine's record queue is full
+     - Dropped, counted in the next shot record (*Shot records*)
    * - Host abort and normal end in one cycle
      - The normal end wins and the abort is ignored
    * - AXI error on the sweep side while a pulse job runs
@@ -943,10 +1142,6 @@ Rules for the parts not built yet
 These rules bind the pulse side, tracking and re-search when they are
 built. They are written here so that the units already built keep to them.
 
-- A slot is busy while a play on it is active, or an acquisition on it has
-  been issued and has not ended. The one busy signal governs the muting of
-  sweep tones, the restart of sweep steps and the activation of committed
-  tone entries. A play with no acquisition is busy for its own length only.
 - The host writes a tone entry into its own staging copy, which a commit
   copies whole into the pending copy. The sweep side writes and commits a
   whole entry in one cycle. A half-written entry therefore never becomes

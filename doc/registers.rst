@@ -510,6 +510,15 @@ layout of each memory is given with the unit that owns it. The program
 memory (``MEM_SELECT`` 2) takes two words per instruction, as described in
 *Interface specification*, section *Sequence job*.
 
+The envelope (``MEM_SELECT`` 0) and weight (``MEM_SELECT`` 1) memories hold
+1,024 rows of one 16-bit value per slot. Word address ``w`` holds the values
+of slots ``2m`` (bits 15:0) and ``2m + 1`` (bits 31:16) of row ``w / H``,
+with ``H = NUM_SLOTS / 2`` and ``m = w mod H``. Addresses of ``1,024 H`` and
+above are ignored. Envelope values are unsigned and weights are signed. A
+word is written whole and takes effect before any later APB access
+completes. The memories keep their contents over reset, and their contents
+after power-up are unknown.
+
 The envelope, weight and program memories can be loaded only while no pulse
 job is active, and the design list only while no sweep job is active. A
 ``MEM_DATA`` write that breaks this rule, or that completes in the cycle in
