@@ -442,9 +442,9 @@ cycle is ``s + R + 1``. A command of the instruction in cycle ``e`` is issued
 in cycle ``e + 1``.
 
 A play or acquisition is outstanding from its issue cycle through the cycle
-in which it ends: an acquisition through its result (``result_valid``, in
-the cycle of ``fb_valid`` on the port), a play through the cycle in which
-the engine reports its last row played. Every
+in which it ends: an acquisition through its result (``result_valid``, one
+cycle before ``fb_valid`` on the port), a play through its last cycle of
+``play_active`` (see *Readout engine*). Every
 command's slot set is the instruction's or descriptor's slot field ANDed
 with the descriptor's slot mask, with slots at or above ``NUM_SLOTS``
 removed.
