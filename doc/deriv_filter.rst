@@ -150,8 +150,14 @@ order.
 The pass points go through the same pacer, so a row takes at least 32
 cycles. The centres of the pass cover the last ``h`` points of sub-band
 ``k`` and the first ``L-h`` points of sub-band ``k+1``, all tagged
-``stitch``. Track windows, re-search windows and
-single-tone sweeps are never stitched.
+``stitch``. Track windows and single-tone sweeps are never stitched.
+
+Re-search windows are measured after the sweep, in the same job, with the
+input ``windows_on`` high from the first window point until the job ends.
+While it is high the filter treats the job as unstitched. No stitch pass
+starts, although every window ends with ``sweep_last``, and each window's
+``last`` and ``sweep_last`` pass through unchanged, also in a comb search.
+The first window point must come after the sweep's stitch pass has ended.
 
 Verification
 ------------

@@ -150,6 +150,22 @@ near 1024. Its frequency word is always exact.
 A dip centred within a few points of the 32-point split can be found one
 step apart by the two passes, which then give two candidates or none.
 
+Re-search windows
+-----------------
+
+After a job's own sweep the sweep sequencer may measure re-search windows in
+the same job. The input ``windows_on`` is high from the first window point
+until the job ends. While it is high no candidate is dropped by the rules
+above, whatever the descriptor, because a window is a single-tone sweep on
+the grid of the sweep that recorded it and has no neighbour to hand its dips
+to. A window's candidates carry no ``stitched`` flag.
+
+``windows_on`` must not rise before ``chain_done`` of the job's own sweep,
+so no point of the sweep or of its stitch pass is still in the detector when
+the rule changes. The derivative filter's checker asserts that it never
+rises during a stitch pass. Every window ends with ``sweep_last`` and so
+gives its own ``chain_done``.
+
 Candidate limit
 ---------------
 
@@ -340,6 +356,10 @@ Directed cases, each checked bit for bit as above:
   the last 32 points of the top sub-band were found as edge candidates,
 - the same layout in a track job with the comb bit set, which is neither
   stitched nor suppressed.
+- the same layout in a comb search followed by two re-search windows with
+  ``windows_on`` high, each with a dip in its first 32 steps on a slot above
+  the lowest position. The windows start no stitch pass and both dips are
+  reported.
 
 Random record back-pressure runs in every case. Both builds (16 and 8 slots)
 run the whole set under both simulators. Line coverage of the two builds

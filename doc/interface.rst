@@ -422,6 +422,9 @@ Each slot's magnitudes ``m[n]`` pass a Savitzky-Golay first derivative with
 ``h`` (``SG_TAPS``, 2 to 7) coefficients ``c_k`` in Q1.15:
 ``d[n] = sat32((sum_{k=1..h} c_k (m[n+k] - m[n-k])) >>> 15)`` for
 ``h <= n <= P - 1 - h``. The dip rules are in *Dip detector*.
+Points measured while ``windows_on`` is high (re-search windows after the
+job's own sweep) are never stitched and none of their candidates is
+suppressed, even in a comb search.
 
 Records and rings
 -----------------

@@ -298,11 +298,12 @@ module lr_vna_top
   lr_deriv_filter #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_deriv_filter (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .job  (sweep_job),
-      .in   (filter_points),
-      .out  (deriv_points)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .windows_on(1'b0),           // window re-search joins at merge
+      .job       (sweep_job),
+      .in        (filter_points),
+      .out       (deriv_points)
   );
 
   lr_dip_detect #(
@@ -310,6 +311,7 @@ module lr_vna_top
   ) u_dip_detect (
       .clk       (clk),
       .rst_n     (rst_n),
+      .windows_on(1'b0),             // window re-search joins at merge
       .job       (sweep_job),
       .in        (deriv_points),
       .cands     (cands),

@@ -14,7 +14,9 @@ module lr_deriv_filter_checker
     input logic [             COUNT_W-1:0] reserved,
     input logic [             COUNT_W-1:0] queued,
     input logic                            queue_room,
-    input logic                            push
+    input logic                            push,
+    input logic                            windows_on,
+    input logic                            stitch_active
 );
 
   // Checks start after the first reset, because a clock edge may come before
@@ -53,20 +55,31 @@ module lr_deriv_filter_checker
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) push |-> queue_room)
   else $error("derivative output queue overflow");
 
+  // RE-SEARCH WINDOWS
+  // Window points must wait for the end of the sweep's stitch pass, or the
+  // pass would lose its suppression rule halfway.
+  windows_after_pass :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) $rose(
+      windows_on
+  ) |-> !stitch_active)
+  else $error("re-search windows began during a stitch pass");
+
 endmodule
 
 bind lr_deriv_filter lr_deriv_filter_checker #(
     .OUT_DEPTH(OUT_DEPTH),
     .COUNT_W  (OUT_COUNT_W)
 ) u_lr_deriv_filter_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .halt      (job.halt),
-    .out_valid (out.valid),
-    .out_ready (out.ready),
-    .out_data  (out.data),
-    .reserved  (reserved),
-    .queued    (u_out_queue.count),
-    .queue_room(u_out_queue.in_ready),
-    .push      (out_push)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .halt         (job.halt),
+    .out_valid    (out.valid),
+    .out_ready    (out.ready),
+    .out_data     (out.data),
+    .reserved     (reserved),
+    .queued       (u_out_queue.count),
+    .queue_room   (u_out_queue.in_ready),
+    .push         (out_push),
+    .windows_on   (windows_on),
+    .stitch_active(stitch_active)
 );

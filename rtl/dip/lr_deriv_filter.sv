@@ -7,6 +7,7 @@ module lr_deriv_filter
 ) (
     input logic               clk,
     input logic               rst_n,
+    input logic               windows_on,  // re-search windows until the job ends
           lr_job_if.unit      job,
           lr_stream_if.sink   in,
           lr_stream_if.source out
@@ -73,7 +74,8 @@ module lr_deriv_filter
   // A comb search of two or more sub-bands continues each sub-band's filter
   // through the head window of the next one, so the live end of every
   // sub-band but the top one, and the live end of the sweep, move to the end
-  // of the stitch pass.
+  // of the stitch pass. Re-search windows after the sweep are never stitched,
+  // although each window ends with sweep_last.
   logic [SLOT_W:0] mask_count;
   logic [SLOT_W:0] positions;
   logic stitch_enable;
@@ -94,7 +96,8 @@ module lr_deriv_filter
     end
   end
 
-  assign stitch_enable = (job.desc.kind == JOB_SEARCH) && job.desc.comb && (positions >= 2);
+  assign stitch_enable = (job.desc.kind == JOB_SEARCH) && job.desc.comb && (positions >= 2) &&
+      !windows_on;
   assign top_pos = SLOT_W'(positions - 1'b1);
 
   norm_point_t live_data;

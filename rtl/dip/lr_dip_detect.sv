@@ -7,6 +7,7 @@ module lr_dip_detect
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
+    input  logic                    windows_on,  // re-search windows until the job ends
            lr_job_if.unit           job,
            lr_stream_if.sink        in,
            lr_stream_if.source      cands,
@@ -519,7 +520,8 @@ module lr_dip_detect
     end
   end
 
-  assign stitch_enable   = (job.desc.kind == JOB_SEARCH) && job.desc.comb && (positions >= 2);
+  assign stitch_enable   = (job.desc.kind == JOB_SEARCH) && job.desc.comb && (positions >= 2) &&
+      !windows_on;
   assign sub_band_points = job.desc.points[STEP_W-1:0];
 
   // The step of a stitch point counts on from the end of its own sub-band

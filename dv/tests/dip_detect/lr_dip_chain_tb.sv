@@ -9,6 +9,7 @@ module lr_dip_chain_tb
     input  logic                                         job_start,
     input  logic                                         job_active,
     input  logic                                         job_halt,
+    input  logic                                         windows_on,
     input  logic         [       FREQ_W-1:0]             desc_step,
     input  logic         [        TAG_W-1:0]             desc_tag,
     input  job_type_e                                    desc_kind,
@@ -80,11 +81,12 @@ module lr_dip_chain_tb
   lr_deriv_filter #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_filter (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .job  (job),
-      .in   (points),
-      .out  (derivs)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .windows_on(windows_on),
+      .job       (job),
+      .in        (points),
+      .out       (derivs)
   );
 
   lr_dip_detect #(
@@ -92,6 +94,7 @@ module lr_dip_chain_tb
   ) u_detect (
       .clk       (clk),
       .rst_n     (rst_n),
+      .windows_on(windows_on),
       .job       (job),
       .in        (derivs),
       .cands     (cands),

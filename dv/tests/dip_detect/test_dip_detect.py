@@ -121,7 +121,14 @@ def signed32(value):
 
 class Settings:
     def __init__(
-        self, half_taps=HALF_TAPS, hysteresis=HYSTERESIS, prominence=PROMINENCE, tag=0x5A, comb=None, kind=JOB_SEARCH
+        self,
+        half_taps=HALF_TAPS,
+        hysteresis=HYSTERESIS,
+        prominence=PROMINENCE,
+        tag=0x5A,
+        comb=None,
+        kind=JOB_SEARCH,
+        windows_from=None,
     ):
         self.half_taps = half_taps
         self.coef = sg_coefficients_q15(half_taps)
@@ -130,15 +137,26 @@ class Settings:
         self.tag = tag
         self.comb = comb  # (slot mask, points per sub-band) with the comb bit set, else None
         self.kind = kind
+        self.windows_from = windows_from  # index of the first re-search window point, else None
 
     def positions(self):
         return bin(self.comb[0]).count("1") if self.comb else 0
 
+    def split(self, points):
+        """The sweep's own points and the re-search window points after it."""
+        if self.windows_from is None:
+            return points, []
+        return points[: self.windows_from], points[self.windows_from :]
+
     def filter_input(self, points):
-        """What the filter takes: the live points, plus the stitch pass in a comb."""
+        """What the filter takes: the live points, plus the stitch pass in a comb, then any windows."""
+        own, windows = self.split(points)
         if self.stitched():
-            return stitched_input(points, self.positions(), self.comb[1], STEP_WORD)
-        return points
+            own = stitched_input(own, self.positions(), self.comb[1], STEP_WORD)
+        return own + windows
+
+    def sweep_ends(self, points):
+        return sum(1 for point in self.split(points)[1] if point.sweep_last) + 1
 
     def stitched(self):
         return self.comb is not None and self.kind == JOB_SEARCH and self.positions() >= 2
@@ -146,25 +164,32 @@ class Settings:
     def stitch_points(self):
         return self.comb[1] if self.stitched() else None
 
-    def integer_model(self, points):
-        stream = derivative_stream(self.filter_input(points), self.half_taps, self.coef, STEP_WORD, integer=True)
+    def _model(self, points, integer):
+        # Every slot has ended before the first window, so the window points
+        # start the filter afresh, and nothing is stitched or suppressed.
+        own, windows = self.split(points)
+        if self.stitched():
+            own = stitched_input(own, self.positions(), self.comb[1], STEP_WORD)
+        stream = derivative_stream(own, self.half_taps, self.coef, STEP_WORD, integer=integer)
+        window_stream = derivative_stream(windows, self.half_taps, self.coef, STEP_WORD, integer=integer)
+        convert = int if integer else float
         detector = DipDetector(
-            self.hysteresis, self.prominence, STEP_WORD, integer=True, stitch_points=self.stitch_points()
-        )
-        detector.run(stream)
-        return stream, detector
-
-    def float_model(self, points):
-        stream = derivative_stream(self.filter_input(points), self.half_taps, self.coef, STEP_WORD, integer=False)
-        detector = DipDetector(
-            float(self.hysteresis),
-            float(self.prominence),
+            convert(self.hysteresis),
+            convert(self.prominence),
             STEP_WORD,
-            integer=False,
+            integer=integer,
             stitch_points=self.stitch_points(),
         )
         detector.run(stream)
-        return detector
+        detector.stitch_points = None
+        detector.run(window_stream)
+        return stream + window_stream, detector
+
+    def integer_model(self, points):
+        return self._model(points, True)
+
+    def float_model(self, points):
+        return self._model(points, False)[1]
 
 
 class JobResult:
@@ -192,6 +217,7 @@ class Bench:
         dut.job_start.value = 0
         dut.job_active.value = 0
         dut.job_halt.value = 0
+        dut.windows_on.value = 0
         dut.in_valid.value = 0
         dut.in_data.value = 0
         dut.rec_ready.value = 0
@@ -262,6 +288,9 @@ class Bench:
 
         index = 0
         presenting = False
+        windows_from = settings.windows_from
+        ends = settings.sweep_ends(points)
+        dut.windows_on.value = 0
         limit = len(points) * 40 + 4000
         after_done = None
         halted_at = None
@@ -279,7 +308,17 @@ class Bench:
                 dut.job_halt.value = 1
             elif halted_at is not None:
                 dut.job_halt.value = 0
-            if halted_at is None and not presenting and index < len(words) and self.rng.random() >= gap_chance:
+            # Windows follow the end of the sweep, with windows_on high until the job ends
+            held = windows_from is not None and index >= windows_from and result.done_count == 0
+            if windows_from is not None and index >= windows_from and result.done_count > 0:
+                dut.windows_on.value = 1
+            if (
+                halted_at is None
+                and not presenting
+                and not held
+                and index < len(words)
+                and self.rng.random() >= gap_chance
+            ):
                 presenting = True
                 dut.in_data.value = words[index]
             dut.in_valid.value = int(presenting and halted_at is None)
@@ -307,7 +346,7 @@ class Bench:
                 result.overflow += 1
             if dut.chain_done.value:
                 result.done_count += 1
-                if after_done is None:
+                if after_done is None and result.done_count == ends:
                     after_done = cycle
                     assert index == len(words), "chain_done before every point was taken"
             await RisingEdge(dut.clk)
@@ -317,6 +356,7 @@ class Bench:
                 break
         dut.in_valid.value = 0
         dut.job_active.value = 0
+        dut.windows_on.value = 0
         await RisingEdge(dut.clk)
         result.cycles = cycle
         return result
@@ -365,7 +405,8 @@ def check_exact(dut, points, settings, result):
         beats += [(word, int(position == 3)) for position, word in enumerate(record)]
     assert result.beats == beats, "DIP records differ from the model's candidates"
     assert result.overflow == detector.overflow, f"{result.overflow} overflow events, model {detector.overflow}"
-    assert result.done_count == 1, f"chain_done pulsed {result.done_count} times"
+    ends = settings.sweep_ends(points)
+    assert result.done_count == ends, f"chain_done pulsed {result.done_count} times, {ends} sweep ends"
     return stream, detector
 
 
@@ -724,6 +765,52 @@ async def track_windows_not_stitched(dut):
     early = [c for c in result.cands if slots.index(c["slot"]) > 0 and c["step"] < 32]
     dut._log.info("%d candidates, %d of them in the first 32 points of a window above the lowest", len(result.cands), len(early))
     assert early, "no dip early in a window was reported"
+
+
+WINDOW_POINTS = 64
+
+
+def window_points(rng, slots, position, centre):
+    """A re-search window of one slot with a dip early in it, ending with sweep_last as a window does."""
+    notch = random_notch(rng, centre)
+    sweep = make_sweep(rng, slots[position], WINDOW_POINTS, [notch], 0.01, gain=0.8)
+    points = interleave([sweep], WINDOW_POINTS, START_WORD + 0x0100_0000 * position, STEP_WORD, [position])
+    return points, notch.minimum(WINDOW_POINTS)[0]
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def windows_after_comb(dut):
+    """Re-search windows after a comb's own sweep: no second stitch pass, nothing suppressed."""
+    bench = Bench(dut, seeded(dut, "windows_after_comb"))
+    rng = np.random.default_rng(seeded(dut, "windows_after_comb"))
+    await bench.reset()
+    mask, slots = comb_mask(bench.num_slots)
+    points_per_slot = int(rng.integers(96, 161))
+    slices, truth = comb_layout(rng, slots, points_per_slot)
+    points = interleave(slices, points_per_slot, START_WORD, STEP_WORD)
+    windows_from = len(points)
+
+    # Each window's dip lies in its first 32 steps, where a comb's own pass
+    # would drop it, on a slot above the lowest comb position.
+    window_truth = []
+    for position in (1, len(slots) - 1):
+        window, centre = window_points(rng, slots, position, float(rng.uniform(12, 24)))
+        points += window
+        window_truth.append((slots[position], centre))
+    settings = Settings(comb=(mask, points_per_slot), windows_from=windows_from)
+    result = await bench.run_job(points, settings)
+    check_exact(dut, points, settings, result)
+
+    window_derivs = len(window_truth) * (WINDOW_POINTS - 2 * settings.half_taps)
+    assert any(d["stitch"] for d in result.derivs[:-window_derivs]), "no stitch pass after the sweep"
+    assert not any(d["stitch"] for d in result.derivs[-window_derivs:]), "a stitch pass after a window"
+    assert sum(d["sweep_last"] for d in result.derivs) == 1 + len(window_truth)
+    window_cands = result.cands[-len(window_truth) :]
+    for (slot, centre), cand in zip(window_truth, window_cands):
+        place = cand["step"] + cand["frac"] / 65536
+        assert cand["slot"] == slot and abs(place - centre) <= MATCH_STEPS, f"window dip at {centre:.1f} on slot {slot}"
+        assert not cand["flags"] & CAND_STITCHED
+    dut._log.info("%d window dips in the first 32 steps reported, no stitch pass after the sweep", len(window_truth))
 
 
 def end_notch_sweep(rng, slot, settings, points_per_slot=128):
