@@ -20,6 +20,7 @@ from dip_model import (
     FLAG_RETRIED,
     FLAG_UNLOCK,
     MAX_CANDIDATES,
+    SUPPRESS_POINTS,
     DipDetector,
     Point,
     derivative_stream,
@@ -745,6 +746,61 @@ async def comb_boundaries(dut):
     dut._log.info("%d boundary dips found once each, %d of them by a stitch pass", boundary_dips, found_stitched)
     dut._log.info("dips at the start of the lowest and the end of the top sub-band found as edge candidates")
     assert found_stitched > 0
+
+
+SPLIT_OFFSETS = range(-4, 5)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def comb_split_offsets(dut):
+    """A dip at every offset from -4 to +4 steps around the 32-point split of every inner boundary, reported once."""
+    bench = Bench(dut, seeded(dut, "comb_split_offsets"))
+    rng = np.random.default_rng(seeded(dut, "comb_split_offsets"))
+    await bench.reset()
+    mask, slots = comb_mask(bench.num_slots)
+    positions = len(slots)
+    stitched = 0
+    checked = 0
+    for offset in SPLIT_OFFSETS:
+        points_per_slot = int(rng.integers(96, 161))
+        band = positions * points_per_slot
+        settings = Settings(comb=(mask, points_per_slot))
+        centres = [
+            boundary * points_per_slot + SUPPRESS_POINTS + offset + float(rng.uniform(-0.5, 0.5))
+            for boundary in range(1, positions)
+        ]
+        notches = [random_notch(rng, centre) for centre in centres]
+        whole = make_sweep(rng, 0, band, notches, float(rng.uniform(*NOISE_RANGE)), gain=0.8)
+        slices = [
+            BandSlice(
+                slot,
+                whole.mags[position * points_per_slot : (position + 1) * points_per_slot],
+                whole.flags[position * points_per_slot : (position + 1) * points_per_slot],
+            )
+            for position, slot in enumerate(slots)
+        ]
+        points = interleave(slices, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings)
+        check_exact(dut, points, settings, result)
+
+        located = locate(result, slots, points_per_slot)
+        model = [
+            slots.index(cand.slot) * points_per_slot + cand.position(False)
+            for cand in settings.float_model(points).candidates
+        ]
+        for notch in notches:
+            centre = notch.minimum(band)[0]
+            near = [(place, cand) for place, cand in located if abs(place - centre) <= MATCH_STEPS]
+            assert len(near) == 1, f"offset {offset}: dip at {centre:.2f} gave {len(near)} candidates"
+            near_model = [place for place in model if abs(place - centre) <= MATCH_STEPS]
+            assert len(near_model) == 1, f"offset {offset}: the float model gives {len(near_model)} candidates"
+            error = abs(near[0][0] - near_model[0])
+            assert error <= FREQ_TOLERANCE_STEPS, f"offset {offset}: dip at {centre:.2f} is {error:.3f} steps off the model"
+            stitched += bool(near[0][1]["flags"] & CAND_STITCHED)
+            checked += 1
+        unmatched = [place for place, _ in located if all(abs(place - n.minimum(band)[0]) > MATCH_STEPS for n in notches)]
+        assert not unmatched, f"offset {offset}: false candidates at {unmatched}"
+    dut._log.info("%d dips around the split reported once each, %d by a stitch pass", checked, stitched)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
