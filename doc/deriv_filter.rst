@@ -29,8 +29,11 @@ The point for centre ``n`` is emitted when ``m[n+h]`` arrives. It carries:
 
    * - Field
      - Value
-   * - ``mag``, ``flags``
-     - magnitude and point flags of the centre point
+   * - ``mag``
+     - magnitude of the centre point, except for the first centre of a
+       slot's data (``n = h``), which carries ``min(m[0..h])``
+   * - ``flags``
+     - point flags of the centre point
    * - ``deriv``
      - ``d[n]``
    * - ``step``
@@ -85,9 +88,12 @@ Structure
   apart, so the per-slot tap update never meets an older point of the same
   slot in the pipeline.
 - Each slot has 14 taps of magnitude and flags in flops, plus a count of the
-  points seen, saturating at ``2h``. Both are read in parallel when a point
-  is accepted. The count is cleared at ``job.start`` and after the slot's
-  last point.
+  points seen, saturating at ``2h+1`` so that the first centre is known.
+  Both are read in parallel when a point is accepted. The count is cleared
+  at ``job.start`` and after the slot's last point.
+- The minimum of ``m[0]`` to ``m[h]`` for the first centre is a four-level
+  tree over the taps, one level per stage from stage 2 to stage 5, and
+  replaces the centre magnitude in stage 6.
 - The pipeline has eight register stages: tap capture, tap selection,
   differences, two product stages and a three-level adder tree with one
   adder per stage. The shift and saturation feed an 8-entry output queue.

@@ -109,6 +109,43 @@ word is that of point ``c-1``, computed as ``freq[c] - desc.step``, and its
 step index is ``step[c] - 1``. The dip frequency is
 ``freq + frac * desc.step / 65536``.
 
+Start window
+------------
+
+The filter gives no derivative for the first ``h`` points of a slot's data,
+so a dip there cannot arm the slot. To keep such a dip from going unseen,
+the first derivative point of a slot's data (point ``s``, step ``h`` in the
+slot's own numbering) opens a start window, unless it is also the slot's
+last point. Its magnitude is ``min(m[0..h])`` instead of ``m[h]`` (see
+*Derivative filter*), so the window's minimum covers the points before the
+first centre.
+
+A start window follows the rules of a crossing window, with these values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Quantity
+     - Start window
+   * - ``min``
+     - magnitude of point ``s``
+   * - ``left_max``
+     - ``right_max`` at the decision, so ``depth = prominence = right_max - min``
+   * - ``frac``, ``width``
+     - 0
+   * - frequency word, step
+     - those of point ``s-1``, as for a crossing at ``s``
+
+It is decided like any other window (32nd point, a crossing, or ``last``)
+and accepted by the same prominence test. The candidate is always an edge
+candidate. Its ``unreliable`` flag comes from the window points only, because
+the flags of points 0 to ``h-1`` do not reach the detector. The start window
+does not arm or disarm the slot. In a stitched comb, the start window of
+every sub-band above the lowest lies in its first 32 steps, so it is dropped
+like any other window there, and the stitch pass of the sub-band below sees
+that part of the data whole.
+
 Flags
 -----
 
@@ -267,8 +304,9 @@ and the candidate count are cleared by ``job.start``. A halted job never gets
 What the rules do not cover
 ---------------------------
 
-- A dip in the first ``h`` points of a slot is not seen, because the filter
-  gives no derivative there, so the slot cannot arm before it.
+- A dip in the first ``h`` points of a slot is reported by the start window
+  only, at step ``h-1`` with no fraction or width, and only when the
+  magnitude rises from it by the prominence within 32 points.
 - A dip whose minimum lies beyond the slot's last point never crosses zero
   and gives no candidate.
 - Two resonances less than one step apart give one crossing and one

@@ -425,6 +425,10 @@ Each slot's magnitudes ``m[n]`` pass a Savitzky-Golay first derivative with
 Points measured while ``windows_on`` is high (re-search windows after the
 job's own sweep) are never stitched and none of their candidates is
 suppressed, even in a comb search.
+The first ``h`` points of a slot's data have no derivative. A dip there is
+reported by a start candidate, an edge candidate at step ``h-1`` with
+fraction and width 0 whose depth and prominence are both taken against the
+highest magnitude of the window that follows it (see *Dip detector*).
 
 Records and rings
 -----------------

@@ -38,6 +38,7 @@ module lr_deriv_filter
     logic              sweep_last;
     logic              stitch;
     logic              zero;        // end marker of a slot too short for one centre
+    logic              first;       // first centre of the slot's data
   } meta_t;
 
   logic flush;
@@ -191,7 +192,7 @@ module lr_deriv_filter
 
   // SLOT HISTORY
   tap_t [NUM_SLOTS-1:0][HIST_DEPTH-1:0] history;
-  logic [NUM_SLOTS-1:0][3:0] seen;  // points so far, saturating at 2h
+  logic [NUM_SLOTS-1:0][3:0] seen;  // points so far, saturating at 2h+1
   logic [3:0] window_points;
 
   assign window_points = half_taps << 1;
@@ -203,7 +204,7 @@ module lr_deriv_filter
     end else if (accept) begin
       if (entry.last) begin
         seen[in_slot] <= '0;
-      end else if (seen[in_slot] < window_points) begin
+      end else if (seen[in_slot] <= window_points) begin
         seen[in_slot] <= seen[in_slot] + 1'b1;
       end
     end
@@ -220,6 +221,7 @@ module lr_deriv_filter
   tap_t       [HIST_DEPTH-1:0] s1_taps;
   filter_in_t                  s1_point;
   logic                        s1_zero;
+  logic                        s1_first;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -233,6 +235,7 @@ module lr_deriv_filter
     s1_taps  <= history[in_slot];
     s1_point <= entry;
     s1_zero  <= seen[in_slot] < window_points;
+    s1_first <= seen[in_slot] == window_points;
   end
 
   // STAGE 2 TAP SELECT
@@ -309,6 +312,61 @@ module lr_deriv_filter
     s2_meta.sweep_last <= s1_point.sweep_last;
     s2_meta.stitch     <= s1_point.stitch;
     s2_meta.zero       <= s1_zero;
+    s2_meta.first      <= s1_first;
+  end
+
+  // HEAD MINIMUM
+  // The first centre of a slot also reports the smallest magnitude of points
+  // 0 to h, which no centre covers, so the detector can see a dip there. The
+  // taps outside that range read as all ones, and the minimum takes one tree
+  // level per stage up to stage 5.
+  localparam int unsigned HEAD_TAPS = 16;
+  localparam logic [MAG_W-1:0] NO_MAG = '1;
+
+  logic [HIST_DEPTH:0] head_select;  // window rows h to 2h
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_select <= '0;
+    end else begin
+      for (int unsigned row = 0; row <= HIST_DEPTH; row++) begin
+        head_select[row] <= (4'(row) >= half_taps) && (4'(row) <= window_points);
+      end
+    end
+  end
+
+  function automatic logic [MAG_W-1:0] smaller(logic [MAG_W-1:0] first, logic [MAG_W-1:0] second);
+    return (second < first) ? second : first;
+  endfunction
+
+  logic [HEAD_TAPS-1:0][MAG_W-1:0] head_row;
+  logic [HEAD_TAPS/2-1:0][MAG_W-1:0] head_min8;
+  logic [HEAD_TAPS/2-1:0][MAG_W-1:0] s2_head_min8;
+  logic [HEAD_TAPS/4-1:0][MAG_W-1:0] s3_head_min4;
+  logic [HEAD_TAPS/8-1:0][MAG_W-1:0] s4_head_min2;
+  logic [MAG_W-1:0] s5_head_min;
+
+  always_comb begin
+    head_row = {HEAD_TAPS{NO_MAG}};
+    for (int row = 0; row <= HIST_DEPTH; row++) begin
+      if (head_select[row]) begin
+        head_row[row] = window_row[row];
+      end
+    end
+    for (int pair = 0; pair < HEAD_TAPS / 2; pair++) begin
+      head_min8[pair] = smaller(head_row[2*pair], head_row[2*pair+1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_head_min8 <= head_min8;
+    for (int index = 0; index < HEAD_TAPS / 4; index++) begin
+      s3_head_min4[index] <= smaller(s2_head_min8[2*index], s2_head_min8[2*index+1]);
+    end
+    for (int index = 0; index < HEAD_TAPS / 8; index++) begin
+      s4_head_min2[index] <= smaller(s3_head_min4[2*index], s3_head_min4[2*index+1]);
+    end
+    s5_head_min <= smaller(s4_head_min2[0], s4_head_min2[1]);
   end
 
   // STAGE 3 DIFFERENCES
@@ -400,7 +458,10 @@ module lr_deriv_filter
   logic signed [SUM_W-1:0] s8_sum;
   meta_t                   s6_meta;
   meta_t                   s7_meta;
+  // The first-centre mark is used up in stage 6
+  /* verilator lint_off UNUSEDSIGNAL */
   meta_t                   s8_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -425,6 +486,9 @@ module lr_deriv_filter
     s6_meta   <= s5_meta;
     s7_meta   <= s6_meta;
     s8_meta   <= s7_meta;
+    if (s5_meta.first) begin
+      s6_meta.mag <= s5_head_min;
+    end
   end
 
   // STAGE 9 SCALE AND SATURATE

@@ -57,6 +57,7 @@ module lr_dip_detect
     logic [COUNT_W-1:0]        lag;          // window points from the crossing on
     logic                      unreliable;
     logic                      short_left;
+    logic                      start;        // window opened at the first point of the data
   } slot_state_t;
 
 
@@ -206,6 +207,7 @@ module lr_dip_detect
   logic         [COUNT_W-1:0]            c_count;
   logic                                  c_bad;
   logic                                  c_cross;
+  logic                                  c_start;
   logic                                  c_armed;
   logic                                  c_decide_old;
   logic         [  MAG_W-1:0]            c_min;
@@ -227,6 +229,7 @@ module lr_dip_detect
       c_count <= b_count;
       c_bad <= b_bad;
       c_cross <= b_cross;
+      c_start <= (b_count == '0) && !b_point.last;
       c_armed <= !b_cross && (b_state.armed || b_below_arm);
       c_decide_old  <= b_state.open && ((b_lag == COUNT_W'(DECISION_LAG)) || b_cross || b_point.last);
       c_min <= (b_count != '0 && b_prev_mag < b_mag) ? b_prev_mag : b_mag;
@@ -267,6 +270,7 @@ module lr_dip_detect
   logic         [COUNT_W-1:0]            d_count;
   logic                                  d_bad;
   logic                                  d_cross;
+  logic                                  d_start;
   logic                                  d_armed;
   logic                                  d_decide_old;
   logic         [  MAG_W-1:0]            d_min;
@@ -290,6 +294,7 @@ module lr_dip_detect
       d_count       <= c_count;
       d_bad         <= c_bad;
       d_cross       <= c_cross;
+      d_start       <= c_start;
       d_armed       <= c_armed;
       d_decide_old  <= c_decide_old;
       d_min         <= c_min;
@@ -328,6 +333,7 @@ module lr_dip_detect
   logic         [   COUNT_W-1:0]            e_count;
   logic                                     e_bad;
   logic                                     e_cross;
+  logic                                     e_start;
   logic                                     e_armed;
   logic                                     e_decide_old;
   logic         [     MAG_W-1:0]            e_min;
@@ -353,6 +359,7 @@ module lr_dip_detect
       e_count       <= d_count;
       e_bad         <= d_bad;
       e_cross       <= d_cross;
+      e_start       <= d_start;
       e_armed       <= d_armed;
       e_decide_old  <= d_decide_old;
       e_min         <= d_min;
@@ -385,6 +392,7 @@ module lr_dip_detect
   logic        [    MAG_W-1:0] e_prev_mag;
   logic        [SLOT_BITS-1:0] e_slot;
   slot_state_t                 opened;
+  slot_state_t                 started;
   slot_state_t                 next_state;
   decision_t                   old_decision;
   decision_t                   new_decision;
@@ -415,7 +423,7 @@ module lr_dip_detect
     decision.step           = window.cross_step;
     decision.slot           = slot;
     decision.min_mag        = window.min_mag;
-    decision.left_max       = window.left_max;
+    decision.left_max       = window.start ? window.right_max : window.left_max;
     decision.right_max      = window.right_max;
     decision.frac_num       = -window.deriv_left;
     decision.frac_den       = window.deriv_right - window.deriv_left;
@@ -433,32 +441,59 @@ module lr_dip_detect
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    opened             = e_state;
-    opened.open        = 1'b1;
-    opened.cross_freq  = e_point.freq - step_word;
-    opened.cross_step  = e_point.step - 1'b1;
-    opened.deriv_left  = e_state.deriv_prev;
-    opened.deriv_right = e_point.deriv;
-    opened.min_mag     = e_min;
-    opened.left_max    = e_left_max;
-    opened.right_max   = e_mag;
-    opened.level       = e_level;
-    opened.left_k      = COUNT_W'(e_edge_index) + 1'b1;
-    opened.left_num    = e_above_mag - e_level;
-    opened.left_den    = (e_above_mag > e_below_mag) ? e_above_mag - e_below_mag : '0;
-    opened.right_found = e_mag >= e_level;
-    opened.right_r     = (e_mag >= e_level) ? '0 : COUNT_W'(1);
-    opened.right_num   = (e_mag >= e_level && e_level > e_prev_mag) ? e_level - e_prev_mag : '0;
-    opened.right_den   = (e_mag >= e_level && e_mag > e_prev_mag) ? e_mag - e_prev_mag : ONE_MAG;
-    opened.lag         = COUNT_W'(1);
-    opened.unreliable  = e_history_bad || e_bad;
-    opened.short_left  = (e_count != COUNT_W'(HIST)) || e_point.last;
+    opened              = e_state;
+    opened.open         = 1'b1;
+    opened.cross_freq   = e_point.freq - step_word;
+    opened.cross_step   = e_point.step - 1'b1;
+    opened.deriv_left   = e_state.deriv_prev;
+    opened.deriv_right  = e_point.deriv;
+    opened.min_mag      = e_min;
+    opened.left_max     = e_left_max;
+    opened.right_max    = e_mag;
+    opened.level        = e_level;
+    opened.left_k       = COUNT_W'(e_edge_index) + 1'b1;
+    opened.left_num     = e_above_mag - e_level;
+    opened.left_den     = (e_above_mag > e_below_mag) ? e_above_mag - e_below_mag : '0;
+    opened.right_found  = e_mag >= e_level;
+    opened.right_r      = (e_mag >= e_level) ? '0 : COUNT_W'(1);
+    opened.right_num    = (e_mag >= e_level && e_level > e_prev_mag) ? e_level - e_prev_mag : '0;
+    opened.right_den    = (e_mag >= e_level && e_mag > e_prev_mag) ? e_mag - e_prev_mag : ONE_MAG;
+    opened.lag          = COUNT_W'(1);
+    opened.unreliable   = e_history_bad || e_bad;
+    opened.short_left   = (e_count != COUNT_W'(HIST)) || e_point.last;
+    opened.start        = 1'b0;
 
-    old_decision       = make_decision(e_state, e_point.slot, e_point.stitch);
-    new_decision       = make_decision(opened, e_point.slot, e_point.stitch);
+    // A start window has no left shoulder and no crossing. Its right
+    // shoulder stands for both, and width and fraction are reported as 0.
+    started             = e_state;
+    started.open        = 1'b1;
+    started.cross_freq  = e_point.freq - step_word;
+    started.cross_step  = e_point.step - 1'b1;
+    started.deriv_left  = '0;
+    started.deriv_right = DERIV_W'(1);
+    started.min_mag     = e_mag;
+    started.left_max    = '0;
+    started.right_max   = e_mag;
+    started.level       = '0;
+    started.left_k      = COUNT_W'(1);
+    started.left_num    = '0;
+    started.left_den    = ONE_MAG;
+    started.right_found = 1'b1;
+    started.right_r     = '0;
+    started.right_num   = '0;
+    started.right_den   = ONE_MAG;
+    started.lag         = COUNT_W'(1);
+    started.unreliable  = e_bad;
+    started.short_left  = 1'b1;
+    started.start       = 1'b1;
+
+    old_decision        = make_decision(e_state, e_point.slot, e_point.stitch);
+    new_decision        = make_decision(opened, e_point.slot, e_point.stitch);
 
     if (e_cross) begin
       next_state = opened;
+    end else if (e_start) begin
+      next_state = started;
     end else begin
       next_state = e_state;
     end

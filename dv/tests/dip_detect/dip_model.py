@@ -157,6 +157,7 @@ def derivative_stream(points, half_taps, coef_q15, step_word, integer=True):
     """Derivative filter over an arrival-ordered point list, in output order."""
     exact = sg_coefficients(half_taps)
     seen = {}
+    centred = set()  # slots that have had their first centre since their last end
     out = []
     for point in points:
         window = seen.setdefault(point.slot, [])
@@ -172,12 +173,18 @@ def derivative_stream(points, half_taps, coef_q15, step_word, integer=True):
                 deriv = 0.0
                 for k in range(1, half_taps + 1):
                     deriv += exact[k - 1] * (window[-1 - half_taps + k].mag - window[-1 - half_taps - k].mag)
+            # The first centre carries the smallest magnitude of points 0 to h.
+            if point.slot in centred:
+                mag = centre.mag
+            else:
+                mag = min(entry.mag for entry in window[: half_taps + 1])
+                centred.add(point.slot)
             out.append(
                 DerivPoint(
                     slot=point.slot,
                     step=(point.step - half_taps) & STEP_MASK,
                     freq=(point.freq - half_taps * step_word) & FREQ_MASK,
-                    mag=centre.mag,
+                    mag=mag,
                     deriv=deriv,
                     flags=centre.flags,
                     slot_pos=point.slot_pos,
@@ -205,6 +212,7 @@ def derivative_stream(points, half_taps, coef_q15, step_word, integer=True):
             )
         if point.last:
             seen[point.slot] = []
+            centred.discard(point.slot)
     return out
 
 
@@ -239,6 +247,7 @@ class _Window:
     lag: int
     unreliable: bool
     edge: bool
+    start: bool = False
 
 
 @dataclass
@@ -280,6 +289,7 @@ class DipDetector:
         have_prev = len(slot.history) > 0
         prev_mag = slot.history[0][0] if have_prev else 0
         cross = slot.armed and have_prev and slot.deriv_prev < 0 and deriv >= 0
+        start = not have_prev and not point.last
         armed_next = (not cross) and (slot.armed or deriv < -self.hysteresis)
         decided = []
 
@@ -340,6 +350,30 @@ class DipDetector:
                 decided.append(opened)
             else:
                 slot.window = opened
+        elif start:
+            # No left shoulder and no crossing: the right shoulder stands for both.
+            slot.window = _Window(
+                freq=(point.freq - self.step_word) & FREQ_MASK,
+                step=(point.step - 1) & STEP_MASK,
+                slot=point.slot,
+                deriv_left=0,
+                deriv_right=1,
+                min_mag=mag,
+                left_max=0,
+                right_max=mag,
+                level=0,
+                left_k=1,
+                left_num=0,
+                left_den=1,
+                right_found=True,
+                right_r=0,
+                right_num=0,
+                right_den=1,
+                lag=1,
+                unreliable=bad,
+                edge=True,
+                start=True,
+            )
 
         slot.armed = armed_next and not point.last
         slot.deriv_prev = deriv
@@ -366,8 +400,9 @@ class DipDetector:
     def _decide(self, window, point):
         if self._suppressed(window, point):
             return
-        prominence = min(window.left_max, window.right_max) - window.min_mag
-        depth = self._half(window.left_max + window.right_max) - window.min_mag
+        left_max = window.right_max if window.start else window.left_max
+        prominence = min(left_max, window.right_max) - window.min_mag
+        depth = self._half(left_max + window.right_max) - window.min_mag
         self.decisions.append((window, prominence))
         if prominence < self.prominence:
             return

@@ -606,6 +606,31 @@ async def edge_dips(dut):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
+async def start_dips(dut):
+    """Dips whose minimum lies in the first h points, where no centre falls, give a start edge candidate."""
+    bench = Bench(dut, seeded(dut, "start_dips"))
+    rng = np.random.default_rng(seeded(dut, "start_dips"))
+    await bench.reset()
+    for half_taps in (2, 4, 7):
+        settings = Settings(half_taps=half_taps)
+        points_per_slot = int(rng.integers(96, 200))
+        sweeps = []
+        for slot in range(bench.num_slots):
+            notch = random_notch(rng, float(rng.uniform(0.0, half_taps - 1.0)))
+            sweeps.append(make_sweep(rng, slot, points_per_slot, [notch], 0.01, gain=0.8))
+        points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings)
+        check_exact(dut, points, settings, result)
+        for sweep in sweeps:
+            cands = [c for c in result.cands if c["slot"] == sweep.slot]
+            assert len(cands) == 1, f"h {half_taps}, slot {sweep.slot}: {len(cands)} candidates"
+            cand = cands[0]
+            assert cand["step"] == half_taps - 1 and cand["frac"] == 0 and cand["width"] == 0
+            assert cand["flags"] & CAND_EDGE, f"h {half_taps}, slot {sweep.slot}: start candidate not an edge candidate"
+        dut._log.info("h %d: %d dips before the first centre reported as start candidates", half_taps, len(sweeps))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
 async def candidate_overflow(dut):
     """More than 64 accepted dips: the first 64 are sent, the rest counted, under heavy backpressure."""
     bench = Bench(dut, seeded(dut, "candidate_overflow"))
