@@ -184,8 +184,16 @@ candidates. The step of a candidate from a stitch pass counts on past
 ``P-1`` in the numbering of its own slot, and wraps at 2^10 when ``P`` is
 near 1024. Its frequency word is always exact.
 
-A dip centred within a few points of the 32-point split can be found one
-step apart by the two passes, which then give two candidates or none.
+Both passes see the same derivative points from step ``h`` of sub-band
+``k+1`` on, because the filter window then lies wholly in that sub-band.
+They can differ only in whether the slot is armed, and the descent of a dip
+near the split arms both passes at a point past step ``h``. From there on
+they find the same crossings, so the window step, and with it the pass that
+keeps the window, is the same in both. A dip at the split is therefore
+reported exactly once. Only its prominence and width can differ from what
+the other pass would have reported, because the own pass of ``k+1`` has no
+history before its step ``h`` and its left shoulder is taken from fewer
+than 32 points.
 
 Re-search windows
 -----------------
@@ -392,6 +400,14 @@ Directed cases, each checked bit for bit as above:
   false candidate (18 boundary dips with 9 reported by a stitch pass, and 10
   with 6). A dip in the first 32 points of the lowest sub-band and one in
   the last 32 points of the top sub-band were found as edge candidates,
+- one dip at every offset from -4 to +4 steps around the split of every
+  inner boundary (step 32 of the upper sub-band, plus up to half a step),
+  nine sweeps per build with noise drawn as in the seeded run. Every dip
+  was reported exactly once and lay within 0.1 step of the float model's
+  candidate, 81 dips with 41 from a stitch pass (16 slots) and 45 with 21
+  (8 slots),
+- dips whose minimum lies in the first ``h`` points of every slot, with
+  ``h`` of 2, 4 and 7, each reported as one start candidate,
 - the same layout in a track job with the comb bit set, which is neither
   stitched nor suppressed.
 - the same layout in a comb search followed by two re-search windows with

@@ -45,8 +45,9 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
 - Cable-delay removal by CORDIC rotation, division by the through reference
   with a clamp for near-zero entries, and CORDIC magnitude.
 - Savitzky-Golay derivative of 5 to 15 taps, dip detection with hysteresis,
-  prominence and half-depth width, sub-step interpolation, edge candidates,
-  and a stitch pass across comb sub-band boundaries.
+  prominence and half-depth width, sub-step interpolation, edge candidates
+  (also for a dip before the first derivative point), and a stitch pass
+  across comb sub-band boundaries that reports a dip on the boundary once.
 - AXI4 DMA with three rings, pad records at the ring end, sequence numbers,
   a head that moves only after OKAY responses, per-side abort on SLVERR or
   DECERR, and a bus timeout.
@@ -90,6 +91,7 @@ named with it. The targets are the requirements' figures.
 | Dip frequency within 0.1 step of the floating-point model | 95% of cases | 100% (48 of 48 dips at the top per build, 313 and 309 in the dip detector's own test) | `make test` (`test_targets`, `tests/dip_detect`) |
 | Dips found, 3 dB above the noise | 98% | missed: 15.4% (large) and 20.4% (small) of dips whose depth is 3 dB above the RMS magnitude noise of one point; 100% on dips far above the noise | `make test` (`tests/dip_detect`, detection_near_noise and the other dip tests) |
 | False detections | 1% or fewer | 0 far above the noise, 91% of candidates 3 dB above the noise (missed) | `make test` |
+| Dip on a comb sub-band boundary reported exactly once | every dip | 81 of 81 (large) and 45 of 45 (small) dips at -4 to +4 steps around the split of every inner boundary, each within 0.1 step of the float model | `make test` (`tests/dip_detect`, comb_split_offsets) |
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
 | Feedback latency | 24 cycles | not measured, pulse side not built | none |
@@ -130,11 +132,11 @@ reason.
   detector's test `detection_near_noise`, which stays in the suite as an
   expected failure). The detector's rules and the 64-candidate limit were
   set for dips well above the noise.
-- In a stitched comb, a dip within a few points of the 32-point split
-  between two sub-bands can be reported twice or not at all (see
-  *Dip detector*).
-- A dip in the first `h` points of a slot's data is not seen, because the
-  derivative filter gives no output there.
+- A dip whose minimum lies in the first `h` points of a slot's data is
+  reported only as a start candidate at step `h-1`, with no fraction or
+  width, because the derivative filter gives no output there. It is lost
+  if the magnitude does not rise from it by the prominence setting within
+  the next 32 points (see *Dip detector*, section *Start window*).
 - A record longer than its ring minus one word stalls that ring until the
   ring is initialized again.
 - Line and branch coverage (`make coverage`) has not been measured on the
