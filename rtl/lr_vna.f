@@ -67,4 +67,9 @@ dma/lr_dma_read.sv
 dma/lr_dma.sv
 dma/lr_trace_pack.sv
 dma/lr_rec_mux.sv
+assign/lr_assign_pkg.sv
+assign/lr_assign_sort.sv
+assign/lr_assign_window.sv
+assign/lr_assign_commit.sv
+assign/lr_bin_assign.sv
 lr_vna_top.sv

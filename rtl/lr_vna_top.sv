@@ -112,6 +112,7 @@ module lr_vna_top
   lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) tone_table ();
   lr_dma_csr_if dma_csr ();
   lr_err_event_if err_events ();
+  lr_window_if research_windows ();
 
   lr_stream_if #(.T(dump_t)) dump ();
   lr_stream_if #(.T(point_t)) points ();
@@ -128,9 +129,12 @@ module lr_vna_top
   lr_stream_if #(.T(rec_beat_t)) pulse_end_records ();
   lr_stream_if #(.T(rec_beat_t)) trace_records ();
   lr_stream_if #(.T(rec_beat_t)) report_records ();
+  lr_stream_if #(.T(rec_beat_t)) assign_records ();
 
   logic sweep_desc_error;
   logic sweep_chain_done;
+  logic assign_done;
+  logic sweep_pass_done;
 
   // PULSE SIDE TIE-OFFS
   // The readout engine and feedback sequencer are not built, so the pulse
@@ -149,11 +153,9 @@ module lr_vna_top
   assign fb_mask = '0;
   assign fb_valid = 1'b0;
 
-  // No assigner yet, so only the host writes the tone table.
-  assign tone_table.commit = 1'b0;
-  assign tone_table.commit_slot = '0;
-  assign tone_table.commit_entry = '0;
-
+  // The sweep sequencer takes no re-search window yet.
+  assign research_windows.ready = 1'b0;
+  assign research_windows.windows_on = 1'b0;
 
   // REGISTERS AND JOB QUEUE
   logic        host_mem_wr;
@@ -204,7 +206,7 @@ module lr_vna_top
       .norm_points     (norm_points),
       .cands           (cands),
       .sweep_desc_error(sweep_desc_error),
-      .sweep_chain_done(sweep_chain_done),
+      .sweep_chain_done(sweep_pass_done),
       .ring_idle       (dma_csr.ring_idle),
       .sweep_records   (sweep_end_records),
       .pulse_records   (pulse_end_records)
@@ -317,6 +319,29 @@ module lr_vna_top
       .chain_done(sweep_chain_done)
   );
 
+  // BIN ASSIGNER
+  // A search ends when the assigner has reported and committed, a track job
+  // when the dip detector is done.
+  lr_bin_assign #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_bin_assign (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job           (sweep_job),
+      .cands         (cands),
+      .chain_done    (sweep_chain_done),
+      .host_mem_wr   (host_mem_wr),
+      .host_mem_sel  (host_mem_sel),
+      .host_mem_addr (host_mem_addr),
+      .host_mem_wdata(host_mem_wdata),
+      .windows       (research_windows),
+      .tone_table    (tone_table),
+      .records       (assign_records),
+      .assign_done   (assign_done)
+  );
+
+  assign sweep_pass_done = (sweep_job.desc.kind == JOB_SEARCH) ? assign_done : sweep_chain_done;
+
   lr_cand_record u_cand_record (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -336,19 +361,23 @@ module lr_vna_top
       .records(trace_records)
   );
 
-  localparam int unsigned REPORT_INPUTS = 3;
+  localparam int unsigned REPORT_INPUTS = 4;
 
   logic      [REPORT_INPUTS-1:0] report_valid;
   logic      [REPORT_INPUTS-1:0] report_ready;
   rec_beat_t                     report_data  [REPORT_INPUTS];
 
-  assign report_valid = {sweep_end_records.valid, dip_records.valid, seg_records.valid};
+  assign report_valid = {
+    assign_records.valid, sweep_end_records.valid, dip_records.valid, seg_records.valid
+  };
   assign report_data[0] = seg_records.data;
   assign report_data[1] = dip_records.data;
   assign report_data[2] = sweep_end_records.data;
+  assign report_data[3] = assign_records.data;
   assign seg_records.ready = report_ready[0];
   assign dip_records.ready = report_ready[1];
   assign sweep_end_records.ready = report_ready[2];
+  assign assign_records.ready = report_ready[3];
 
   lr_rec_mux #(
       .INPUTS(REPORT_INPUTS)
@@ -421,12 +450,14 @@ module lr_vna_top
     acq.result_q,
     trigger_seen,
     phasor.valid,
-    phasor.sweep_owned,
-    host_mem_wr,
-    host_mem_sel,
-    host_mem_addr,
-    host_mem_wdata
+    phasor.sweep_owned
   };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The sweep sequencer's window mode will consume these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic research_unused;
+  assign research_unused = ^{research_windows.valid, research_windows.data, research_windows.windows_on};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
