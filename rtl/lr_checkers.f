@@ -21,6 +21,7 @@ checkers/lr_dma_write_checker.sv
 checkers/lr_dma_read_checker.sv
 checkers/lr_trace_pack_checker.sv
 checkers/lr_rec_mux_checker.sv
+checkers/lr_bin_assign_checker.sv
 checkers/formal_props/lr_fifo_order_props.sv
 checkers/formal_props/lr_pacer_stall_props.sv
 checkers/formal_props/lr_rec_mux_props.sv

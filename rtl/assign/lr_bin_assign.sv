@@ -539,6 +539,9 @@ module lr_bin_assign
   // CONTROL
   logic chain_seen;
   logic halted;
+  logic walking;
+
+  assign walking = (state == STATE_WALK);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

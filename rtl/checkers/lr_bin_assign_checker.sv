@@ -1,0 +1,156 @@
+// Slot ownership, list order and end ordering of the bin assigner.
+module lr_bin_assign_checker
+  import lr_pkg::*;
+  import lr_assign_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 16,
+    parameter int unsigned DEPTH = LIST_DEPTH
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 start,
+    input logic                                 halt,
+    input logic          [       NUM_SLOTS-1:0] slot_mask,
+    input logic                                 commit,
+    input logic          [          SLOT_W-1:0] commit_slot,
+    input logic                                 assigning,
+    input logic          [          SLOT_W-1:0] assign_slot,
+    input logic          [       NUM_SLOTS-1:0] slot_used,
+    input logic                                 insert,
+    input logic                                 list_full,
+    input logic          [           DEPTH-1:0] filled,
+    input assign_entry_t                        entries       [DEPTH],
+    input logic                                 records_valid,
+    input logic                                 records_ready,
+    input logic          [$bits(rec_beat_t)-1:0] records_data,
+    input logic                                 window_valid,
+    input logic                                 window_ready,
+    input logic          [  $bits(window_t)-1:0] window_data,
+    input logic                                 assign_done
+);
+
+  localparam int unsigned SLOT_INDEX_W = $clog2(NUM_SLOTS);
+
+  // Checks start after the first reset, because a clock edge may come before
+  // it in simulation and the state is random until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // SLOTS COMMITTED IN THIS JOB
+  logic [NUM_SLOTS-1:0] committed;
+  logic                 done_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      committed <= '0;
+      done_seen <= 1'b0;
+    end else begin
+      if (commit) begin
+        committed[commit_slot[SLOT_INDEX_W-1:0]] <= 1'b1;
+      end
+      if (assign_done) begin
+        done_seen <= 1'b1;
+      end
+    end
+  end
+
+  // SLOT OWNERSHIP
+  slot_committed_once :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) commit && !start |->
+      !committed[commit_slot[SLOT_INDEX_W-1:0]])
+  else $error("tone slot committed twice in one job");
+
+  slot_assigned_once :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) assigning |->
+      {1'b0, assign_slot} < (SLOT_W + 1)'(NUM_SLOTS) && !slot_used[assign_slot[SLOT_INDEX_W-1:0]])
+  else $error("tone slot assigned twice in one job");
+
+  slot_in_mask :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) commit |->
+      {1'b0, commit_slot} < (SLOT_W + 1)'(NUM_SLOTS) && slot_mask[commit_slot[SLOT_INDEX_W-1:0]])
+  else $error("commit to a slot outside the job's mask");
+
+  // LIST
+  for (genvar index = 0; index + 1 < DEPTH; index++) begin : g_sorted
+    list_sorted :
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) filled[index+1] |->
+        filled[index] && $signed(entries[index].cf) <= $signed(entries[index+1].cf))
+    else $error("candidate list out of order at entry %0d", index);
+  end
+
+  list_not_overrun :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) insert |-> !list_full)
+  else $error("candidate inserted into a full list");
+
+  // END ORDER
+  commits_after_records :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) commit |-> !records_valid)
+  else $error("commit while an ASSIGN record is pending");
+
+  done_is_pulse :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) assign_done |=> !assign_done)
+  else $error("assign_done held for more than one cycle");
+
+  nothing_after_done :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || start) done_seen |->
+      !commit && !records_valid && !window_valid)
+  else $error("activity after assign_done");
+
+  // HANDSHAKES
+  lr_stream_checker #(
+      .WIDTH($bits(rec_beat_t))
+  ) u_records (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(halt || start),
+      .valid(records_valid),
+      .ready(records_ready),
+      .data (records_data)
+  );
+
+  lr_stream_checker #(
+      .WIDTH($bits(window_t))
+  ) u_windows (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(halt || start),
+      .valid(window_valid),
+      .ready(window_ready),
+      .data (window_data)
+  );
+
+endmodule
+
+bind lr_bin_assign lr_bin_assign_checker #(
+    .NUM_SLOTS(NUM_SLOTS),
+    .DEPTH    (DEPTH)
+) u_lr_bin_assign_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (job.start),
+    .halt         (job.halt),
+    .slot_mask    (slot_mask),
+    .commit       (tone_table.commit),
+    .commit_slot  (tone_table.commit_slot),
+    .assigning    (walking && item_assigns),
+    .assign_slot  (slot_next),
+    .slot_used    (slot_used),
+    .insert       (insert),
+    .list_full    (list_full),
+    .filled       (filled),
+    .entries      (entries),
+    .records_valid(records.valid),
+    .records_ready(records.ready),
+    .records_data (records.data),
+    .window_valid (windows.valid),
+    .window_ready (windows.ready),
+    .window_data  (windows.data),
+    .assign_done  (assign_done)
+);
