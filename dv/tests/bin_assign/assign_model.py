@@ -146,6 +146,7 @@ class BinAssignModel:
         self.entries = []
         self.missing_first = set()
         self.researched = False
+        self.windows = []
 
     def add(self, cand, research=False):
         cand.research = research
@@ -169,7 +170,8 @@ class BinAssignModel:
             return []
         self.missing_first = set(missing)
         self.researched = True
-        return [plan_window(self.designs[n], self.job, self.num_slots, n == missing[-1]) for n in missing]
+        self.windows = [plan_window(self.designs[n], self.job, self.num_slots, n == missing[-1]) for n in missing]
+        return self.windows
 
     # RECORDS
     def _record(self, outcome, slot, cand_entry, design_index):
@@ -192,7 +194,7 @@ class BinAssignModel:
 
     def finish(self):
         job = self.job
-        out = Outcome()
+        out = Outcome(windows=list(self.windows))
         slots_left = masked_slots(job, self.num_slots)
         assigned = {}
         last = None

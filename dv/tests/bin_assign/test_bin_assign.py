@@ -14,7 +14,9 @@ from assign_model import (
     MASK32,
     MERGED,
     MISSING,
+    FROM_RESEARCH,
     NO_SLOT,
+    RESEARCHED,
     SPACING,
     UNRELIABLE,
     WIDE,
@@ -318,6 +320,10 @@ def flags_of(outcome):
 
 # SCENARIOS
 
+OUTCOMES = {"assigned": ASSIGNED, "missing": MISSING, "extra": EXTRA, "merged": MERGED, "wide": WIDE,
+            "spacing": SPACING, "unreliable": UNRELIABLE, "no_slot": NO_SLOT, "researched": RESEARCHED,
+            "from_research": FROM_RESEARCH}
+
 def design_layout(rng, job, num_slots, count, gap_steps=40):
     """Ascending design frequencies on the span, at least gap_steps apart."""
     total = span(job, num_slots)
@@ -406,6 +412,23 @@ async def directed(dut):
     flags = flags_of(outcome)
     assert flags[1] & SPACING and not flags[1] & ASSIGNED and flags[2] & ASSIGNED
 
+    # Spacing exactly at the limit is kept, one word below it is not
+    job = random_job(rng, num_slots, slot_mask=full_mask, comb=False, points=512, expected=0,
+                     step=4096, min_spacing=5 * 4096)
+    base = (job.start + 100 * 4096) & MASK32
+    cands = [at_frequency((base + o * 4096) & MASK32, job, rng) for o in (0, 5, 9)]
+    outcome = await run_case(bench, job, [], cands, label="spacing limit")
+    flags = flags_of(outcome)
+    assert flags[1] & ASSIGNED and flags[2] & SPACING
+
+    # Two candidates at the same distance from a design frequency: the lower one matches
+    job = random_job(rng, num_slots, slot_mask=full_mask, comb=False, points=512, use_design=True,
+                     expected=1, tolerance=3 * 4096, step=4096)
+    design = (job.start + 200 * 4096) & MASK32
+    cands = [at_frequency((design + o * 4096) & MASK32, job, rng) for o in (2, -2)]
+    outcome = await run_case(bench, job, [design], cands, label="tie")
+    assert outcome.records[0][2] & MASK32 == (design - 2 * 4096) & MASK32 and flags_of(outcome)[1] & EXTRA
+
     # No design list: expected count, spacing, extra and unreliable
     job = random_job(rng, num_slots, slot_mask=0b1011, comb=False, points=1024, expected=3,
                      step=4096, min_spacing=6 * 4096)
@@ -491,6 +514,8 @@ async def random_jobs(dut):
     rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + 13)
     bench = Bench(dut, num_slots, rng)
     await bench.start()
+    seen = dict.fromkeys(OUTCOMES, 0)
+    windows = 0
     for trial in range(int(os.environ.get("ASSIGN_JOBS", "25"))):
         use_design = rng.random() < 0.6
         step = rng.randrange(1 << 10, 1 << 15)
@@ -502,11 +527,17 @@ async def random_jobs(dut):
         designs = design_layout(rng, job, num_slots, count, gap_steps=rng.choice([3, 10, 40])) or []
         if use_design and not designs:
             job.use_design = False
+        if job.use_design and rng.random() < 0.4 and len(designs) < num_slots:
+            # A second design frequency beside one that gets a candidate, so both match it
+            twin = rng.randrange(len(designs))
+            designs.insert(twin + 1, (designs[twin] + rng.randrange(1, max(2, job.tolerance // 2))) & MASK32)
+            job.expected = len(designs)
         cands = []
         for d in designs:
             roll = rng.random()
             if roll < 0.75:
-                cands.append(at_frequency(near(rng, d, job.tolerance), job, rng))
+                width = rng.randrange(100, 200) if rng.random() < 0.1 else rng.randrange(24, 64)
+                cands.append(at_frequency(near(rng, d, job.tolerance), job, rng, width=width))
             elif roll < 0.85:
                 cands.append(at_frequency(near(rng, d, job.tolerance), job, rng, flags=FLAG_UNRELIABLE))
         total = span(job, num_slots)
@@ -522,7 +553,14 @@ async def random_jobs(dut):
                     result.append(at_frequency(near(rng, d, job.tolerance * 2), job, rng, slot=window["slot"]))
             return result[:3]
 
-        await run_case(bench, job, designs if job.use_design else [], cands, research, label=f"random {trial}")
+        outcome = await run_case(bench, job, designs if job.use_design else [], cands, research,
+                                 label=f"random {trial}")
+        windows += len(outcome.windows)
+        for flags in flags_of(outcome):
+            for name, bit in OUTCOMES.items():
+                seen[name] += bool(flags & bit)
+    dut._log.info(f"random jobs: {windows} windows, outcomes {seen}")
+    assert windows > 0 and all(seen.values()), f"random jobs left an outcome unexercised: {seen}"
 
 
 # RUNNER
