@@ -103,6 +103,7 @@ module lr_sweep_seq_fv
   lr_stream_if #(.T(point_t)) points ();
   lr_stream_if #(.T(rec_beat_t)) seg_records ();
   lr_stream_if #(.T(ref_plan_t)) ref_plan ();
+  lr_window_if windows ();
 
   assign job.start = start;
   assign job.active = active;
@@ -129,6 +130,9 @@ module lr_sweep_seq_fv
   assign points.ready = points_ready;
   assign seg_records.ready = records_ready;
   assign ref_plan.ready = plan_ready;
+  // No re-search window, so the proof covers the job's own sweep
+  assign windows.valid = 1'b0;
+  assign windows.data = '0;
 
   logic desc_error;
 
@@ -149,6 +153,7 @@ module lr_sweep_seq_fv
       .points(points),
       .seg_records(seg_records),
       .ref_plan(ref_plan),
+      .window(windows),
       .desc_error(desc_error)
   );
 

@@ -40,6 +40,7 @@ sweep/lr_sweep_segment.sv
 sweep/lr_sweep_buffer.sv
 sweep/lr_sweep_release.sv
 sweep/lr_sweep_record.sv
+sweep/lr_sweep_window.sv
 sweep/lr_sweep_seq.sv
 norm/lr_norm_mul.sv
 norm/lr_norm_delay.sv
@@ -53,6 +54,8 @@ norm/lr_norm_bfp.sv
 norm/lr_norm_fixed.sv
 norm/lr_norm_buffer.sv
 norm/lr_normalizer.sv
+track/lr_track_cand.sv
+track/lr_track.sv
 dip/lr_dip_pkg.sv
 dip/lr_dip_divider.sv
 dip/lr_dip_queue.sv

@@ -112,6 +112,8 @@ module lr_vna_top
   lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) tone_table ();
   lr_dma_csr_if dma_csr ();
   lr_err_event_if err_events ();
+  lr_window_if windows ();
+  lr_window_if track_windows ();
 
   lr_stream_if #(.T(dump_t)) dump ();
   lr_stream_if #(.T(point_t)) points ();
@@ -128,9 +130,13 @@ module lr_vna_top
   lr_stream_if #(.T(rec_beat_t)) pulse_end_records ();
   lr_stream_if #(.T(rec_beat_t)) trace_records ();
   lr_stream_if #(.T(rec_beat_t)) report_records ();
+  lr_stream_if #(.T(rec_beat_t)) track_records ();
 
   logic sweep_desc_error;
   logic sweep_chain_done;
+  logic dip_chain_done;
+  logic track_done;
+  logic sweep_is_track;
 
   // PULSE SIDE TIE-OFFS
   // The readout engine and feedback sequencer are not built, so the pulse
@@ -149,10 +155,16 @@ module lr_vna_top
   assign fb_mask = '0;
   assign fb_valid = 1'b0;
 
-  // No assigner yet, so only the host writes the tone table.
-  assign tone_table.commit = 1'b0;
-  assign tone_table.commit_slot = '0;
-  assign tone_table.commit_entry = '0;
+  // SEARCH AND TRACK HAND-OFF
+  // Tracking owns the window requests and the end of the chain in track
+  // jobs. The bin assigner is not built, so a search gets no window and its
+  // chain ends with the dip detector.
+  assign sweep_is_track = (sweep_job.desc.kind == JOB_TRACK);
+  assign windows.valid = sweep_is_track && track_windows.valid;
+  assign windows.data = track_windows.data;
+  assign track_windows.ready = sweep_is_track && windows.ready;
+  assign track_windows.windows_on = windows.windows_on;
+  assign sweep_chain_done = sweep_is_track ? track_done : dip_chain_done;
 
 
   // REGISTERS AND JOB QUEUE
@@ -262,6 +274,7 @@ module lr_vna_top
       .points     (points),
       .seg_records(seg_records),
       .ref_plan   (ref_plan),
+      .window     (windows),
       .desc_error (sweep_desc_error)
   );
 
@@ -314,7 +327,24 @@ module lr_vna_top
       .in        (deriv_points),
       .cands     (cands),
       .err_events(err_events),
-      .chain_done(sweep_chain_done)
+      .chain_done(dip_chain_done)
+  );
+
+  // TRACKING DECISIONS
+  lr_track #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job          (sweep_job),
+      .cands        (cands),
+      .points       (points),
+      .cand_overflow(err_events.cand_overflow),
+      .chain_done   (dip_chain_done),
+      .window       (track_windows),
+      .tone_table   (tone_table),
+      .records      (track_records),
+      .done         (track_done)
   );
 
   lr_cand_record u_cand_record (
@@ -336,19 +366,23 @@ module lr_vna_top
       .records(trace_records)
   );
 
-  localparam int unsigned REPORT_INPUTS = 3;
+  localparam int unsigned REPORT_INPUTS = 4;
 
   logic      [REPORT_INPUTS-1:0] report_valid;
   logic      [REPORT_INPUTS-1:0] report_ready;
   rec_beat_t                     report_data  [REPORT_INPUTS];
 
-  assign report_valid = {sweep_end_records.valid, dip_records.valid, seg_records.valid};
+  assign report_valid = {
+    track_records.valid, sweep_end_records.valid, dip_records.valid, seg_records.valid
+  };
   assign report_data[0] = seg_records.data;
   assign report_data[1] = dip_records.data;
   assign report_data[2] = sweep_end_records.data;
+  assign report_data[3] = track_records.data;
   assign seg_records.ready = report_ready[0];
   assign dip_records.ready = report_ready[1];
   assign sweep_end_records.ready = report_ready[2];
+  assign track_records.ready = report_ready[3];
 
   lr_rec_mux #(
       .INPUTS(REPORT_INPUTS)

@@ -38,7 +38,12 @@ module lr_sweep_seq_checker
     input logic                                  buffer_wr_bank,
     input logic       [          1:0]            buffer_full,
     input logic                                  release_push,
-    input logic       [          2:0]            release_count
+    input logic       [          2:0]            release_count,
+    input logic                                  window_valid,
+    input logic                                  window_ready,
+    input window_t                               window_data,
+    input logic                                  windows_on,
+    input logic                                  job_active
 );
 
   // Checks start after the first reset, because a clock edge may come before
@@ -94,9 +99,102 @@ module lr_sweep_seq_checker
   logic [         15:0]       segment_steps;
   logic                       release_verdict;
 
+  // WINDOW SHAPE
+  // A re-search window is measured after the job's own sweep. Its points
+  // follow the sweep's last point, and the window being measured is always
+  // the latest request taken.
+  localparam int unsigned WINDOW_QUEUE = 4;
+
+  logic                             window_take;
+  logic    [            15:0]       span_points;
+  logic    [            15:0]       clipped;
+  logic    [            15:0]       measure_points;  // points of the window in measurement
+  logic                             own_done;  // the job's own sweep has left
+  window_t [WINDOW_QUEUE-1:0]       queue;
+  logic    [WINDOW_QUEUE-1:0][15:0] queue_count;
+  logic    [             2:0]       queue_used;
+  logic    [            15:0]       window_left;
+  logic    [      SLOT_W-1:0]       walk_pos;
+  logic    [      STEP_W-1:0]       walk_step;
+  logic                             window_first;
+  logic    [      SLOT_W-1:0]       expect_pos;
+  logic    [      STEP_W-1:0]       expect_step;
+  logic                             window_point;
+  logic                             window_end;
+
+  assign window_take = window_valid && window_ready;
+  assign span_points = 16'(slot_count) * 16'(points_desc) -
+      (16'(window_data.first_pos) * 16'(points_desc) + 16'(window_data.first_step));
+  assign clipped = (!track && (span_points < 16'(window_data.points))) ? span_points :
+      16'(window_data.points);
+  assign window_point = accept && own_done;
+  assign expect_pos = window_first ? queue[0].first_pos : walk_pos;
+  assign expect_step = window_first ? queue[0].first_step : walk_step;
+  assign window_end = (window_left == 16'd1);
+
   assign accept = points_valid && points_ready;
-  assign segment_steps = ((16'(verdict_seg.index) + 1'b1) * 16'(SEG_STEPS) > 16'(points_desc)) ?
-      16'(points_desc) - 16'(verdict_seg.index) * 16'(SEG_STEPS) : 16'(SEG_STEPS);
+  assign segment_steps = windows_on ?
+      (((16'(verdict_seg.index) + 1'b1) * 16'(SEG_STEPS) > measure_points) ?
+       measure_points - 16'(verdict_seg.index) * 16'(SEG_STEPS) : 16'(SEG_STEPS)) :
+      (((16'(verdict_seg.index) + 1'b1) * 16'(SEG_STEPS) > 16'(points_desc)) ?
+       16'(points_desc) - 16'(verdict_seg.index) * 16'(SEG_STEPS) : 16'(SEG_STEPS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt || start) begin
+      measure_points <= '0;
+      own_done       <= 1'b0;
+      queue          <= '0;
+      queue_count    <= '0;
+      queue_used     <= '0;
+      window_left    <= '0;
+      walk_pos       <= '0;
+      walk_step      <= '0;
+      window_first   <= 1'b1;
+    end else begin
+      if (accept && !own_done && points_data.sweep_last) begin
+        own_done <= 1'b1;
+      end
+      if (window_take) begin
+        measure_points <= clipped;
+      end
+      if (window_point) begin
+        window_first <= window_end;
+        if ({1'b0, expect_step} == points_desc - 1'b1) begin
+          walk_pos  <= expect_pos + 1'b1;
+          walk_step <= '0;
+        end else begin
+          walk_pos  <= expect_pos;
+          walk_step <= expect_step + 1'b1;
+        end
+      end
+      // Queue of taken windows whose points have not all left
+      if (window_point && window_end) begin
+        for (int index = 0; index < WINDOW_QUEUE - 1; index++) begin
+          queue[index]       <= queue[index+1];
+          queue_count[index] <= queue_count[index+1];
+        end
+        if (window_take) begin
+          queue[queue_used-1'b1]       <= window_data;
+          queue_count[queue_used-1'b1] <= clipped;
+        end else begin
+          queue_used <= queue_used - 1'b1;
+        end
+        window_left <= (queue_used > 3'd1) ? queue_count[1] : clipped;
+      end else begin
+        if (window_take) begin
+          queue[queue_used[1:0]]       <= window_data;
+          queue_count[queue_used[1:0]] <= clipped;
+          queue_used                   <= queue_used + 1'b1;
+          if (queue_used == '0) begin
+            window_left <= clipped;
+          end
+        end
+        if (window_point) begin
+          window_left <= window_left - 1'b1;
+        end
+      end
+    end
+  end
   assign release_verdict = verdict_ack && ((verdict == VERDICT_RELEASE) ||
       (verdict == VERDICT_RELEASE_CLIPPED) || (verdict == VERDICT_RELEASE_GAP));
 
@@ -114,7 +212,7 @@ module lr_sweep_seq_checker
     end else begin
       cycle <= cycle + 1'b1;
       if (release_verdict) begin
-        allowed <= allowed + 16'(slot_count) * segment_steps;
+        allowed <= allowed + (windows_on ? segment_steps : 16'(slot_count) * segment_steps);
       end
       if (accept) begin
         released <= released + 1'b1;
@@ -140,24 +238,24 @@ module lr_sweep_seq_checker
       rst_n
   ) || $sampled(
       halt
-  )) accept |-> (points_data.step == next_step) && (points_data.slot_pos == next_pos));
+  )) accept && !own_done |-> (points_data.step == next_step) && (points_data.slot_pos == next_pos));
 
   a_sweep_count :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
-  )) accept && points_data.sweep_last |-> (released + 1'b1 == total));
+  )) accept && !own_done && points_data.sweep_last |-> (released + 1'b1 == total));
 
   a_last_flags :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
-  )) accept |-> (points_data.last == ({1'b0, points_data.step} == points_desc - 1'b1)) &&
-      (points_data.sweep_last ==
-       (points_data.last && ({1'b0, points_data.slot_pos} == slot_count - 1'b1) &&
-        (!track || (points_data.slot == top_slot)))));
+  )) accept && !own_done |-> (points_data.last == ({1'b0, points_data.step} == points_desc - 1'b1))
+      && (points_data.sweep_last ==
+          (points_data.last && ({1'b0, points_data.slot_pos} == slot_count - 1'b1) &&
+           (!track || (points_data.slot == top_slot)))));
 
   a_after_verdict :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
@@ -180,6 +278,88 @@ module lr_sweep_seq_checker
   ) || $sampled(
       halt
   )) accept && (points_data.slot_pos == '0) && row_seen |-> (cycle - row_time >= MIN_STEP_CYCLES));
+
+  // WINDOW POINTS
+  a_window_expected :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) window_point |-> (queue_used != '0));
+
+  a_window_walk :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) window_point |-> (points_data.slot == queue[0].slot) && (points_data.slot_pos == expect_pos) &&
+      (points_data.step == expect_step));
+
+  a_window_last :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) window_point |-> (points_data.last == window_end) &&
+      (points_data.sweep_last == (window_end && queue[0].last)));
+
+  a_window_queue :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) window_take |-> (queue_used < 3'(WINDOW_QUEUE)));
+
+  // WINDOW REQUESTS
+  a_window_hold :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  ) || !$sampled(
+      job_active
+  )) window_valid && !window_ready |=> window_valid && $stable(
+      window_data
+  ));
+
+  a_window_limits :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) window_take |-> (window_data.points != '0) && (window_data.points <= POINTS_W'(MAX_POINTS)) &&
+      (window_data.repeats_log2 <= REPEAT_LOG2_W'(MAX_REPEAT_LOG2)) &&
+      (track || (({1'b0, window_data.first_pos} < slot_count) &&
+                 ({1'b0, window_data.first_step} < points_desc))));
+
+  a_window_between :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) window_ready |-> !plan_valid && !flag_en && !verdict_req);
+
+  a_windows_on_rise :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  ) || $sampled(
+      start
+  )) $rose(
+      windows_on
+  ) |-> $past(
+      window_take
+  ));
+
+  a_windows_on_hold :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  ) || $sampled(
+      start
+  )) windows_on && job_active |=> windows_on);
 
   // STREAM HANDSHAKES
   a_points_hold :
@@ -365,5 +545,10 @@ bind lr_sweep_seq lr_sweep_seq_checker #(
     .buffer_wr_bank(u_buffer.wr_bank),
     .buffer_full   (u_buffer.full),
     .release_push  (out_push),
-    .release_count (out_count)
+    .release_count (out_count),
+    .window_valid  (window.valid),
+    .window_ready  (window.ready),
+    .window_data   (window.data),
+    .windows_on    (window.windows_on),
+    .job_active    (job.active)
 );

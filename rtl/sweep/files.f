@@ -4,4 +4,5 @@ sweep/lr_sweep_segment.sv
 sweep/lr_sweep_buffer.sv
 sweep/lr_sweep_release.sv
 sweep/lr_sweep_record.sv
+sweep/lr_sweep_window.sv
 sweep/lr_sweep_seq.sv

@@ -21,6 +21,7 @@ module lr_sweep_buffer
     input logic [     SLOT_W:0]             slot_count,
     input logic [NUM_SLOTS-1:0][FREQ_W-1:0] offset,
     input logic                             track,
+    input logic                             window_mode, // measuring re-search windows
 
     // Measure side
     input  logic        seg_begin,
@@ -43,6 +44,10 @@ module lr_sweep_buffer
     input logic [     SLOT_W-1:0] release_slot,
     input logic [     FREQ_W-1:0] release_freq,
     input logic                   release_final,
+    input logic                   release_window_end,
+    input logic                   release_window_first,  // first segment of a window
+    input logic [     SLOT_W-1:0] release_first_pos,
+    input logic [     STEP_W-1:0] release_first_step,
 
     // Drain towards the release stage
     input  logic   [OUT_W-1:0] out_count,
@@ -60,11 +65,20 @@ module lr_sweep_buffer
   logic [       1:0][     SLOT_W-1:0] bank_slot;
   logic [       1:0][     FREQ_W-1:0] row_freq;  // position 0 of the row to drain in each bank
   logic [       1:0]                  bank_final;
+  logic [       1:0]                  bank_window;
+  logic [       1:0]                  bank_window_end;
+  logic [       1:0]                  bank_window_first;
+  logic [       1:0][     SLOT_W-1:0] bank_first_pos;
+  logic [       1:0][     STEP_W-1:0] bank_first_step;
 
   // MEASURE SIDE
   logic [  SLOT_W:0]                  beats_in_row;
+  logic [  SLOT_W:0]                  row_beats;
   logic                               write;
   logic [ADDR_W-1:0]                  write_addr;
+
+  // A window is one slot, whatever the comb of the job's own sweep
+  assign row_beats = window_mode ? (SLOT_W + 1)'(1) : slot_count;
 
   assign write = dump_valid && write_en;
   assign write_addr = {rows_written[3:0], dump_data.slot[SLOT_BITS-1:0]};
@@ -82,7 +96,7 @@ module lr_sweep_buffer
       seg_clipped  <= 1'b0;
       seg_gap      <= 1'b0;
     end else if (write) begin
-      if (beats_in_row == slot_count - 1'b1) begin
+      if (beats_in_row == row_beats - 1'b1) begin
         beats_in_row <= '0;
         rows_written <= rows_written + 1'b1;
       end else begin
@@ -104,6 +118,13 @@ module lr_sweep_buffer
   logic                           issue;
   logic        [SLOT_W-1:0]       issue_slot;
   logic        [STEP_W-1:0]       issue_step;
+  logic        [SLOT_W-1:0]       issue_pos;
+  logic                           single;
+  logic                           drain_window;
+  logic        [SLOT_W-1:0]       walk_pos;
+  logic        [STEP_W-1:0]       walk_step;
+  logic        [SLOT_W-1:0]       grid_pos;
+  logic        [STEP_W-1:0]       grid_step;
   logic                           row_end;
   logic                           bank_end;
   logic                           pipe_valid;
@@ -112,9 +133,26 @@ module lr_sweep_buffer
   logic        [       1:0][63:0] rdata;
   point_word_t                    stored;
 
-  assign issue_slot = track ? bank_slot[rd_bank] : pos_slot[pos[SLOT_BITS-1:0]];
-  assign issue_step = {bank_index[rd_bank], row};
-  assign row_end = (pos == SLOT_W'(slot_count - 1'b1));
+  assign drain_window = bank_window[rd_bank];
+  assign single = track || drain_window;
+  assign issue_slot = single ? bank_slot[rd_bank] : pos_slot[pos[SLOT_BITS-1:0]];
+  assign row_end = drain_window || (pos == SLOT_W'(slot_count - 1'b1));
+
+  // GRID WALK
+  // Window points walk the grid of the job's own sweep, from the first
+  // point's position and step, and carry into the next position after P - 1.
+  always_comb begin
+    if (bank_window_first[rd_bank] && (row == '0)) begin
+      grid_pos  = bank_first_pos[rd_bank];
+      grid_step = bank_first_step[rd_bank];
+    end else begin
+      grid_pos  = walk_pos;
+      grid_step = walk_step;
+    end
+  end
+
+  assign issue_step = drain_window ? grid_step : {bank_index[rd_bank], row};
+  assign issue_pos = drain_window ? grid_pos : pos;
   assign bank_end = row_end && ({1'b0, row} == bank_steps[rd_bank] - 1'b1);
 
   // One read in flight is counted against the room in the output FIFO
@@ -123,29 +161,50 @@ module lr_sweep_buffer
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
-      full         <= '0;
-      bank_steps   <= '0;
-      bank_index   <= '0;
-      bank_retried <= '0;
-      bank_flagged <= '0;
-      bank_unlock  <= '0;
-      bank_slot    <= '0;
-      bank_final   <= '0;
-      row_freq     <= '0;
-      rd_bank      <= 1'b0;
-      row          <= '0;
-      pos          <= '0;
+      full              <= '0;
+      bank_steps        <= '0;
+      bank_index        <= '0;
+      bank_retried      <= '0;
+      bank_flagged      <= '0;
+      bank_unlock       <= '0;
+      bank_slot         <= '0;
+      bank_final        <= '0;
+      bank_window       <= '0;
+      bank_window_end   <= '0;
+      bank_window_first <= '0;
+      bank_first_pos    <= '0;
+      bank_first_step   <= '0;
+      row_freq          <= '0;
+      rd_bank           <= 1'b0;
+      row               <= '0;
+      pos               <= '0;
+      walk_pos          <= '0;
+      walk_step         <= '0;
     end else begin
       if (release_seg) begin
-        full[wr_bank]         <= 1'b1;
-        bank_steps[wr_bank]   <= release_steps;
-        bank_index[wr_bank]   <= release_index;
-        bank_retried[wr_bank] <= release_retried;
-        bank_flagged[wr_bank] <= release_flagged;
-        bank_unlock[wr_bank]  <= release_unlock;
-        bank_slot[wr_bank]    <= release_slot;
-        row_freq[wr_bank]     <= release_freq;
-        bank_final[wr_bank]   <= release_final;
+        full[wr_bank]              <= 1'b1;
+        bank_steps[wr_bank]        <= release_steps;
+        bank_index[wr_bank]        <= release_index;
+        bank_retried[wr_bank]      <= release_retried;
+        bank_flagged[wr_bank]      <= release_flagged;
+        bank_unlock[wr_bank]       <= release_unlock;
+        bank_slot[wr_bank]         <= release_slot;
+        row_freq[wr_bank]          <= release_freq;
+        bank_final[wr_bank]        <= release_final;
+        bank_window[wr_bank]       <= window_mode;
+        bank_window_end[wr_bank]   <= release_window_end;
+        bank_window_first[wr_bank] <= release_window_first;
+        bank_first_pos[wr_bank]    <= release_first_pos;
+        bank_first_step[wr_bank]   <= release_first_step;
+      end
+      if (issue && drain_window) begin
+        if ({1'b0, grid_step} == points - 1'b1) begin
+          walk_pos  <= grid_pos + 1'b1;
+          walk_step <= '0;
+        end else begin
+          walk_pos  <= grid_pos;
+          walk_step <= grid_step + 1'b1;
+        end
       end
       if (issue) begin
         if (row_end) begin
@@ -175,17 +234,19 @@ module lr_sweep_buffer
     end else begin
       pipe_valid <= issue;
       if (issue) begin
-        pipe_bank                     <= rd_bank;
-        pipe_point                    <= '0;
-        pipe_point.slot               <= issue_slot;
-        pipe_point.slot_pos           <= pos;
-        pipe_point.step               <= issue_step;
-        pipe_point.freq               <= row_freq[rd_bank] + offset[issue_slot[SLOT_BITS-1:0]];
-        pipe_point.last               <= ({1'b0, issue_step} == points - 1'b1);
-        pipe_point.sweep_last         <= bank_final[rd_bank] && bank_end;
+        pipe_bank <= rd_bank;
+        pipe_point <= '0;
+        pipe_point.slot <= issue_slot;
+        pipe_point.slot_pos <= issue_pos;
+        pipe_point.step <= issue_step;
+        pipe_point.freq               <= drain_window ? row_freq[rd_bank] :
+            row_freq[rd_bank] + offset[issue_slot[SLOT_BITS-1:0]];
+        pipe_point.last               <= drain_window ? (bank_window_end[rd_bank] && bank_end) :
+            ({1'b0, issue_step} == points - 1'b1);
+        pipe_point.sweep_last <= bank_final[rd_bank] && bank_end;
         pipe_point.word.flags.retried <= bank_retried[rd_bank];
         pipe_point.word.flags.flagged <= bank_flagged[rd_bank];
-        pipe_point.word.flags.unlock  <= bank_unlock[rd_bank];
+        pipe_point.word.flags.unlock <= bank_unlock[rd_bank];
       end
     end
   end

@@ -23,6 +23,16 @@ module lr_sweep_segment
     input logic [SEG_INDEX_W-1:0]             last_segment,
     input logic [            4:0]             last_steps,
 
+    // Re-search windows
+    input  logic                   window_go,
+    input  logic                   window_mode,
+    input  logic [     SLOT_W-1:0] window_req_slot,
+    input  logic [     FREQ_W-1:0] window_start,
+    input  logic                   window_final,
+    input  logic [SEG_INDEX_W-1:0] window_last_segment,
+    input  logic [            4:0] window_last_steps,
+    output logic                   window_waiting,
+
     // Surroundings
     input logic quiet,
     input logic lo_locked,
@@ -56,8 +66,9 @@ module lr_sweep_segment
     output logic                   release_unlock,
     output logic [SEG_INDEX_W-1:0] release_index,
     output logic [     SLOT_W-1:0] release_slot,
-    output logic [     FREQ_W-1:0] release_freq,     // position 0 at the first step
-    output logic                   release_final,    // last segment of the job
+    output logic [     FREQ_W-1:0] release_freq,       // position 0 at the first step
+    output logic                   release_final,      // last segment of the job or the pass
+    output logic                   release_window_end, // last segment of a re-search window
 
     // Verdict
     output logic       verdict_req,
@@ -111,8 +122,8 @@ module lr_sweep_segment
   logic       [     FREQ_W-1:0] first_freq;
   logic       [     FREQ_W-1:0] next_freq;
 
-  assign last_seg  = (seg_index == last_segment);
-  assign seg_steps = last_seg ? last_steps : 5'(SEG_STEPS);
+  assign last_seg  = window_mode ? (seg_index == window_last_segment) : (seg_index == last_segment);
+  assign seg_steps = !last_seg ? 5'(SEG_STEPS) : window_mode ? window_last_steps : last_steps;
   assign unlocked  = !lo_locked;
 
   // TRACK WINDOWS
@@ -137,7 +148,7 @@ module lr_sweep_segment
 
   always_comb begin
     meas_slots = slots;
-    if (track) begin
+    if (track || window_mode) begin
       meas_slots = '0;
       meas_slots[window_slot[SLOT_BITS-1:0]] = 1'b1;
     end
@@ -178,8 +189,11 @@ module lr_sweep_segment
   assign release_unlock = unlock_seen;
   assign release_slot = window_slot;
   assign release_freq = seg_freq;
-  assign release_final = last_seg && !(track && more_windows);
-  assign record_aux = track ? 8'(window_slot) : '0;
+  assign release_final = window_mode ? (last_seg && window_final) :
+      (last_seg && !(track && more_windows));
+  assign release_window_end = window_mode && last_seg;
+  assign record_aux = (track || window_mode) ? 8'(window_slot) : '0;
+  assign window_waiting = (state == SEG_FINISH);
   always_comb begin
     record_body = '0;
     record_body[1:0] = atten;
@@ -199,7 +213,7 @@ module lr_sweep_segment
       tone_freq <= '0;
     end else if (launch) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        tone_freq[slot] <= step_freq + offset[slot];
+        tone_freq[slot] <= window_mode ? step_freq : step_freq + offset[slot];
       end
     end
   end
@@ -353,7 +367,7 @@ module lr_sweep_segment
             clipped_seen <= 1'b0;
             unlock_seen <= 1'b0;
             gap_seen <= 1'b0;
-            if (release_final) begin
+            if (release_final || release_window_end) begin
               state <= SEG_FINISH;
               tones <= 1'b0;
             end else if (last_seg) begin
@@ -365,6 +379,16 @@ module lr_sweep_segment
               state <= SEG_WAIT_BANK;
               seg_index <= seg_index + 1'b1;
             end
+          end
+        end
+
+        // A taken request leaves the wait at once, so one request is taken at a time
+        SEG_FINISH: begin
+          if (window_go) begin
+            state <= SEG_WAIT_BANK;
+            seg_index <= '0;
+            window_slot <= window_req_slot;
+            seg_freq <= window_start;
           end
         end
 

@@ -21,6 +21,7 @@ module lr_sweep_seq
            lr_stream_if.source     points,
            lr_stream_if.source     seg_records,
            lr_stream_if.source     ref_plan,
+           lr_window_if.sequencer  window,
     output logic                   desc_error
 );
 
@@ -76,6 +77,56 @@ module lr_sweep_seq
       .last_steps   (last_steps)
   );
 
+  // RE-SEARCH WINDOWS
+  logic                     window_waiting;
+  logic                     window_go;
+  logic                     window_mode;
+  logic [       SLOT_W-1:0] window_slot;
+  logic [       FREQ_W-1:0] window_start;
+  logic                     window_final;
+  logic [       SLOT_W-1:0] window_first_pos;
+  logic [       STEP_W-1:0] window_first_step;
+  logic [             15:0] window_count;
+  logic [  SEG_INDEX_W-1:0] window_last_segment;
+  logic [              4:0] window_last_steps;
+  logic [REPEAT_LOG2_W-1:0] window_repeats;
+  logic [     SETTLE_W-1:0] window_settle;
+  logic [             15:0] window_dwell;
+
+  lr_sweep_window #(
+      .LANES(LANES)
+  ) u_window (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .start        (start),
+      .points       (job.desc.points),
+      .settle       (job.desc.settle),
+      .dwell        (job.desc.dwell),
+      .total_points (total_points),
+      .track        (track),
+      .req_valid    (window.valid),
+      .req_data     (window.data),
+      .req_ready    (window.ready),
+      .windows_on   (window_mode),
+      .seg_waiting  (window_waiting),
+      .plan_waiting (ref_plan.valid),
+      .go           (window_go),
+      .slot         (window_slot),
+      .start_freq   (window_start),
+      .final_window (window_final),
+      .first_pos    (window_first_pos),
+      .first_step   (window_first_step),
+      .count        (window_count),
+      .last_segment (window_last_segment),
+      .last_steps   (window_last_steps),
+      .repeats_log2 (window_repeats),
+      .settle_cycles(window_settle),
+      .dwell_cycles (window_dwell)
+  );
+
+  assign window.windows_on = window_mode;
+
   // STEP TIMER
   logic launch;
   logic cancel;
@@ -88,8 +139,8 @@ module lr_sweep_seq
       .flush        (flush || start),
       .launch       (launch),
       .cancel       (cancel),
-      .settle_cycles(settle_cycles),
-      .dwell_cycles (dwell_cycles),
+      .settle_cycles(window_mode ? window_settle : settle_cycles),
+      .dwell_cycles (window_mode ? window_dwell : dwell_cycles),
       .flag_first   (demod.flag_first),
       .flag_en      (demod.flag_en),
       .acc_first    (demod.acc_first),
@@ -105,6 +156,7 @@ module lr_sweep_seq
   logic [     SLOT_W-1:0]             release_slot;
   logic [     FREQ_W-1:0]             release_freq;
   logic                               release_final;
+  logic                               release_window_end;
   logic [            7:0]             record_aux;
   logic [  NUM_SLOTS-1:0][FREQ_W-1:0] tone_freq;
   logic [    ATTEN_W-1:0]             atten;
@@ -128,55 +180,64 @@ module lr_sweep_seq
   lr_sweep_segment #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_segment (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (flush),
-      .start          (start),
-      .start_freq     (job.desc.start),
-      .step_freq_word (job.desc.step),
-      .setup_done     (setup_done),
-      .setup_error    (desc_error),
-      .slots          (slots),
-      .offset         (offset),
-      .track          (track),
-      .half_span      (half_span),
-      .table_freq     (table_freq),
-      .last_segment   (last_segment),
-      .last_steps     (last_steps),
-      .quiet          (pulse_state.quiet),
-      .lo_locked      (lo_locked),
-      .launch         (launch),
-      .cancel         (cancel),
-      .timer_measuring(timer_measuring),
-      .timer_dump     (timer_dump),
-      .meas_slots     (meas_slots),
-      .tone_on        (tone_on),
-      .tone_freq      (tone_freq),
-      .atten          (atten),
-      .seg_begin      (seg_begin),
-      .write_en       (write_en),
-      .wr_bank        (wr_bank),
-      .rows_written   (rows_written),
-      .seg_clipped    (seg_clipped),
-      .seg_gap        (seg_gap),
-      .bank_free      (bank_free),
-      .release_seg    (release_seg),
-      .release_steps  (release_steps),
-      .release_retried(release_retried),
-      .release_flagged(release_flagged),
-      .release_unlock (release_unlock),
-      .release_index  (release_index),
-      .release_slot   (release_slot),
-      .release_freq   (release_freq),
-      .release_final  (release_final),
-      .verdict_req    (verdict.req),
-      .verdict_seg    (verdict.seg),
-      .verdict_ack    (verdict.ack),
-      .verdict        (verdict.verdict),
-      .record_free    (record_free),
-      .record_push    (record_push),
-      .record_body    (record_body),
-      .record_aux     (record_aux)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .flush              (flush),
+      .start              (start),
+      .start_freq         (job.desc.start),
+      .step_freq_word     (job.desc.step),
+      .setup_done         (setup_done),
+      .setup_error        (desc_error),
+      .slots              (slots),
+      .offset             (offset),
+      .track              (track),
+      .half_span          (half_span),
+      .table_freq         (table_freq),
+      .last_segment       (last_segment),
+      .last_steps         (last_steps),
+      .window_go          (window_go),
+      .window_mode        (window_mode),
+      .window_req_slot    (window_slot),
+      .window_start       (window_start),
+      .window_final       (window_final),
+      .window_last_segment(window_last_segment),
+      .window_last_steps  (window_last_steps),
+      .window_waiting     (window_waiting),
+      .quiet              (pulse_state.quiet),
+      .lo_locked          (lo_locked),
+      .launch             (launch),
+      .cancel             (cancel),
+      .timer_measuring    (timer_measuring),
+      .timer_dump         (timer_dump),
+      .meas_slots         (meas_slots),
+      .tone_on            (tone_on),
+      .tone_freq          (tone_freq),
+      .atten              (atten),
+      .seg_begin          (seg_begin),
+      .write_en           (write_en),
+      .wr_bank            (wr_bank),
+      .rows_written       (rows_written),
+      .seg_clipped        (seg_clipped),
+      .seg_gap            (seg_gap),
+      .bank_free          (bank_free),
+      .release_seg        (release_seg),
+      .release_steps      (release_steps),
+      .release_retried    (release_retried),
+      .release_flagged    (release_flagged),
+      .release_unlock     (release_unlock),
+      .release_index      (release_index),
+      .release_slot       (release_slot),
+      .release_freq       (release_freq),
+      .release_final      (release_final),
+      .release_window_end (release_window_end),
+      .verdict_req        (verdict.req),
+      .verdict_seg        (verdict.seg),
+      .verdict_ack        (verdict.ack),
+      .verdict            (verdict.verdict),
+      .record_free        (record_free),
+      .record_push        (record_push),
+      .record_body        (record_body),
+      .record_aux         (record_aux)
   );
 
   // SEGMENT BUFFER
@@ -188,37 +249,42 @@ module lr_sweep_seq
       .NUM_SLOTS(NUM_SLOTS),
       .OUT_DEPTH(OUT_DEPTH)
   ) u_buffer (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (flush),
-      .start          (start),
-      .step_freq_word (job.desc.step),
-      .points         (job.desc.points),
-      .pos_slot       (pos_slot),
-      .slot_count     (slot_count),
-      .offset         (offset),
-      .track          (track),
-      .seg_begin      (seg_begin),
-      .write_en       (write_en),
-      .wr_bank        (wr_bank),
-      .dump_valid     (dump.valid),
-      .dump_data      (dump.data),
-      .rows_written   (rows_written),
-      .seg_clipped    (seg_clipped),
-      .seg_gap        (seg_gap),
-      .bank_free      (bank_free),
-      .release_seg    (release_seg),
-      .release_steps  (release_steps),
-      .release_retried(release_retried),
-      .release_flagged(release_flagged),
-      .release_unlock (release_unlock),
-      .release_index  (release_index),
-      .release_slot   (release_slot),
-      .release_freq   (release_freq),
-      .release_final  (release_final),
-      .out_count      (out_count),
-      .out_push       (out_push),
-      .out_point      (out_point)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (flush),
+      .start               (start),
+      .step_freq_word      (job.desc.step),
+      .points              (job.desc.points),
+      .pos_slot            (pos_slot),
+      .slot_count          (slot_count),
+      .offset              (offset),
+      .track               (track),
+      .window_mode         (window_mode),
+      .seg_begin           (seg_begin),
+      .write_en            (write_en),
+      .wr_bank             (wr_bank),
+      .dump_valid          (dump.valid),
+      .dump_data           (dump.data),
+      .rows_written        (rows_written),
+      .seg_clipped         (seg_clipped),
+      .seg_gap             (seg_gap),
+      .bank_free           (bank_free),
+      .release_seg         (release_seg),
+      .release_steps       (release_steps),
+      .release_retried     (release_retried),
+      .release_flagged     (release_flagged),
+      .release_unlock      (release_unlock),
+      .release_index       (release_index),
+      .release_slot        (release_slot),
+      .release_freq        (release_freq),
+      .release_final       (release_final),
+      .release_window_end  (release_window_end),
+      .release_window_first(window_mode && (release_index == '0)),
+      .release_first_pos   (window_first_pos),
+      .release_first_step  (window_first_step),
+      .out_count           (out_count),
+      .out_push            (out_push),
+      .out_point           (out_point)
   );
 
   assign dump.ready = 1'b1;
@@ -258,20 +324,16 @@ module lr_sweep_seq
   // TONES
   logic [NUM_SLOTS-1:0][AMP_W-1:0] amp;
 
-  // Sweep amplitudes come from the tone table and are held for the job
+  // Sweep amplitudes and track centres come from the tone table and are held for the job
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      amp <= '0;
+      amp        <= '0;
+      table_freq <= '0;
     end else if (start) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        amp[slot] <= tone_table.active[slot].amp;
+        amp[slot]        <= tone_table.active[slot].amp;
+        table_freq[slot] <= tone_table.active[slot].freq;
       end
-    end
-  end
-
-  always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      table_freq[slot] = tone_table.active[slot].freq;
     end
   end
 
@@ -287,7 +349,8 @@ module lr_sweep_seq
   // DEMODULATOR CONTROL
   assign demod.slots = meas_slots;
   assign demod.dump = timer_dump;
-  assign demod.exp_adjust = EXP_W'(atten) - EXP_W'(job.desc.repeats_log2);
+  assign demod.exp_adjust = EXP_W'(atten) -
+      EXP_W'(window_mode ? window_repeats : job.desc.repeats_log2);
 
   // REFERENCE PLAN
   ref_plan_t plan;
@@ -305,6 +368,16 @@ module lr_sweep_seq
       plan.rec_slots  <= slot_count;
       plan.rec_points <= job.desc.points;
       plan.count      <= total_points;
+    end else if (window_go && job.desc.divide && !track) begin
+      ref_plan.valid  <= 1'b1;
+      plan            <= '0;
+      plan.base       <= job.desc.ref_base;
+      plan.rec_slots  <= slot_count;
+      plan.rec_points <= job.desc.points;
+      plan.first_pos  <= window_first_pos;
+      plan.first_step <= window_first_step;
+      plan.count      <= window_count;
+      plan.window     <= 1'b1;
     end else if (ref_plan.ready) begin
       ref_plan.valid <= 1'b0;
     end

@@ -1,4 +1,4 @@
-// No sweep point leaves after the one that ends the sweep.
+// No sweep point leaves after the one that ends the sweep or pass, until a window is taken.
 module lr_sweep_seq_end_props
   import lr_pkg::*;
 (
@@ -8,16 +8,23 @@ module lr_sweep_seq_end_props
     input logic halt,
     input logic points_valid,
     input logic points_ready,
-    input logic sweep_last
+    input logic sweep_last,
+    input logic window_take
 );
 
   logic ended;
+  logic taken;  // a window was taken before the end it waits for
 
   always_ff @(posedge clk) begin
     if (!rst_n || start || halt) begin
       ended <= 1'b0;
+      taken <= 1'b0;
     end else if (points_valid && points_ready && sweep_last) begin
-      ended <= 1'b1;
+      ended <= !(taken || window_take);
+      taken <= 1'b0;
+    end else if (window_take) begin
+      ended <= 1'b0;
+      taken <= 1'b1;
     end
   end
 
@@ -48,5 +55,6 @@ bind lr_sweep_seq lr_sweep_seq_end_props u_lr_sweep_seq_end_props (
     .halt        (job.halt),
     .points_valid(points.valid),
     .points_ready(points.ready),
-    .sweep_last  (points.data.sweep_last)
+    .sweep_last  (points.data.sweep_last),
+    .window_take (window.valid && window.ready)
 );

@@ -1,0 +1,2 @@
+track/lr_track_cand.sv
+track/lr_track.sv
