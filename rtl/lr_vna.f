@@ -67,4 +67,10 @@ dma/lr_dma_read.sv
 dma/lr_dma.sv
 dma/lr_trace_pack.sv
 dma/lr_rec_mux.sv
+readout/lr_readout_mem.sv
+readout/lr_readout_play.sv
+readout/lr_readout_acq.sv
+readout/lr_readout_rotate.sv
+readout/lr_readout_record.sv
+readout/lr_readout.sv
 lr_vna_top.sv

@@ -108,6 +108,7 @@ module lr_vna_top
   ) phasor ();
   lr_demod_ctrl_if #(.NUM_SLOTS(NUM_SLOTS)) demod_ctrl ();
   lr_acq_if #(.NUM_SLOTS(NUM_SLOTS)) acq ();
+  lr_pulse_cmd_if #(.NUM_SLOTS(NUM_SLOTS)) pulse_cmd ();
   lr_verdict_if seg_verdict ();
   lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) tone_table ();
   lr_dma_csr_if dma_csr ();
@@ -126,6 +127,8 @@ module lr_vna_top
   lr_stream_if #(.T(rec_beat_t)) dip_records ();
   lr_stream_if #(.T(rec_beat_t)) sweep_end_records ();
   lr_stream_if #(.T(rec_beat_t)) pulse_end_records ();
+  lr_stream_if #(.T(rec_beat_t)) shot_records ();
+  lr_stream_if #(.T(rec_beat_t)) readout_records ();
   lr_stream_if #(.T(rec_beat_t)) trace_records ();
   lr_stream_if #(.T(rec_beat_t)) report_records ();
 
@@ -133,21 +136,20 @@ module lr_vna_top
   logic sweep_chain_done;
 
   // PULSE SIDE TIE-OFFS
-  // The readout engine and feedback sequencer are not built, so the pulse
-  // side is always quiet and owns no slot.
-  assign pulse_state.busy = '0;
+  // The feedback sequencer is not built, so the pulse side is always quiet
+  // and issues no command.
   assign pulse_state.quiet = 1'b1;
-  assign pulse_tone.on = '0;
-  assign pulse_tone.freq = '0;
-  assign pulse_tone.amp = '0;
-  assign pulse_tone.atten = '0;
-  assign acq.acc_en = '0;
-  assign acq.acc_first = '0;
-  assign acq.weight = '0;
-  assign acq.dump = '0;
   assign trigger_out = 1'b0;
-  assign fb_mask = '0;
-  assign fb_valid = 1'b0;
+  assign pulse_cmd.play = 1'b0;
+  assign pulse_cmd.play_slots = '0;
+  assign pulse_cmd.play_row = '0;
+  assign pulse_cmd.play_length = '0;
+  assign pulse_cmd.acquire = 1'b0;
+  assign pulse_cmd.acq_slots = '0;
+  assign pulse_cmd.acq_row = '0;
+  assign pulse_cmd.acq_delay = '0;
+  assign pulse_cmd.acq_length = '0;
+  assign pulse_cmd.acq_record = 1'b0;
 
   // No assigner yet, so only the host writes the tone table.
   assign tone_table.commit = 1'b0;
@@ -362,6 +364,52 @@ module lr_vna_top
       .out     (report_records)
   );
 
+  // READOUT ENGINE
+  lr_readout #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_readout (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job           (pulse_job),
+      .cmd           (pulse_cmd),
+      .tone_table    (tone_table),
+      .tone          (pulse_tone),
+      .acq           (acq),
+      .busy          (pulse_state.busy),
+      .adc_valid     (adc_valid),
+      .host_mem_wr   (host_mem_wr),
+      .host_mem_sel  (host_mem_sel),
+      .host_mem_addr (host_mem_addr),
+      .host_mem_wdata(host_mem_wdata),
+      .fb_mask       (fb_mask),
+      .fb_valid      (fb_valid),
+      .records       (shot_records)
+  );
+
+  localparam int unsigned READOUT_INPUTS = 2;
+
+  logic      [READOUT_INPUTS-1:0] readout_valid;
+  logic      [READOUT_INPUTS-1:0] readout_ready;
+  rec_beat_t                      readout_data  [READOUT_INPUTS];
+
+  assign readout_valid = {pulse_end_records.valid, shot_records.valid};
+  assign readout_data[0] = shot_records.data;
+  assign readout_data[1] = pulse_end_records.data;
+  assign shot_records.ready = readout_ready[0];
+  assign pulse_end_records.ready = readout_ready[1];
+
+  lr_rec_mux #(
+      .INPUTS(READOUT_INPUTS)
+  ) u_readout_mux (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (pulse_job.halt),
+      .in_valid(readout_valid),
+      .in_ready(readout_ready),
+      .in_data (readout_data),
+      .out     (readout_records)
+  );
+
   // DMA ENGINE
   lr_dma u_dma (
       .clk            (clk),
@@ -408,7 +456,7 @@ module lr_vna_top
       .ref_entries    (ref_entries),
       .trace_records  (trace_records),
       .report_records (report_records),
-      .readout_records(pulse_end_records),
+      .readout_records(readout_records),
       .err_events     (err_events)
   );
 
@@ -416,16 +464,15 @@ module lr_vna_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic pulse_side_unused;
   assign pulse_side_unused = ^{
-    acq.result_valid,
-    acq.result_i,
-    acq.result_q,
     trigger_seen,
     phasor.valid,
     phasor.sweep_owned,
-    host_mem_wr,
-    host_mem_sel,
-    host_mem_addr,
-    host_mem_wdata
+    pulse_cmd.play_active,
+    pulse_cmd.acq_active,
+    pulse_cmd.overlap,
+    pulse_cmd.result_valid,
+    pulse_cmd.result_mask,
+    pulse_cmd.records_idle
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -115,6 +115,7 @@ package lr_pkg;
     logic [AXI_ADDR_W-1:0]    ref_base;
     logic [6:0]               expected_count;
     logic                     use_design_list;
+    logic                     shot_integrals;  // pulse side: shot records carry the integrals
     logic [15:0]              shots;
     logic [PC_W-1:0]          program_start;
   } desc_t;
@@ -134,6 +135,7 @@ package lr_pkg;
   localparam int unsigned TIMING_DWELL_LSB = 16;
   localparam int unsigned W7_EXPECTED_LSB = 0;
   localparam int unsigned W7_DESIGN_BIT = 7;
+  localparam int unsigned W7_INTEGRALS_BIT = 8;
   localparam int unsigned W6_SHOTS_LSB = 0;
   localparam int unsigned W6_PC_LSB = 16;
 
@@ -157,6 +159,7 @@ package lr_pkg;
     d.ref_base = raw.word6;
     d.expected_count = raw.word7[W7_EXPECTED_LSB+:7];
     d.use_design_list = raw.word7[W7_DESIGN_BIT];
+    d.shot_integrals = raw.word7[W7_INTEGRALS_BIT];
     d.shots = raw.word6[W6_SHOTS_LSB+:16];
     d.program_start = raw.word6[W6_PC_LSB+:PC_W];
     return d;

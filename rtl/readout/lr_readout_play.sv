@@ -1,0 +1,118 @@
+// Play timing and envelope scaling of the pulse amplitudes, one envelope row per cycle.
+module lr_readout_play
+  import lr_pkg::*;
+#(
+    parameter  int unsigned NUM_SLOTS = 16,
+    localparam int unsigned ROW_W     = NUM_SLOTS * WEIGHT_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic halt,
+
+    // Accepted play
+    input logic                  start,
+    input logic [ NUM_SLOTS-1:0] start_slots,
+    input logic [ENV_ADDR_W-1:0] start_row,
+    input logic [ ENV_LEN_W-1:0] start_length,
+
+    input logic [NUM_SLOTS-1:0][AMP_W-1:0] entry_amp,  // held while the slot is busy
+
+    // Envelope memory
+    output logic                  env_read,
+    output logic [ENV_ADDR_W-1:0] env_row,
+    input  logic [     ROW_W-1:0] env_data,
+
+    output logic                               active,
+    output logic [NUM_SLOTS-1:0]               slots,
+    output logic [NUM_SLOTS-1:0][   AMP_W-1:0] amp
+);
+
+  localparam int unsigned TAIL = 3;  // read to the amplitude register
+  localparam int unsigned SPAN_W = ENV_LEN_W + 1;
+  localparam int unsigned HALF_W = WEIGHT_W / 2;
+  localparam int unsigned PARTIAL_W = AMP_W + HALF_W + 1;
+  localparam int unsigned PRODUCT_W = AMP_W + WEIGHT_W;
+  localparam logic [ENV_LEN_W-1:0] MAX_LENGTH = ENV_LEN_W'(ENV_ROWS);
+
+  // ROW COUNTERS
+  logic [ENV_LEN_W-1:0] length;
+  logic [ENV_LEN_W-1:0] rows_left;
+  logic [   SPAN_W-1:0] cycles_left;
+
+  always_comb begin
+    length = start_length;
+    if (start_length == '0) begin
+      length = ENV_LEN_W'(1);
+    end else if (start_length > MAX_LENGTH) begin
+      length = MAX_LENGTH;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt) begin
+      active      <= 1'b0;
+      slots       <= '0;
+      rows_left   <= '0;
+      cycles_left <= '0;
+      env_row     <= '0;
+    end else if (start) begin
+      active      <= 1'b1;
+      slots       <= start_slots;
+      rows_left   <= length;
+      cycles_left <= SPAN_W'(length) + SPAN_W'(TAIL);
+      env_row     <= start_row;
+    end else if (active) begin
+      cycles_left <= cycles_left - 1'b1;
+      if (cycles_left == SPAN_W'(1)) begin
+        active <= 1'b0;
+        slots  <= '0;
+      end
+      if (env_read) begin
+        rows_left <= rows_left - 1'b1;
+        env_row   <= env_row + 1'b1;
+      end
+    end
+  end
+
+  assign env_read = active && (rows_left != '0);
+
+  // ENVELOPE SCALING
+  // The rounding bias rides on the low partial product, so the second stage
+  // has a single adder.
+  logic [NUM_SLOTS-1:0] row_slots;
+  logic [NUM_SLOTS-1:0] partial_slots;
+  logic [NUM_SLOTS-1:0][PARTIAL_W-1:0] partial_high;
+  logic [NUM_SLOTS-1:0][PARTIAL_W-1:0] partial_low;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt) begin
+      row_slots     <= '0;
+      partial_slots <= '0;
+      amp           <= '0;
+    end else begin
+      row_slots     <= env_read ? slots : '0;
+      partial_slots <= row_slots;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        amp[slot] <= partial_slots[slot] ? scaled(partial_high[slot], partial_low[slot]) : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      partial_high[slot] <= PARTIAL_W'(entry_amp[slot] * env_data[slot*WEIGHT_W+HALF_W+:HALF_W]);
+      partial_low[slot] <= PARTIAL_W'(entry_amp[slot] * env_data[slot*WEIGHT_W+:HALF_W])
+          + PARTIAL_W'(1 << (WEIGHT_W - 1));
+    end
+  end
+
+  function automatic logic [AMP_W-1:0] scaled(logic [PARTIAL_W-1:0] high, logic [PARTIAL_W-1:0] low);
+    // Only the rounded upper half is kept, and the top bit is never set
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PRODUCT_W:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum = ((PRODUCT_W + 1)'(high) << HALF_W) + (PRODUCT_W + 1)'(low);
+    return sum[WEIGHT_W+:AMP_W];
+  endfunction
+
+endmodule
