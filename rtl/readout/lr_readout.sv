@@ -252,7 +252,7 @@ module lr_readout
       states <= '0;
     end else if (rotate_valid[ROTATE_DELAY-1]) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        states[slot] <= acq_slots[slot] && (rotated_re[slot] > $signed(threshold[slot]));
+        states[slot] <= acq_slots[slot] && ($signed(rotated_re[slot]) > $signed(threshold[slot]));
       end
     end
   end

@@ -1,0 +1,1 @@
+checkers/lr_readout_checker.sv
