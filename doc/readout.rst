@@ -1,0 +1,246 @@
+Readout engine
+==============
+
+The readout engine (``lr_readout``) turns the feedback sequencer's play and
+acquire commands into pulse tones, weighted integration windows and one state
+bit per slot. It owns the envelope and weight memories, the discriminator and
+the shot records of the readout ring. What it does at the ports, with every
+latency and formula, is in *Interface specification*, section *Readout
+engine*. This note covers how it is built.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``lr_readout``
+     - Command acceptance, busy and ownership, tone entry capture, result
+       bookkeeping, feedback output
+   * - ``lr_readout_mem``
+     - One memory of 1,024 rows with the host loader, instantiated for the
+       envelope and for the weights
+   * - ``lr_readout_play``
+     - Play timing and the amplitude scaling by the envelope
+   * - ``lr_readout_acq``
+     - Acquisition delay, window and weight rows toward the demodulator
+   * - ``lr_readout_rotate``
+     - Unit phasor of one slot's angle and the rotation of its integral
+   * - ``lr_readout_record``
+     - Shot record queue and serializer
+
+The engine has no state machine beyond two counters per command. A play and
+an acquisition run side by side, each with its own memory, so neither ever
+waits for the other.
+
+Memories
+--------
+
+Each memory holds 1,024 rows of ``NUM_SLOTS`` 16-bit values, 256 bits in the
+large build and 128 in the small one. A row is read whole in one cycle, so
+the memory is four banks of 256 rows behind ``lr_ram_sp``, which maps each
+bank to 64-bit wide single-port macros of 256 words (16 macros per memory in
+the large build, 8 in the small one). No new macro model was needed.
+
+The host writes 32 bits (two slots) at a time, but the wrapper writes whole
+rows. The loader therefore reads the row in the cycle of the host write and
+writes the merged row in the next cycle. APB writes come at most every second
+cycle, so the merge never meets the next load. A play or acquisition read
+takes the port before a pending merge. That cannot happen in practice,
+because the register file refuses memory loads while a pulse job is active,
+and the checker flags it.
+
+Plays
+-----
+
+A play reads one envelope row per cycle from the cycle after its issue. The
+row data arrive one cycle later, the two 16 x 8 partial products of
+``A * E`` are registered in the next cycle, and their sum with the rounding
+bias is the amplitude register that feeds ``pulse_tone.amp``. The rounding
+constant rides on the low partial product, so the second stage has one adder.
+Together with the tone generator's 8 cycles, row 0 reaches the DAC port 12
+cycles after the issue.
+
+The frequency and amplitude of each slot are copied from the active tone
+table in every cycle in which the slot is not busy and held while it is.
+Because busy rises in the issue cycle itself and the tone table activates a
+pending entry only in a cycle without busy, the held copy is the entry active
+in the issue cycle.
+
+Ownership at the tone generator is the busy mask delayed by one register.
+The slot is thus owned for a few cycles of zero amplitude before the first
+row and one cycle after the last, and it keeps the pulse frequency for the
+whole acquisition, so the demodulator mixes a window with the frequency of
+the slot's own entry even when a sweep job owns the slot otherwise.
+
+Acquisitions
+------------
+
+The acquisition counts its delay down from the cycle after its issue, then
+reads one weight row per cycle. The row data and the window controls are
+registered together onto ``lr_acq_if``, so the first window beat is three
+cycles plus the delay after the issue. ``dump`` is driven on every slot with
+the last beat, which makes the demodulator return a result on every slot even
+for an empty slot set, so the end of an acquisition never depends on its
+mask.
+
+The demodulator clears a slot's integrator only on a beat that it actually
+integrates. A window whose first beat has ``adc_valid`` low would otherwise
+add to the previous integral, so the engine keeps ``acc_first`` up until a
+valid beat has passed the port. It registers ``adc_valid`` for that and
+needs no combinational path from the port.
+
+Discriminator
+-------------
+
+The demodulator holds a window's integrals for one cycle only, in the cycle
+of its ``result_valid``, eight cycles after the last beat. Each slot's
+``lr_readout_rotate`` registers them in that cycle and then:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Cycle
+     - Work
+     - Adders
+   * - 9
+     - integrals held
+     - none
+   * - 10
+     - eight 50 x 8 partial products (upper byte of the unit signed)
+     - none
+   * - 11
+     - four 66-bit products
+     - one, 66 bits
+   * - 12
+     - ``v_re`` and ``v_im``, bits 64:33 of the 67-bit sums
+     - one, 67 bits
+   * - 13
+     - comparison with the threshold, ``result_valid``
+     - one, 32 bits
+   * - 14
+     - ``fb_mask`` and ``fb_valid``
+     - none
+
+The cycles count from the last window beat on the ADC port. The unit cosine
+and sine of the angle come from the tone generator's own lane module
+(``lr_nco_lane``) with the angle in the upper 16 phase bits. They are ready
+two cycles after the acquisition starts, long before they are needed.
+
+An integral stays below 2\ :sup:`48` in magnitude within the window limits
+(the rounded lane sum is below 2\ :sup:`22.5`, the weight below
+2\ :sup:`15` and the window at most 2\ :sup:`10` beats), so the rotated value
+stays below 2\ :sup:`30` after the scaling and the dropped top bits only
+repeat the sign.
+
+Feedback latency
+----------------
+
+The feedback output follows the last window beat by 14 cycles: 8 in the
+demodulator and 6 in the engine. The specification's limit is 24, which
+leaves 10 cycles for register stages that may be added to the demodulator's
+mixing path, because the engine starts from the demodulator's
+``result_valid`` rather than from a fixed count. The top-level tests measure
+the latency cycle by cycle on both builds (see *Tests*).
+
+Shot records
+------------
+
+The record queue holds two whole records (about 1,100 bits each, in flops)
+and a serializer that sends the head one word per cycle. A record enters the
+queue in the cycle of the result, so an acquisition is never held up by the
+ring. With the shortest acquisitions a result comes every 17 cycles and a
+record of 16 slots is 18 words long, so two entries are needed to ride
+through back-to-back shots. A record that finds the queue full is dropped in
+the engine and counted in the auxiliary field of the next record that gets
+in. ``SHOT_DROPS`` counts only the records that the DMA drops on a full ring,
+because that counter sits in the DMA.
+
+The readout ring has a two-input record mux in front of it, for the shot
+records and the error monitor's end records of the pulse job. Both are
+flushed by the pulse side's halt.
+
+Assertions
+----------
+
+``lr_readout_checker`` is bound to ``lr_readout``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Assertion
+     - Rule
+   * - ``busy_covers_play``, ``busy_covers_acquisition``
+     - every slot of an active play or acquisition is busy
+   * - ``busy_from_issue``, ``busy_has_cause``
+     - busy rises in the issue cycle and never without a command
+   * - ``ownership_follows_busy``
+     - ``pulse_tone.on`` is the registered busy mask
+   * - ``amplitude_only_when_owned``
+     - no pulse amplitude on a slot the pulse side does not own
+   * - ``one_acquisition_outstanding``, ``one_result_per_acquisition``
+     - one result for each accepted acquisition, never more
+   * - ``acquisition_ends_with_result``, ``result_ends_acquisition``
+     - an acquisition ends exactly with its result, or with a halt
+   * - ``acc_only_in_window``, ``first_only_with_acc``
+     - no ``acc_en`` outside an acquisition or its slots
+   * - ``dump_in_acquisition``
+     - ``dump`` only within an acquisition and on every slot
+   * - ``angle_stable_in_acquisition``
+     - captured angles and thresholds hold during an acquisition
+   * - ``play_refused``, ``acquisition_refused``, ``overlap_has_cause``
+     - ``overlap`` exactly for refused commands
+   * - ``no_load_during_pulses``, ``reads_only_when_active``
+     - host loads never meet a play or an acquisition
+   * - ``record_held``, ``shot_record_type``
+     - record beats are held until taken and start with a shot header
+   * - ``records_idle_waits``
+     - ``records_idle`` is low while a record is still to come
+   * - ``feedback_follows_result``
+     - ``fb_valid`` is the registered result
+
+Tests
+-----
+
+The top-level tests are in ``test_readout.py`` and run on both builds. The
+feedline there is a loopback (the ADC beat is the DAC beat five cycles
+earlier), and every expected value comes from a model written from the
+interface specification: the DAC beats of every play, the integrals, rotated
+values and states, the shot records and the feedback timing.
+
+- ``LoopbackDiscrimination``: a readout job of four shots with the envelope
+  and weight rows wrapping at the end of the memories.
+- ``PlayWithoutAcquisition``: a sequence job that only plays, a tone commit
+  during the play that waits for the pulse boundary, and a second play with
+  the new entry.
+- ``FullReadoutRing``: a readout ring with room for three shot records, with
+  drops counted and the feedback timing unchanged.
+- ``ResetMidShot``: a reset in the middle of a window, an APB access in the
+  first cycle after it, and a job afterwards that relies on the memories
+  having kept their contents.
+- ``WindowWithGaps``: missing ADC beats at the start of a window and inside
+  one.
+
+The sweep side's DAC tracker follows only planned sweep tones, so these tests
+skip its check and compare every beat of their plays with their own model.
+The first beat that a slot is owned may or may not have advanced the phase
+by the new frequency, which the tone generation rules leave open, so the
+model tries both for the first play on a slot and requires one to explain
+every beat.
+
+Known limits
+------------
+
+- Records dropped in the engine are not in ``SHOT_DROPS``, only in the
+  auxiliary field of the next shot record, which is lost as well when the
+  ring drops that record.
+- A window that has no valid ADC beat returns the slot's previous integral.
+- The rotation uses four 50 x 16 multipliers per slot. A shared rotator for
+  the imaginary parts, which only the records need, would save a quarter of
+  the engine's multipliers at the cost of a longer record path.
+- No synthesis or timing run has been made of the engine yet.
