@@ -1157,6 +1157,6 @@ built. They are written here so that the units already built keep to them.
 Not built yet
 -------------
 
-The readout engine, the bin assigner with its tracking decisions and tone
-table commits, and window re-search are not built. A track job measures its
+The bin assigner with its tracking decisions and tone table commits, and
+window re-search are not built. A track job measures its
 windows and reports their dips, but nothing is retuned.
