@@ -45,6 +45,7 @@ MIN_SPACING = 0x12C
 RETUNE_THRESHOLD = 0x130
 CAPTURE_RANGE = 0x134
 BUS_TIMEOUT = 0x138
+RINGDOWN = 0x13C
 
 # RINGS
 RING_TRACE = 0
@@ -122,6 +123,7 @@ def register_map(build: Build):
         Register("RETUNE_THRESHOLD", RETUNE_THRESHOLD, "RW"),
         Register("CAPTURE_RANGE", CAPTURE_RANGE, "RW"),
         Register("BUS_TIMEOUT", BUS_TIMEOUT, "RW", 0x1000, 0xFFFF),
+        Register("RINGDOWN", RINGDOWN, "RW", 0x100, 0xFFFF),
     ]
     for ring, name in enumerate(("TRACE", "REPORT", "READOUT")):
         base = ring_base(ring)

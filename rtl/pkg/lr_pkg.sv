@@ -180,6 +180,7 @@ package lr_pkg;
     logic [FREQ_W-1:0] retune_threshold;
     logic [FREQ_W-1:0] capture_range;
     logic [15:0] bus_timeout;  // cycles, zero disables
+    logic [15:0] ringdown;  // pulse side, cycles without quiet before a free interval ends
   } cfg_t;
 
   // TONE TABLE

@@ -63,7 +63,7 @@ module lr_regs
   localparam logic [3:0] PAGE_TONE_STAGE = 4'h4;
   localparam logic [3:0] PAGE_TONE_ACTIVE = 4'h6;
 
-  localparam int unsigned CFG_REGS = 15;
+  localparam int unsigned CFG_REGS = 16;
   localparam int unsigned RING_BASE = 0;
   localparam int unsigned RING_SIZE = 1;
   localparam int unsigned RING_HEAD = 2;
@@ -80,6 +80,7 @@ module lr_regs
   localparam logic [COEF_W-1:0] SG_C1_RESET = 16'd3277;  // 0.1 in Q1.15
   localparam logic [COEF_W-1:0] SG_C2_RESET = 16'd6554;  // 0.2 in Q1.15
   localparam logic [15:0] BUS_TIMEOUT_RESET = 16'h1000;
+  localparam logic [15:0] RINGDOWN_RESET = 16'd256;
 
   // ACCESS PHASES
   logic setup_phase;
@@ -109,6 +110,7 @@ module lr_regs
   logic              addr_read_only;
   logic              ring_config_blocked;
   logic              push_refused;
+  logic              mem_load_blocked;
   logic              access_error;
 
   assign addr_aligned     = (paddr[1:0] == 2'b00);
@@ -177,7 +179,7 @@ module lr_regs
       ((32'(ring_field) == RING_BASE) || (32'(ring_field) == RING_SIZE));
   assign push_refused = (paddr == ADDR_PUSH) && queue_full;
   assign access_error = !addr_mapped ||
-      (pwrite && (addr_read_only || push_refused || ring_config_blocked));
+      (pwrite && (addr_read_only || push_refused || ring_config_blocked || mem_load_blocked));
 
   assign pslverr = access_phase && access_error;
   assign write_access = access_phase && pwrite && !access_error;
@@ -239,6 +241,7 @@ module lr_regs
       6'd12: cfg_word = cfg.retune_threshold;
       6'd13: cfg_word = cfg.capture_range;
       6'd14: cfg_word = {16'b0, cfg.bus_timeout};
+      6'd15: cfg_word = {16'b0, cfg.ringdown};
       default: cfg_word = '0;
     endcase
   end
@@ -263,6 +266,7 @@ module lr_regs
       cfg.sg_coef[0]   <= SG_C1_RESET;
       cfg.sg_coef[1]   <= SG_C2_RESET;
       cfg.bus_timeout  <= BUS_TIMEOUT_RESET;
+      cfg.ringdown     <= RINGDOWN_RESET;
     end else if (write_access && page_cfg) begin
       case (cfg_index)
         6'd0: cfg.delay <= cfg_new[23:0];
@@ -280,6 +284,7 @@ module lr_regs
         6'd12: cfg.retune_threshold <= cfg_new;
         6'd13: cfg.capture_range <= cfg_new;
         6'd14: cfg.bus_timeout <= cfg_new[15:0];
+        6'd15: cfg.ringdown <= cfg_new[15:0];
         default: ;
       endcase
     end
@@ -469,8 +474,19 @@ module lr_regs
   endfunction
 
   // PULSE-SIDE MEMORY PORT
+  localparam logic [1:0] MEM_DESIGN_LIST = 2'd3;
+
   logic [ 1:0] mem_select;
   logic [15:0] mem_addr;
+  logic        mem_side_busy;
+
+  // The design list belongs to the sweep side, the other memories to the
+  // pulse side. A dispatch in the access cycle counts as busy, because the
+  // job's first read could meet the write.
+  assign mem_side_busy = (mem_select == MEM_DESIGN_LIST) ?
+      (sweep_job.active || head_waiting[SIDE_SWEEP]) :
+      (pulse_job.active || head_waiting[SIDE_PULSE]);
+  assign mem_load_blocked = (paddr == ADDR_MEM_DATA) && mem_side_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
