@@ -73,4 +73,6 @@ readout/lr_readout_acq.sv
 readout/lr_readout_rotate.sv
 readout/lr_readout_record.sv
 readout/lr_readout.sv
+fbseq/lr_fb_program.sv
+fbseq/lr_fb_seq.sv
 lr_vna_top.sv

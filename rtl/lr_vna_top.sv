@@ -132,24 +132,13 @@ module lr_vna_top
   lr_stream_if #(.T(rec_beat_t)) trace_records ();
   lr_stream_if #(.T(rec_beat_t)) report_records ();
 
-  logic sweep_desc_error;
-  logic sweep_chain_done;
+  logic        sweep_desc_error;
+  logic        sweep_chain_done;
 
-  // PULSE SIDE TIE-OFFS
-  // The feedback sequencer is not built, so the pulse side is always quiet
-  // and issues no command.
-  assign pulse_state.quiet = 1'b1;
-  assign trigger_out = 1'b0;
-  assign pulse_cmd.play = 1'b0;
-  assign pulse_cmd.play_slots = '0;
-  assign pulse_cmd.play_row = '0;
-  assign pulse_cmd.play_length = '0;
-  assign pulse_cmd.acquire = 1'b0;
-  assign pulse_cmd.acq_slots = '0;
-  assign pulse_cmd.acq_row = '0;
-  assign pulse_cmd.acq_delay = '0;
-  assign pulse_cmd.acq_length = '0;
-  assign pulse_cmd.acq_record = 1'b0;
+  logic        pulse_desc_error;
+  logic        pulse_chain_done;
+  logic        pulse_program_error;
+  prog_error_t pulse_program_cause;
 
   // No assigner yet, so only the host writes the tone table.
   assign tone_table.commit = 1'b0;
@@ -208,8 +197,15 @@ module lr_vna_top
       .sweep_desc_error(sweep_desc_error),
       .sweep_chain_done(sweep_chain_done),
       .ring_idle       (dma_csr.ring_idle),
-      .sweep_records   (sweep_end_records),
-      .pulse_records   (pulse_end_records)
+
+      .pulse_desc_error   (pulse_desc_error),
+      .pulse_chain_done   (pulse_chain_done),
+      .pulse_program_error(pulse_program_error),
+      .pulse_program_cause(pulse_program_cause),
+      .pulse_records_idle (pulse_cmd.records_idle),
+      .pulse_result       (pulse_cmd.result_valid),
+      .sweep_records      (sweep_end_records),
+      .pulse_records      (pulse_end_records)
   );
 
   // TONE GENERATOR
@@ -410,6 +406,28 @@ module lr_vna_top
       .out     (readout_records)
   );
 
+  // FEEDBACK SEQUENCER
+  lr_fb_seq #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_fb_seq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job           (pulse_job),
+      .cmd           (pulse_cmd),
+      .busy          (pulse_state.busy),
+      .quiet         (pulse_state.quiet),
+      .trigger_seen  (trigger_seen),
+      .trigger_out   (trigger_out),
+      .host_mem_wr   (host_mem_wr),
+      .host_mem_sel  (host_mem_sel),
+      .host_mem_addr (host_mem_addr),
+      .host_mem_wdata(host_mem_wdata),
+      .desc_error    (pulse_desc_error),
+      .finished      (pulse_chain_done),
+      .program_error (pulse_program_error),
+      .error_cause   (pulse_program_cause)
+  );
+
   // DMA ENGINE
   lr_dma u_dma (
       .clk            (clk),
@@ -463,17 +481,7 @@ module lr_vna_top
   // These wait for the pulse side, which will consume them.
   /* verilator lint_off UNUSEDSIGNAL */
   logic pulse_side_unused;
-  assign pulse_side_unused = ^{
-    trigger_seen,
-    phasor.valid,
-    phasor.sweep_owned,
-    pulse_cmd.play_active,
-    pulse_cmd.acq_active,
-    pulse_cmd.overlap,
-    pulse_cmd.result_valid,
-    pulse_cmd.result_mask,
-    pulse_cmd.records_idle
-  };
+  assign pulse_side_unused = ^{phasor.valid, phasor.sweep_owned};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

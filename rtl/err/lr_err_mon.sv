@@ -22,6 +22,13 @@ module lr_err_mon
     input logic                 sweep_chain_done,
     input logic [NUM_RINGS-1:0] ring_idle,
 
+    input logic        pulse_desc_error,
+    input logic        pulse_chain_done,
+    input logic        pulse_program_error,
+    input prog_error_t pulse_program_cause,
+    input logic        pulse_records_idle,   // no shot record on its way to the ring
+    input logic        pulse_result,         // one ended acquisition
+
     lr_stream_if.source sweep_records,
     lr_stream_if.source pulse_records
 );
@@ -99,6 +106,8 @@ module lr_err_mon
       .halted          (sweep_halted),
       .chain_done      (sweep_chain_done),
       .desc_error      (sweep_desc_error),
+      .program_error   (1'b0),
+      .program_cause   ('0),
       .rings_idle      (ring_idle[RING_TRACE] && ring_idle[RING_REPORT]),
       .record_ring_idle(ring_idle[RING_REPORT]),
       .axi_error       (err_events.axi_error[SIDE_SWEEP]),
@@ -118,18 +127,8 @@ module lr_err_mon
   );
 
   // PULSE SIDE
-  // The pulse side is not built, so every job there is refused one cycle
-  // after its start.
-  logic pulse_refuse;
+  // Ended acquisitions are counted in the points field of the done record.
   logic pulse_halted;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pulse_refuse <= 1'b0;
-    end else begin
-      pulse_refuse <= pulse_job.start;
-    end
-  end
 
   lr_err_side u_pulse (
       .clk             (clk),
@@ -143,9 +142,11 @@ module lr_err_mon
       .done            (pulse_job.done),
       .status          (pulse_job.status),
       .halted          (pulse_halted),
-      .chain_done      (1'b0),
-      .desc_error      (pulse_refuse),
-      .rings_idle      (ring_idle[RING_READOUT]),
+      .chain_done      (pulse_chain_done),
+      .desc_error      (pulse_desc_error),
+      .program_error   (pulse_program_error),
+      .program_cause   (pulse_program_cause),
+      .rings_idle      (ring_idle[RING_READOUT] && pulse_records_idle),
       .record_ring_idle(ring_idle[RING_READOUT]),
       .axi_error       (err_events.axi_error[SIDE_PULSE]),
       .axi_resp        (err_events.axi_resp[SIDE_PULSE]),
@@ -153,7 +154,7 @@ module lr_err_mon
       .bus_fault       (err_events.bus_fault),
       .fifo_overflow   (err_events.fifo_overflow[SIDE_PULSE]),
       .cand_overflow   (1'b0),
-      .point_accepted  (1'b0),
+      .point_accepted  (pulse_result),
       .point_flags     ('0),
       .cand_accepted   (1'b0),
       .segment_retry   (1'b0),

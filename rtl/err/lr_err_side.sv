@@ -17,16 +17,18 @@ module lr_err_side
     output logic                     halted,
 
     // End conditions
-    input logic                       chain_done,
-    input logic                       desc_error,
-    input logic                       rings_idle,        // every ring the side writes
-    input logic                       record_ring_idle,
-    input logic                       axi_error,
-    input axi_resp_e                  axi_resp,
-    input logic      [AXI_ADDR_W-1:0] axi_addr,
-    input logic                       bus_fault,
-    input logic                       fifo_overflow,
-    input logic                       cand_overflow,
+    input logic                         chain_done,
+    input logic                         desc_error,
+    input logic                         program_error,
+    input prog_error_t                  program_cause,
+    input logic                         rings_idle,        // every ring the side writes
+    input logic                         record_ring_idle,
+    input logic                         axi_error,
+    input axi_resp_e                    axi_resp,
+    input logic        [AXI_ADDR_W-1:0] axi_addr,
+    input logic                         bus_fault,
+    input logic                         fifo_overflow,
+    input logic                         cand_overflow,
 
     // Counted events
     input logic         point_accepted,
@@ -112,7 +114,7 @@ module lr_err_side
 
   assign fault_now = !halted && collecting && (bus_fault_level || axi_error);
   assign cause_now = fault_now ||
-      (running && !chain_done && (desc_error || watchdog_fired || abort));
+      (running && !chain_done && (desc_error || program_error || watchdog_fired || abort));
 
   always_comb begin
     if (bus_fault_level) begin
@@ -121,6 +123,8 @@ module lr_err_side
       cause_status = DONE_AXI_ERROR;
     end else if (desc_error) begin
       cause_status = DONE_DESC_ERROR;
+    end else if (program_error) begin
+      cause_status = DONE_PROGRAM;
     end else if (watchdog_fired) begin
       cause_status = DONE_WATCHDOG;
     end else begin
@@ -264,15 +268,16 @@ module lr_err_side
   end
 
   // SEEN FLAGS
-  logic                       seen_host_abort;
-  logic                       seen_cand_overflow;
-  logic                       seen_fifo_overflow;
-  logic                       seen_desc_error;
-  logic                       seen_watchdog;
-  logic                       seen_bus_fault;
-  logic                       seen_axi_error;
-  axi_resp_e                  first_axi_resp;
-  logic      [AXI_ADDR_W-1:0] first_axi_addr;
+  logic                         seen_host_abort;
+  logic                         seen_cand_overflow;
+  logic                         seen_fifo_overflow;
+  logic                         seen_desc_error;
+  logic                         seen_watchdog;
+  logic                         seen_bus_fault;
+  logic                         seen_axi_error;
+  prog_error_t                  seen_program;
+  axi_resp_e                    first_axi_resp;
+  logic        [AXI_ADDR_W-1:0] first_axi_addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -283,6 +288,7 @@ module lr_err_side
       seen_watchdog      <= 1'b0;
       seen_bus_fault     <= 1'b0;
       seen_axi_error     <= 1'b0;
+      seen_program       <= '0;
       first_axi_resp     <= AXI_OKAY;
       first_axi_addr     <= '0;
     end else if (collecting) begin
@@ -293,6 +299,9 @@ module lr_err_side
       seen_watchdog      <= seen_watchdog || (watchdog_fired && !chain_done);
       seen_bus_fault     <= seen_bus_fault || bus_fault_level;
       seen_axi_error     <= seen_axi_error || axi_error;
+      if (running && program_error) begin
+        seen_program <= seen_program | program_cause;
+      end
       if (axi_error && !seen_axi_error) begin
         first_axi_resp <= axi_resp;
         first_axi_addr <= axi_addr;
@@ -323,7 +332,8 @@ module lr_err_side
       3'd2: beat_word = {count_cand_overflow, count_flagged, count_retries, count_clamp};
       3'd3: begin
         beat_word = {
-          23'b0,
+          18'b0,
+          seen_program,
           seen_host_abort,
           seen_cand_overflow,
           seen_fifo_overflow,

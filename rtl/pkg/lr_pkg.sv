@@ -118,6 +118,13 @@ package lr_pkg;
     logic                     shot_integrals;  // pulse side: shot records carry the integrals
     logic [15:0]              shots;
     logic [PC_W-1:0]          program_start;
+    logic [9:0]               play_row;  // readout job
+    logic [10:0]              play_length;
+    logic [9:0]               acq_row;
+    logic [10:0]              acq_length;
+    logic [23:0]              shot_period;
+    logic [15:0]              acq_delay;
+    logic                     free_gaps;  // readout job, shot gaps free for the sweep side
   } desc_t;
 
   // Descriptor word fields
@@ -138,6 +145,11 @@ package lr_pkg;
   localparam int unsigned W7_INTEGRALS_BIT = 8;
   localparam int unsigned W6_SHOTS_LSB = 0;
   localparam int unsigned W6_PC_LSB = 16;
+  localparam int unsigned PULSE_ROW_LSB = 0;  // words 2 and 3 of a readout job
+  localparam int unsigned PULSE_LENGTH_LSB = 16;
+  localparam int unsigned W4_PERIOD_LSB = 0;
+  localparam int unsigned W7_FREE_GAPS_BIT = 9;
+  localparam int unsigned W7_ACQ_DELAY_LSB = 16;
 
   function automatic desc_t desc_unpack(desc_raw_t raw);
     desc_t d;
@@ -162,6 +174,13 @@ package lr_pkg;
     d.shot_integrals = raw.word7[W7_INTEGRALS_BIT];
     d.shots = raw.word6[W6_SHOTS_LSB+:16];
     d.program_start = raw.word6[W6_PC_LSB+:PC_W];
+    d.play_row = raw.start[PULSE_ROW_LSB+:10];
+    d.play_length = raw.start[PULSE_LENGTH_LSB+:11];
+    d.acq_row = raw.step[PULSE_ROW_LSB+:10];
+    d.acq_length = raw.step[PULSE_LENGTH_LSB+:11];
+    d.shot_period = raw.timing[W4_PERIOD_LSB+:24];
+    d.acq_delay = raw.word7[W7_ACQ_DELAY_LSB+:16];
+    d.free_gaps = raw.word7[W7_FREE_GAPS_BIT];
     return d;
   endfunction
 
@@ -353,7 +372,8 @@ package lr_pkg;
     DONE_DESC_ERROR = 4'd3,
     DONE_AXI_ERROR  = 4'd4,
     DONE_BUS_FAULT  = 4'd5,
-    DONE_FLUSHED    = 4'd6
+    DONE_FLUSHED    = 4'd6,
+    DONE_PROGRAM    = 4'd7
   } done_status_e;
 
   typedef enum logic [1:0] {
@@ -401,6 +421,16 @@ package lr_pkg;
   localparam int unsigned ENV_LEN_W = 11;  // 1 to 1,024 cycles
   localparam int unsigned ACQ_DELAY_W = 16;
   localparam int unsigned PROG_DEPTH = 256;
+  localparam int unsigned INSTR_W = 64;  // sequencer instruction
+
+  // Program errors of the feedback sequencer, in error record order
+  typedef struct packed {
+    logic overlap;
+    logic pc_overrun;
+    logic stack_underflow;
+    logic stack_overflow;
+    logic illegal;
+  } prog_error_t;
 
   // Reference read plan for one sweep or window. Entries are addressed on the
   // grid of the recording sweep: entry = step * rec_slots + slot_pos, and the
