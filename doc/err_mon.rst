@@ -41,6 +41,21 @@ Ports
    * - ``sweep_chain_done``
      - input, pulse
      - Every candidate of the last point was accepted downstream
+   * - ``pulse_desc_error``
+     - input, pulse
+     - The feedback sequencer refused the descriptor
+   * - ``pulse_chain_done``
+     - input, pulse
+     - The pulse job reached its normal end (``finished``)
+   * - ``pulse_program_error``, ``pulse_program_cause``
+     - input, pulse, ``prog_error_t``
+     - A program error and its cause bits
+   * - ``pulse_records_idle``
+     - input
+     - The readout engine holds no shot record on its way to the ring
+   * - ``pulse_result``
+     - input, pulse
+     - One ended acquisition (``result_valid``)
    * - ``ring_idle``
      - input, one per ring
      - The DMA holds no record of that ring
@@ -90,7 +105,10 @@ same cycle the status is taken from the first in this list:
      - ``err_events.axi_error`` of the side high
    * - Descriptor error
      - 3
-     - ``sweep_desc_error`` (sweep side), or the job being on the pulse side
+     - ``sweep_desc_error`` or ``pulse_desc_error``
+   * - Program error
+     - 7
+     - ``pulse_program_error`` (pulse side only)
    * - Watchdog
      - 2
      - Descriptor watchdog ``W`` not zero and ``W`` cycles passed since the
@@ -122,11 +140,18 @@ job in the same cycle. Every later job ends the same way until reset.
 Pulse-side jobs
 ---------------
 
-The pulse side is not built. A readout or sequence job is refused one cycle
-after its start, so ``halt`` on ``pulse_job`` is asserted two cycles after the
-start cycle. Its error record (descriptor error bit set, all counters zero)
-and done record (status 3) go to ``pulse_records`` and the readout ring, with
-the same waits as on the sweep side.
+The pulse side uses the same state machine with the feedback sequencer's
+signals. ``pulse_chain_done`` starts the normal end. The wait for idle rings
+before the records waits for the readout ring to be idle and for
+``pulse_records_idle``, so the last shot record is in memory before the
+error record is written. A descriptor error comes one cycle after the start,
+so ``halt`` follows two cycles after the start cycle, as on the sweep side.
+
+A program error ends the job like any other cause, with status 7. The cause
+bits of every program error seen while the job runs are ORed into bits 45:41
+of the error record's last word. Words 1 and 2 of a pulse job's error record
+are zero, and its done record counts ``pulse_result`` pulses in the points
+field and no candidates.
 
 Segment verdicts
 ----------------
@@ -201,7 +226,6 @@ overflow and candidate overflow are recorded but do not stop the job.
 Not built yet
 -------------
 
-- The pulse side's own errors, because every pulse-side job is refused.
 - The recovery policy of tracking (retune, hold and lost) and the window
   re-search of a missing resonance.
 - A record field for an LO unlock seen during the job. Unlocked points are

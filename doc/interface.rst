@@ -885,7 +885,8 @@ The sequencer stops with a program error, and issues nothing more, on:
 A program error ends the job abnormally with status 7 and its bit in the
 error record. A wait that never ends is stopped by the watchdog. A host
 abort, the watchdog, an AXI error or a bus fault stop the sequencer in the
-cycle of ``halt``, and a command not yet issued then is dropped. The error
+cycle of ``halt``, and a command or trigger not yet issued then is dropped.
+A ``trigger_out`` pulse that has begun runs to its full width. The error
 record of a pulse job has words 1 and 2 zero. Its done record counts the
 job's ended acquisitions in the points field (bits 31:16, saturating at
 65,535) and zero candidates.
