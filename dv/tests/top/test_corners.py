@@ -441,7 +441,7 @@ class CombBoundaryDip(LurioTest):
 # PULSE-SIDE JOBS
 @test(timeout_time=5, timeout_unit="ms")
 class PulseJobRefused(LurioTest):
-    """The pulse side is not built, so a readout job ends at once with a descriptor error."""
+    """A readout job with no shots and no play length ends at once with a descriptor error."""
 
     async def body(self):
         board = self.scoreboard
