@@ -9,6 +9,7 @@ checkers/lr_job_queue_checker.sv
 checkers/lr_tone_table_checker.sv
 checkers/lr_err_side_checker.sv
 checkers/lr_err_mon_checker.sv
+checkers/lr_fb_seq_checker.sv
 checkers/lr_sweep_seq_checker.sv
 checkers/lr_normalizer_checker.sv
 checkers/lr_deriv_filter_checker.sv
@@ -28,4 +29,5 @@ checkers/formal_props/lr_rec_mux_props.sv
 checkers/formal_props/lr_stream_fork_props.sv
 checkers/formal_props/lr_sweep_seq_end_props.sv
 checkers/formal_props/lr_tone_gen_owner_props.sv
+checkers/lr_readout_checker.sv
 checkers/lr_vna_top_checker.sv

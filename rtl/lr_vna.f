@@ -75,4 +75,12 @@ assign/lr_assign_sort.sv
 assign/lr_assign_window.sv
 assign/lr_assign_commit.sv
 assign/lr_bin_assign.sv
+readout/lr_readout_mem.sv
+readout/lr_readout_play.sv
+readout/lr_readout_acq.sv
+readout/lr_readout_rotate.sv
+readout/lr_readout_record.sv
+readout/lr_readout.sv
+fbseq/lr_fb_program.sv
+fbseq/lr_fb_seq.sv
 lr_vna_top.sv

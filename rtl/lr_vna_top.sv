@@ -108,6 +108,7 @@ module lr_vna_top
   ) phasor ();
   lr_demod_ctrl_if #(.NUM_SLOTS(NUM_SLOTS)) demod_ctrl ();
   lr_acq_if #(.NUM_SLOTS(NUM_SLOTS)) acq ();
+  lr_pulse_cmd_if #(.NUM_SLOTS(NUM_SLOTS)) pulse_cmd ();
   lr_verdict_if seg_verdict ();
   lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) tone_table ();
   lr_dma_csr_if dma_csr ();
@@ -131,6 +132,8 @@ module lr_vna_top
   lr_stream_if #(.T(rec_beat_t)) dip_records ();
   lr_stream_if #(.T(rec_beat_t)) sweep_end_records ();
   lr_stream_if #(.T(rec_beat_t)) pulse_end_records ();
+  lr_stream_if #(.T(rec_beat_t)) shot_records ();
+  lr_stream_if #(.T(rec_beat_t)) readout_records ();
   lr_stream_if #(.T(rec_beat_t)) trace_records ();
   lr_stream_if #(.T(rec_beat_t)) report_records ();
   lr_stream_if #(.T(rec_beat_t)) assign_records ();
@@ -143,22 +146,10 @@ module lr_vna_top
   logic track_done;
   logic sweep_is_track;
 
-  // PULSE SIDE TIE-OFFS
-  // The readout engine and feedback sequencer are not built, so the pulse
-  // side is always quiet and owns no slot.
-  assign pulse_state.busy = '0;
-  assign pulse_state.quiet = 1'b1;
-  assign pulse_tone.on = '0;
-  assign pulse_tone.freq = '0;
-  assign pulse_tone.amp = '0;
-  assign pulse_tone.atten = '0;
-  assign acq.acc_en = '0;
-  assign acq.acc_first = '0;
-  assign acq.weight = '0;
-  assign acq.dump = '0;
-  assign trigger_out = 1'b0;
-  assign fb_mask = '0;
-  assign fb_valid = 1'b0;
+  logic        pulse_desc_error;
+  logic        pulse_chain_done;
+  logic        pulse_program_error;
+  prog_error_t pulse_program_cause;
 
   // SEARCH AND TRACK HAND-OFF
   // Tracking owns the window requests and the end of the chain in track
@@ -232,8 +223,15 @@ module lr_vna_top
       .sweep_desc_error(sweep_desc_error),
       .sweep_chain_done(sweep_chain_done),
       .ring_idle       (dma_csr.ring_idle),
-      .sweep_records   (sweep_end_records),
-      .pulse_records   (pulse_end_records)
+
+      .pulse_desc_error   (pulse_desc_error),
+      .pulse_chain_done   (pulse_chain_done),
+      .pulse_program_error(pulse_program_error),
+      .pulse_program_cause(pulse_program_cause),
+      .pulse_records_idle (pulse_cmd.records_idle),
+      .pulse_result       (pulse_cmd.result_valid),
+      .sweep_records      (sweep_end_records),
+      .pulse_records      (pulse_end_records)
   );
 
   // TONE GENERATOR
@@ -440,6 +438,74 @@ module lr_vna_top
       .out     (report_records)
   );
 
+  // READOUT ENGINE
+  lr_readout #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_readout (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job           (pulse_job),
+      .cmd           (pulse_cmd),
+      .tone_table    (tone_table),
+      .tone          (pulse_tone),
+      .acq           (acq),
+      .busy          (pulse_state.busy),
+      .adc_valid     (adc_valid),
+      .host_mem_wr   (host_mem_wr),
+      .host_mem_sel  (host_mem_sel),
+      .host_mem_addr (host_mem_addr),
+      .host_mem_wdata(host_mem_wdata),
+      .fb_mask       (fb_mask),
+      .fb_valid      (fb_valid),
+      .records       (shot_records)
+  );
+
+  localparam int unsigned READOUT_INPUTS = 2;
+
+  logic      [READOUT_INPUTS-1:0] readout_valid;
+  logic      [READOUT_INPUTS-1:0] readout_ready;
+  rec_beat_t                      readout_data  [READOUT_INPUTS];
+
+  assign readout_valid = {pulse_end_records.valid, shot_records.valid};
+  assign readout_data[0] = shot_records.data;
+  assign readout_data[1] = pulse_end_records.data;
+  assign shot_records.ready = readout_ready[0];
+  assign pulse_end_records.ready = readout_ready[1];
+
+  lr_rec_mux #(
+      .INPUTS(READOUT_INPUTS)
+  ) u_readout_mux (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (pulse_job.halt),
+      .in_valid(readout_valid),
+      .in_ready(readout_ready),
+      .in_data (readout_data),
+      .out     (readout_records)
+  );
+
+  // FEEDBACK SEQUENCER
+  lr_fb_seq #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_fb_seq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job           (pulse_job),
+      .cmd           (pulse_cmd),
+      .busy          (pulse_state.busy),
+      .quiet         (pulse_state.quiet),
+      .trigger_seen  (trigger_seen),
+      .trigger_out   (trigger_out),
+      .host_mem_wr   (host_mem_wr),
+      .host_mem_sel  (host_mem_sel),
+      .host_mem_addr (host_mem_addr),
+      .host_mem_wdata(host_mem_wdata),
+      .desc_error    (pulse_desc_error),
+      .finished      (pulse_chain_done),
+      .program_error (pulse_program_error),
+      .error_cause   (pulse_program_cause)
+  );
+
   // DMA ENGINE
   lr_dma u_dma (
       .clk            (clk),
@@ -486,21 +552,14 @@ module lr_vna_top
       .ref_entries    (ref_entries),
       .trace_records  (trace_records),
       .report_records (report_records),
-      .readout_records(pulse_end_records),
+      .readout_records(readout_records),
       .err_events     (err_events)
   );
 
   // These wait for the pulse side, which will consume them.
   /* verilator lint_off UNUSEDSIGNAL */
   logic pulse_side_unused;
-  assign pulse_side_unused = ^{
-    acq.result_valid,
-    acq.result_i,
-    acq.result_q,
-    trigger_seen,
-    phasor.valid,
-    phasor.sweep_owned
-  };
+  assign pulse_side_unused = ^{phasor.valid, phasor.sweep_owned};
   /* verilator lint_on UNUSEDSIGNAL */
 
 
