@@ -692,15 +692,16 @@ and the angle in turns times 2\ :sup:`16`:
 
 rounded half up, that is ``floor((delta * DELAY + 2^23) / 2^24)``. The old
 frequency, angle, amplitude and threshold are read together from the
-active entry at most four cycles before the commit.
+active entry six cycles before the commit.
 
-The commits follow the last ASSIGN record, one slot per cycle in
-ascending slot order. The assigner then ends its pass, and only after that
-does the job's end sequence (error and done records) start. A host commit
-of the same slot in the same cycle wins, as for any sweep-side commit. A
-halt seen before the last ASSIGN record has been handed on cancels every
-commit of the job. Once the first commit has been started, a halt no
-longer stops the others, so a job commits all of its assignments or none.
+The commits start after the last ASSIGN record has been handed to the
+report ring, at most one slot per cycle in ascending slot order. The
+assigner then ends its pass, and only after that does the job's end
+sequence (error and done records) start, so every commit is made before
+the done record is written. A host commit of the same slot in the same
+cycle wins, as for any sweep-side commit. A halt cancels every commit of
+the job until the commit sequence has begun. From then on a halt no longer
+stops it, so a job commits all of its assignments or none.
 
 A search with the design list in use and a missing design frequency
 waits for the sweep side to accept its re-search windows. The job's

@@ -509,6 +509,50 @@ async def halt_and_restart(dut):
 
 
 @cocotb.test()
+async def reset_in_traffic(dut):
+    num_slots = int(dut.NUM_SLOTS.value)
+    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + 11)
+    bench = Bench(dut, num_slots, rng)
+    await bench.start()
+    job = random_job(rng, num_slots, comb=False, points=1024, expected=0, step=4096)
+    cands = [at_frequency((job.start + (10 + 20 * n) * 4096) & MASK32, job, rng) for n in range(8)]
+    await bench.begin(job, random_active(rng, num_slots))
+    bench.record_ready_rate = 0.2
+    await bench.feed(cands)
+    assert await bench.wait_for(lambda: len(bench.records) >= 1)
+    dut.rst_n.value = 0
+    dut.job_active.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.reset_log()
+    # A new job starts in the first cycle after reset
+    bench.record_ready_rate = 0.7
+    job = random_job(rng, num_slots, comb=False, points=1024, expected=3, step=4096)
+    cands = [at_frequency((job.start + (10 + 20 * n) * 4096) & MASK32, job, rng) for n in range(4)]
+    active = random_active(rng, num_slots)
+    model = BinAssignModel(job, num_slots, [], active)
+    dut.desc_raw.value = pack_desc(job)
+    dut.min_spacing.value = 0
+    dut.delay.value = job.delay
+    dut.tone_active.value = pack_active(active, num_slots)
+    dut.job_start.value = 1
+    dut.job_active.value = 1
+    await RisingEdge(dut.clk)
+    dut.job_start.value = 0
+    for cand in cands:
+        model.add(cand)
+    await bench.feed(cands)
+    assert await bench.wait_for(lambda: bench.done_count > 0), "no assign_done after reset"
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+    outcome = model.finish()
+    assert bench.records == outcome.records, "records after reset"
+    assert bench.commits == outcome.commits, "commits after reset"
+    await bench.end()
+
+
+@cocotb.test()
 async def random_jobs(dut):
     num_slots = int(dut.NUM_SLOTS.value)
     rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + 13)

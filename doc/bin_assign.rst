@@ -1,0 +1,189 @@
+Bin assigner
+============
+
+``lr_bin_assign`` turns the candidates of a search into tone slot
+assignments. It watches the candidate stream, keeps the candidates in a
+sorted register list, matches them against the expected count or the
+design list when the dip detector reports the end of the pass, asks for
+re-search windows around design frequencies it could not find, writes one
+ASSIGN record per resonator and commits the new tone table entries. The
+rules it implements are in *Interface specification*, section *Resonator
+assignment*. This note describes how it is built.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Port
+     - Type
+     - Use
+   * - ``job``
+     - ``lr_job_if.unit``
+     - Descriptor, shadowed ``TOLERANCE``, ``MIN_SPACING`` and ``DELAY``,
+       start and halt
+   * - ``cands``
+     - ``lr_stream_if.monitor``
+     - Candidates, taken on every transfer between the dip detector and
+       the DIP record formatter
+   * - ``chain_done``
+     - input
+     - The dip detector's end of pass
+   * - ``host_mem_*``
+     - inputs
+     - Design list writes (``MEM_SELECT`` 3) from the register file
+   * - ``windows``
+     - ``lr_window_if.requester``
+     - Re-search windows to the sweep sequencer
+   * - ``tone_table``
+     - ``lr_tone_table_if.writer``
+     - Active entries in, whole-entry commits out
+   * - ``records``
+     - ``lr_stream_if.source``
+     - ASSIGN records, one input of the report ring's record merge
+   * - ``assign_done``
+     - output
+     - One-cycle pulse at the end of a search's assignment
+
+End of a search
+---------------
+
+In a search job the error monitor no longer sees the dip detector's
+``chain_done``. The top level gives it ``assign_done`` instead, and in a
+track job it still gets ``chain_done`` itself. A search therefore ends in
+this order:
+
+1. the dip detector pulses ``chain_done`` once every candidate of the pass
+   has been taken,
+2. the assigner matches, and when a design frequency is missing it sends
+   the windows and waits for the second ``chain_done`` of the re-search
+   pass, then matches again,
+3. it writes its ASSIGN records,
+4. it makes its tone table commits,
+5. it pulses ``assign_done``, and the error monitor writes the error and
+   done records after its usual drain.
+
+DIP records of every candidate, re-search ones included, are thus ahead of
+the ASSIGN records, which are ahead of the job's end records. A halt drops
+the unit back to idle in any step before the commits, so a halted search
+never pulses ``assign_done``.
+
+Structure
+---------
+
+The unit is split into four modules.
+
+- ``lr_assign_sort`` holds the 64 entries in flops. Each entry carries the
+  rounded candidate frequency word (the key), the candidate fields and a
+  re-search bit. A new entry is compared with all entries at once, and
+  every entry above the insertion point moves up one place in the same
+  cycle, so one candidate a cycle is taken with no search loop.
+- The input pipeline of ``lr_bin_assign`` takes a candidate (stage 0),
+  multiplies its fraction by the step (stages 1 and 2, registered
+  operands and two product registers), rounds it into the frequency word
+  (stage 3), and for the re-search pass forms the distance to every design
+  frequency in parallel (stage 4) before the insert.
+- The match scan walks the list once per design frequency. Stage A reads
+  one entry and forms both signed differences, stage B takes the magnitude
+  and keeps the nearest usable entry within the tolerance. A pass costs
+  one cycle per entry and design frequency, at most 1,024 cycles. The
+  result per design index is its candidate index, a found bit and a
+  shared bit, and a taken and a shared bit per entry mark the owners and
+  the merged candidates.
+- ``lr_assign_window`` plans one window at a time: a bit-serial restoring
+  divider finds the nearest grid index (32 cycles), a four-step one finds
+  the slot position and step of the first point, and a shift-and-add loop
+  forms the start frequency. A window takes about 55 cycles, which does
+  not matter next to the measurement of the window.
+- The record walk visits the design indices and then the list, or only the
+  list without a design list, one item per cycle, and stops for three
+  cycles per record. Slots come from a register of masked slots not yet
+  handed out, lowest first, and each assignment sets the slot's used bit
+  and stores its frequency word.
+- ``lr_assign_commit`` then feeds every used slot, in ascending order,
+  through a five-stage pipeline that reads the active entry, forms the
+  frequency change, multiplies it by the delay (registered operands, two
+  product registers), rounds the rotation and writes the whole entry on
+  the commit port.
+
+The design list is ``NUM_SLOTS`` words of flops written by the register
+file. The unit has no RAM.
+
+Notes and limits
+----------------
+
+- The list relies on the dip detector's limit of 64 candidates a job. The
+  checker asserts that no insert reaches a full list.
+- A re-search candidate that is not near a design frequency missing after
+  the first pass is not inserted, so a resonance found twice (once in the
+  sweep, once in a window) is counted once.
+- Of two owners closer than ``MIN_SPACING`` the lower one is kept. The
+  spacing test runs after matching, so an unmatched candidate never takes
+  a slot from a matched one.
+- The wide flag compares a candidate's width with the narrowest usable
+  candidate of the job. Loaded Q varies by a factor of ten between
+  resonators, so the flag is only a hint, and it changes no assignment.
+- In this branch the sweep sequencer has no window mode yet and the top
+  level holds ``ready`` low, so a search that needs a re-search window
+  waits for its watchdog. The unit testbench plays the sequencer instead.
+- The ``pslverr`` for design list writes during a sweep job belongs to the
+  register file and is not in this branch. Until it is, a write during a
+  search changes the list that the search uses.
+- The unit has not been synthesized. The longest paths we expect are the
+  record walk's read of an entry through the design index, followed by the
+  spacing subtraction and the slot choice, and the 64-way insert compare.
+
+Verification
+------------
+
+The unit testbench (``dv/tests/bin_assign``) drives the unit through a
+flat-port wrapper. The test plays the dip detector (candidates with random
+gaps and a random ready on the monitored stream, then ``chain_done``), the
+sweep sequencer (window ready at random, re-search candidates after the
+last window) and the tone table (random active entries). A Python model
+written from the specification computes the windows, the ASSIGN records
+and the commits, and every job is compared word for word. The test also
+checks that every record is three beats long, that no slot is committed
+twice, that the commits follow the last record and that ``assign_done``
+follows the commits and is pulsed once.
+
+Directed cases:
+
+- every design frequency found, in a comb over all slots,
+- one missing, found by its re-search window, with a re-found neighbour
+  that must be dropped,
+- three really absent, with their windows and nothing found,
+- extra, merged (two design frequencies on one candidate), wide,
+  unreliable and too close in one job,
+- two matched design frequencies closer than ``MIN_SPACING``,
+- spacing exactly at ``MIN_SPACING`` (kept) and one word below (left out),
+- two candidates at the same distance from a design frequency,
+- no design list with an expected count, spacing, extra and unreliable,
+- more resonances than masked slots, and missing records,
+- 64 candidates with no count limit,
+- a design list longer than the mask, with windows clipped at both ends of
+  the span,
+- an empty pass, and a track job, which the unit must leave alone,
+- a halt while records are being written, then a clean job.
+
+Twenty-five random jobs follow, with and without a design list, random
+masks, comb and single-tone grids, tolerances and spacings. The test
+fails unless the random jobs produce every outcome flag and at least one
+re-search window.
+
+``pytest tests/bin_assign`` runs both builds (16 and 8 slots). We ran it
+under both simulators, and all three tests passed in both builds. We also
+applied four faults to a copy of the RTL (no rounding in the angle, a
+strict spacing test, the later of two equal distances, no rounding of the
+nearest grid index). All four failed the unit test after the two directed
+boundary cases were added.
+
+The bound checker ``lr_bin_assign_checker`` asserts that no slot is
+assigned or committed twice in a job, that every commit is to a masked
+slot, that the list stays sorted and is never overrun, that no commit
+happens while a record is pending, that ``assign_done`` is one cycle long
+and nothing follows it, and the handshakes of the record and window
+streams. The proof ``lr_bin_assign`` in *Formal proofs* shows the slot
+properties for any input sequence.

@@ -1,0 +1,199 @@
+// Formal harness of the bin assigner: no tone slot is committed twice in one job.
+module lr_bin_assign_fv
+  import lr_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 4,
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned GOAL = 0  // 1: show that one job commits two slots
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 start,
+    input logic                                 halt,
+    input logic [                 NUM_SLOTS-1:0] slot_mask,
+    input logic [                            6:0] expected,
+    input logic                                 use_design,
+    input logic                                 comb,
+    input logic [                   POINTS_W-1:0] points,
+    input logic [                     FREQ_W-1:0] sweep_start,
+    input logic [                     FREQ_W-1:0] tolerance,
+    input logic [                     FREQ_W-1:0] min_spacing,
+    input logic                                 cands_valid,
+    input logic                                 cands_ready,
+    input cand_t                                cands_data,
+    input logic                                 chain_done,
+    input logic                                 host_mem_wr,
+    input logic [                            1:0] host_mem_sel,
+    input logic [                           15:0] host_mem_addr,
+    input logic [                           31:0] host_mem_wdata,
+    input logic                                 window_ready,
+    input tone_entry_t [NUM_SLOTS-1:0]           tone_active
+);
+
+  // The step is a power of two and the delay zero, so that the two
+  // multipliers reduce to wiring. Neither takes part in slot choice beyond
+  // the order of the candidates.
+  localparam logic [FREQ_W-1:0] STEP = 32'h0000_0100;
+  localparam int unsigned END_GUARD = 16;
+
+  // RESET SEQUENCE
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_cycle) begin
+      assume (!rst_n);
+    end
+  end
+
+  // JOB DISCIPLINE
+  // As in the block, a job starts only after the previous one has ended, and
+  // a halted job ends no sooner than END_GUARD cycles after its halt.
+  logic       active;
+  logic [4:0] guard;
+  logic       assign_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      guard  <= '0;
+    end else if (start) begin
+      active <= 1'b1;
+      guard  <= '0;
+    end else if (halt) begin
+      guard <= 5'(END_GUARD);
+    end else if (guard > 5'd1) begin
+      guard <= guard - 1'b1;
+    end else if (guard == 5'd1 || assign_done) begin
+      guard  <= '0;
+      active <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!start || !active);
+      assume (!halt || (active && guard == '0 && !start));
+    end
+  end
+
+  // HELD DESCRIPTOR
+  // The descriptor and configuration are taken at the start and held to the
+  // end of the job, as the dispatcher does.
+  logic [NUM_SLOTS-1:0] held_mask;
+  logic [          6:0] held_expected;
+  logic                 held_use_design;
+  logic                 held_comb;
+  logic [ POINTS_W-1:0] held_points;
+  logic [   FREQ_W-1:0] held_start;
+  logic [   FREQ_W-1:0] held_tolerance;
+  logic [   FREQ_W-1:0] held_min_spacing;
+  logic [NUM_SLOTS-1:0] job_mask;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      held_mask        <= slot_mask;
+      held_expected    <= expected;
+      held_use_design  <= use_design;
+      held_comb        <= comb;
+      held_points      <= points;
+      held_start       <= sweep_start;
+      held_tolerance   <= tolerance;
+      held_min_spacing <= min_spacing;
+    end
+  end
+
+  assign job_mask = start ? slot_mask : held_mask;
+
+  // UNIT
+  lr_job_if job ();
+  lr_stream_if #(.T(cand_t)) cands ();
+  lr_stream_if #(.T(rec_beat_t)) records ();
+  lr_window_if windows ();
+  lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) tone_table ();
+
+  always_comb begin
+    job.start                = start;
+    job.active               = active;
+    job.halt                 = halt;
+    job.abort                = 1'b0;
+    job.done                 = 1'b0;
+    job.status               = DONE_OK;
+    job.desc                 = '0;
+    job.desc.kind            = JOB_SEARCH;
+    job.desc.comb            = start ? comb : held_comb;
+    job.desc.slot_mask       = MAX_SLOTS'(job_mask);
+    job.desc.points          = start ? points : held_points;
+    job.desc.start           = start ? sweep_start : held_start;
+    job.desc.step            = STEP;
+    job.desc.expected_count  = start ? expected : held_expected;
+    job.desc.use_design_list = start ? use_design : held_use_design;
+    job.cfg                  = '0;
+    job.cfg.tolerance        = start ? tolerance : held_tolerance;
+    job.cfg.min_spacing      = start ? min_spacing : held_min_spacing;
+  end
+
+  assign cands.valid        = cands_valid;
+  assign cands.ready        = cands_ready;
+  assign cands.data         = cands_data;
+  assign records.ready      = 1'b1;
+  assign windows.ready      = window_ready;
+  assign windows.windows_on = 1'b0;
+  assign tone_table.active  = tone_active;
+  assign tone_table.pending = '0;
+
+  lr_bin_assign #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .DEPTH    (DEPTH)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job           (job.unit),
+      .cands         (cands.monitor),
+      .chain_done    (chain_done),
+      .host_mem_wr   (host_mem_wr),
+      .host_mem_sel  (host_mem_sel),
+      .host_mem_addr (host_mem_addr),
+      .host_mem_wdata(host_mem_wdata),
+      .windows       (windows.requester),
+      .tone_table    (tone_table.writer),
+      .records       (records.source),
+      .assign_done   (assign_done)
+  );
+
+  // SLOTS COMMITTED IN THE JOB
+  localparam int unsigned SLOT_INDEX_W = $clog2(NUM_SLOTS);
+
+  logic [NUM_SLOTS-1:0] committed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      committed <= '0;
+    end else if (tone_table.commit) begin
+      committed[tone_table.commit_slot[SLOT_INDEX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // A reachability goal shows that the proof is not vacuous.
+  if (GOAL == 1) begin : g_reach
+    always_comb begin
+      if (rst_n && !first_cycle) begin
+        assert (!(tone_table.commit && committed != '0));
+      end
+    end
+  end else begin : g_prove
+    always_comb begin
+      if (rst_n && !first_cycle) begin
+        assert (!(tone_table.commit && committed[tone_table.commit_slot[SLOT_INDEX_W-1:0]]));
+        assert (!tone_table.commit || tone_table.commit_slot < SLOT_W'(NUM_SLOTS));
+        assert (!tone_table.commit || job_mask[tone_table.commit_slot[SLOT_INDEX_W-1:0]]);
+        assert (!(u_dut.walking && u_dut.item_assigns &&
+                  u_dut.slot_used[u_dut.slot_next[SLOT_INDEX_W-1:0]]));
+      end
+    end
+  end
+
+endmodule
