@@ -215,6 +215,27 @@ inside the bound of 100 cycles. The reachability tasks use the same bound as
 the safety task, so a design change that moves a goal past the bound fails
 ``make formal``, and the depth must then be raised.
 
+Bin assigner
+------------
+
+The harness runs ``lr_bin_assign`` with 4 slots and a list of 4 entries.
+Every input is free in every cycle except for these rules, which the block
+itself keeps:
+
+- a job starts only when none is active, and it ends with ``assign_done``
+  or ``END_GUARD`` (16) cycles after a halt, as the error monitor's drain
+  guarantees,
+- the descriptor and the configuration are taken at the start and held,
+- the step is 256 and the delay 0, so the fraction and angle multipliers
+  reduce to wiring. Candidate words, design frequencies, tolerance,
+  spacing, mask, expected count and design-list use stay free.
+
+We prove, with no bound on the run length, that no slot is committed twice
+in one job, that every commit goes to a masked slot below ``NUM_SLOTS``,
+and that the record walk never assigns a slot whose used bit is set. The
+task ``reach_two`` expects the engine to find a job that commits two slots,
+which shows that the commit path lies inside the proof.
+
 Checking the harnesses
 ----------------------
 
@@ -249,8 +270,9 @@ together.
 What is not proved
 ------------------
 
-- The rule that no tone slot is ever assigned twice is not proved, because
-  the bin assigner is not built yet.
+- The bin assigner proof leaves out the values of the records, the
+  windows and the committed entries. The unit testbench checks them
+  against the model.
 - Sweeps of more than two points, comb sweeps (at least 64 points), track
   windows and sweeps of more than one segment lie beyond any bound that
   finishes in a few minutes. Simulation covers them. The two-point sweep is

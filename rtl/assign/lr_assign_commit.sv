@@ -4,14 +4,14 @@ module lr_assign_commit
 #(
     parameter int unsigned NUM_SLOTS = 16
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       feed,
-    input  logic        [  SLOT_W-1:0] feed_slot,
-    input  logic        [  FREQ_W-1:0] feed_freq,
-    input  logic        [        23:0] delay,
-           lr_tone_table_if.writer     tone_table,
-    output logic                       busy
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                feed,
+    input  logic                   [SLOT_W-1:0] feed_slot,
+    input  logic                   [FREQ_W-1:0] feed_freq,
+    input  logic                   [      23:0] delay,
+           lr_tone_table_if.writer              tone_table,
+    output logic                                busy
 );
 
   localparam int unsigned DELAY_W = 24;
@@ -19,16 +19,16 @@ module lr_assign_commit
   localparam int unsigned ANGLE_LSB = 24;
   localparam int unsigned STAGES = 5;
 
-  logic        [      STAGES-1:0] valid;
-  logic        [      SLOT_W-1:0] slot       [STAGES];
-  logic        [      FREQ_W-1:0] new_freq   [STAGES];
-  tone_entry_t                    old_entry  [STAGES];
-  logic        [     DELAY_W-1:0] delay_held;
-  logic signed [      FREQ_W-1:0] delta;
-  logic signed [     ROUND_W-1:0] product;  // modulo 2^40 is enough
-  logic signed [     ROUND_W-1:0] product_held;
-  logic        [            15:0] rotation;
-  tone_entry_t                    active_entry;
+  logic        [ STAGES-1:0] valid;
+  logic        [ SLOT_W-1:0] slot                              [STAGES];
+  logic        [ FREQ_W-1:0] new_freq                          [STAGES];
+  tone_entry_t               old_entry                         [STAGES];
+  logic        [DELAY_W-1:0] delay_held;
+  logic signed [ FREQ_W-1:0] delta;
+  logic signed [ROUND_W-1:0] product;  // modulo 2^40 is enough
+  logic signed [ROUND_W-1:0] product_held;
+  logic        [       15:0] rotation;
+  tone_entry_t               active_entry;
 
   // The slot index of the feed is always below NUM_SLOTS.
   assign active_entry = tone_table.active[feed_slot[$clog2(NUM_SLOTS)-1:0]];

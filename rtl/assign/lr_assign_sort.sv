@@ -3,7 +3,7 @@ module lr_assign_sort
   import lr_pkg::*;
   import lr_assign_pkg::*;
 #(
-    parameter int unsigned DEPTH = LIST_DEPTH,
+    parameter  int unsigned DEPTH   = LIST_DEPTH,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic                        clk,

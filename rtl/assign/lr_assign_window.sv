@@ -3,20 +3,20 @@ module lr_assign_window
   import lr_pkg::*;
   import lr_assign_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           clear,
-    input  logic                           plan,           // start with the fields below
-    input  logic         [     FREQ_W-1:0] design_freq,
-    input  logic                           last,
-    input  logic         [     FREQ_W-1:0] sweep_start,
-    input  logic         [     FREQ_W-1:0] sweep_step,
-    input  logic         [   POINTS_W-1:0] points,         // P
-    input  logic         [     GRID_W-1:0] grid_points,    // G = K P
-    input  logic         [     SLOT_W-1:0] slot,
-    input  logic         [REPEAT_LOG2_W-1:0] repeats_log2,
-    output logic                           busy,
-           lr_window_if.requester          windows
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      clear,
+    input  logic                                      plan,          // start with the fields below
+    input  logic                  [       FREQ_W-1:0] design_freq,
+    input  logic                                      last,
+    input  logic                  [       FREQ_W-1:0] sweep_start,
+    input  logic                  [       FREQ_W-1:0] sweep_step,
+    input  logic                  [     POINTS_W-1:0] points,        // P
+    input  logic                  [       GRID_W-1:0] grid_points,   // G = K P
+    input  logic                  [       SLOT_W-1:0] slot,
+    input  logic                  [REPEAT_LOG2_W-1:0] repeats_log2,
+    output logic                                      busy,
+           lr_window_if.requester                     windows
 );
 
   localparam int unsigned QUOT_W = FREQ_W;
@@ -32,24 +32,24 @@ module lr_assign_window
     STATE_SEND
   } state_e;
 
-  state_e                    state;
-  logic   [     FREQ_W-1:0] remainder;
-  logic   [       QUOT_W-1:0] quotient;
-  logic   [       FREQ_W-1:0] dividend;
-  logic   [              5:0] bit_count;
-  logic   [       GRID_W-1:0] nearest;
-  logic   [       GRID_W-1:0] first;
-  logic   [       GRID_W-1:0] position_rest;
-  logic   [     POS_BITS-1:0] position;
-  logic   [       GRID_W-1:0] multiplier;
-  logic   [       FREQ_W-1:0] addend;
-  logic   [       FREQ_W-1:0] window_start;
-  logic                       window_last;
-  logic   [         FREQ_W:0] offset;
-  logic   [       FREQ_W+1:0] trial;
-  logic   [       GRID_W-1:0] top_index;
-  logic   [       GRID_W-1:0] divisor;
-  logic   [       GRID_W-1:0] clipped;
+  state_e                state;
+  logic   [  FREQ_W-1:0] remainder;
+  logic   [  QUOT_W-1:0] quotient;
+  logic   [  FREQ_W-1:0] dividend;
+  logic   [         5:0] bit_count;
+  logic   [  GRID_W-1:0] nearest;
+  logic   [  GRID_W-1:0] first;
+  logic   [  GRID_W-1:0] position_rest;
+  logic   [POS_BITS-1:0] position;
+  logic   [  GRID_W-1:0] multiplier;
+  logic   [  FREQ_W-1:0] addend;
+  logic   [  FREQ_W-1:0] window_start;
+  logic                  window_last;
+  logic   [    FREQ_W:0] offset;
+  logic   [  FREQ_W+1:0] trial;
+  logic   [  GRID_W-1:0] top_index;
+  logic   [  GRID_W-1:0] divisor;
+  logic   [  GRID_W-1:0] clipped;
 
   // Signed 33-bit distance of the design frequency above the sweep start
   assign offset = {design_freq[FREQ_W-1], design_freq} - {sweep_start[FREQ_W-1], sweep_start};
@@ -136,7 +136,7 @@ module lr_assign_window
         // division with four quotient bits, because g0 is below 16 P.
         STATE_POSITION: begin
           if (position_rest >= divisor) begin
-            position_rest      <= position_rest - divisor;
+            position_rest            <= position_rest - divisor;
             position[bit_count[1:0]] <= 1'b1;
           end
           if (bit_count == '0) begin
@@ -178,16 +178,16 @@ module lr_assign_window
 
   // REQUEST
   always_comb begin
-    windows.data            = '0;
-    windows.data.slot       = slot;
-    windows.data.start      = window_start;
+    windows.data = '0;
+    windows.data.slot = slot;
+    windows.data.start = window_start;
     windows.data.points     = (grid_points < GRID_W'(RESEARCH_POINTS)) ?
         POINTS_W'(grid_points) : POINTS_W'(RESEARCH_POINTS);
-    windows.data.first_pos  = position;
+    windows.data.first_pos = position;
     windows.data.first_step = STEP_W'(position_rest);
     windows.data.repeats_log2 = (repeats_log2 >= REPEAT_LOG2_W'(MAX_REPEAT_LOG2 - 2)) ?
         REPEAT_LOG2_W'(MAX_REPEAT_LOG2) : repeats_log2 + REPEAT_LOG2_W'(2);
-    windows.data.last       = window_last;
+    windows.data.last = window_last;
   end
 
 endmodule

@@ -12,9 +12,9 @@ module lr_bin_assign
            lr_stream_if.monitor           cands,
     input  logic                          chain_done,
     input  logic                          host_mem_wr,
-    input  logic           [         1:0] host_mem_sel,
-    input  logic           [        15:0] host_mem_addr,
-    input  logic           [        31:0] host_mem_wdata,
+    input  logic                   [ 1:0] host_mem_sel,
+    input  logic                   [15:0] host_mem_addr,
+    input  logic                   [31:0] host_mem_wdata,
            lr_window_if.requester         windows,
            lr_tone_table_if.writer        tone_table,
            lr_stream_if.source            records,
@@ -45,15 +45,15 @@ module lr_bin_assign
     PHASE_END
   } phase_e;
 
-  state_e state;
+  state_e                  state;
 
   // JOB FIELDS
-  logic [ NUM_SLOTS-1:0] slot_mask;
-  logic [EXPECTED_W-1:0] expected;
-  logic [EXPECTED_W-1:0] design_count;
-  logic                  design_mode;
-  logic [    FREQ_W-1:0] tolerance;
-  logic [    FREQ_W-1:0] min_spacing;
+  logic   [ NUM_SLOTS-1:0] slot_mask;
+  logic   [EXPECTED_W-1:0] expected;
+  logic   [EXPECTED_W-1:0] design_count;
+  logic                    design_mode;
+  logic   [    FREQ_W-1:0] tolerance;
+  logic   [    FREQ_W-1:0] min_spacing;
 
   assign slot_mask = job.desc.slot_mask[NUM_SLOTS-1:0];
   assign expected = job.desc.expected_count;
@@ -82,23 +82,23 @@ module lr_bin_assign
   // re-search candidate against the missing design frequencies.
   localparam int unsigned FRAC_PRODUCT_W = FRAC_W + FREQ_W;  // modulo 2^48 is enough
 
-  logic                              collecting;
-  logic                              research;         // collecting the re-search pass
-  logic          [              4:0] in_valid;
-  cand_t                             in_cand           [3];
+  logic                               collecting;
+  logic                               research;  // collecting the re-search pass
+  logic          [               4:0] in_valid;
+  cand_t                              in_cand                                    [        3];
   logic signed   [FRAC_PRODUCT_W-1:0] frac_product;
   logic signed   [FRAC_PRODUCT_W-1:0] frac_product_held;
-  logic          [         FREQ_W-1:0] rounded;
-  assign_entry_t                     entry_cf;
-  assign_entry_t                     entry_test;
-  assign_entry_t                     entry_insert;
-  logic          [         DIST_W-1:0] distance         [NUM_SLOTS];
-  logic          [      NUM_SLOTS-1:0] missing_first;
-  logic          [      NUM_SLOTS-1:0] near_missing;
-  logic                              keep;
-  logic                              input_empty;
+  logic          [        FREQ_W-1:0] rounded;
+  assign_entry_t                      entry_cf;
+  assign_entry_t                      entry_test;
+  assign_entry_t                      entry_insert;
+  logic          [        DIST_W-1:0] distance                                   [NUM_SLOTS];
+  logic          [     NUM_SLOTS-1:0] missing_first;
+  logic          [     NUM_SLOTS-1:0] near_missing;
+  logic                               keep;
+  logic                               input_empty;
 
-  assign collecting = (state == STATE_COLLECT) || (state == STATE_PLAN);
+  assign collecting  = (state == STATE_COLLECT) || (state == STATE_PLAN);
   assign input_empty = (in_valid == '0);
 
   always_ff @(posedge clk) begin
@@ -160,12 +160,12 @@ module lr_bin_assign
   endfunction
 
   // SORTED LIST
-  assign_entry_t                 entries   [DEPTH];
-  logic          [  DEPTH-1:0]   filled;
-  logic          [COUNT_W-1:0]   count;
-  logic                          list_full;
-  logic                          insert;
-  logic          [WIDTH_W-1:0]   width_min;
+  assign_entry_t               entries   [DEPTH];
+  logic          [  DEPTH-1:0] filled;
+  logic          [COUNT_W-1:0] count;
+  logic                        list_full;
+  logic                        insert;
+  logic          [WIDTH_W-1:0] width_min;
 
   assign insert = in_valid[4] && (keep || |near_missing);
 
@@ -199,41 +199,43 @@ module lr_bin_assign
   // MATCH SCAN
   // Stage A reads entry scan_index and forms both differences to the design
   // frequency, stage B keeps the nearest usable one within the tolerance.
-  logic [EXPECTED_W-1:0] scan_design;
-  logic [     IDX_W-1:0] scan_index;
-  logic                  scan_issue;
-  logic                  scan_busy;
-  logic                  a_valid;
-  logic                  a_first;
-  logic                  a_last;
-  logic                  a_usable;
+  logic [  EXPECTED_W-1:0] scan_design;
+  logic [       IDX_W-1:0] scan_index;
+  logic                    scan_issue;
+  logic                    scan_busy;
+  logic                    a_valid;
+  logic                    a_first;
+  logic                    a_last;
+  logic                    a_usable;
   logic [SLOT_INDEX_W-1:0] a_design;
-  logic [     IDX_W-1:0] a_index;
-  logic [    DIST_W-1:0] a_distance;
-  logic                  b_within;
-  logic                  b_better;
-  logic                  best_found;
-  logic [    DIST_W-1:0] best_distance;
-  logic [     IDX_W-1:0] best_index;
-  logic                  next_found;
-  logic [     IDX_W-1:0] next_index;
+  logic [       IDX_W-1:0] a_index;
+  logic [      DIST_W-1:0] a_distance;
+  logic                    b_within;
+  logic                    b_better;
+  logic                    best_found;
+  logic [      DIST_W-1:0] best_distance;
+  logic [       IDX_W-1:0] best_index;
+  logic                    next_found;
+  logic [       IDX_W-1:0] next_index;
 
-  logic [ NUM_SLOTS-1:0] match_found;
-  logic [ NUM_SLOTS-1:0] match_shared;  // matched a candidate owned by a lower index
-  logic [     IDX_W-1:0] match_index   [NUM_SLOTS];
-  logic [     DEPTH-1:0] taken;
-  logic [     DEPTH-1:0] shared;
+  logic [   NUM_SLOTS-1:0] match_found;
+  logic [   NUM_SLOTS-1:0] match_shared;  // matched a candidate owned by a lower index
+  logic [       IDX_W-1:0] match_index                                                 [NUM_SLOTS];
+  logic [       DEPTH-1:0] taken;
+  logic [       DEPTH-1:0] shared;
 
   assign scan_issue = (state == STATE_MATCH) && scan_busy;
 
   always_ff @(posedge clk) begin
-    a_valid    <= scan_issue && rst_n && !job.halt;
-    a_first    <= (scan_index == '0);
-    a_last     <= (COUNT_W'(scan_index) == count - 1'b1);
-    a_design   <= scan_design[SLOT_INDEX_W-1:0];
-    a_index    <= scan_index;
-    a_usable   <= filled[scan_index] && !entries[scan_index].flags.unreliable;
-    a_distance <= abs_distance(entries[scan_index].cf, design_freq_list[scan_design[SLOT_INDEX_W-1:0]]);
+    a_valid <= scan_issue && rst_n && !job.halt;
+    a_first <= (scan_index == '0);
+    a_last <= (COUNT_W'(scan_index) == count - 1'b1);
+    a_design <= scan_design[SLOT_INDEX_W-1:0];
+    a_index <= scan_index;
+    a_usable <= filled[scan_index] && !entries[scan_index].flags.unreliable;
+    a_distance <= abs_distance(
+        entries[scan_index].cf, design_freq_list[scan_design[SLOT_INDEX_W-1:0]]
+    );
   end
 
   assign b_within = a_usable && (a_distance <= DIST_W'(tolerance));
@@ -307,19 +309,19 @@ module lr_bin_assign
     end
   end
 
-  assign missing_now = design_valid & ~match_found;
+  assign missing_now   = design_valid & ~match_found;
   assign match_settled = !scan_busy && !a_valid;
 
   // RE-SEARCH REQUESTS
-  logic [ EXPECTED_W-1:0] plan_design;
-  logic                   plan_start;
-  logic                   plan_wait;
-  logic                   planner_busy;
-  logic                   research_done;
+  logic [EXPECTED_W-1:0] plan_design;
+  logic                  plan_start;
+  logic                  plan_wait;
+  logic                  planner_busy;
+  logic                  research_done;
   logic [ NUM_SLOTS-1:0] missing_above;
   logic [    GRID_W-1:0] grid_points;
   logic [    SLOT_W-1:0] lowest_slot;
-  logic [       SLOT_W:0] comb_slots;
+  logic [      SLOT_W:0] comb_slots;
 
   always_comb begin
     lowest_slot = '0;
@@ -342,7 +344,7 @@ module lr_bin_assign
 
   // G = K P, formed again every cycle from the held descriptor, with two
   // product registers.
-  logic [SLOT_W:0] grid_slots;
+  logic [  SLOT_W:0] grid_slots;
   logic [GRID_W-1:0] grid_product;
 
   always_ff @(posedge clk) begin
@@ -374,17 +376,17 @@ module lr_bin_assign
   // RECORD WALK
   phase_e                         phase;
   logic          [EXPECTED_W-1:0] walk_design;
-  logic          [     COUNT_W-1:0] walk_index;
+  logic          [   COUNT_W-1:0] walk_index;
   logic          [EXPECTED_W-1:0] counted;
-  logic          [   NUM_SLOTS-1:0] slots_left;
-  logic          [   NUM_SLOTS-1:0] slot_used;
-  logic          [      FREQ_W-1:0] slot_freq     [NUM_SLOTS];
+  logic          [ NUM_SLOTS-1:0] slots_left;
+  logic          [ NUM_SLOTS-1:0] slot_used;
+  logic          [    FREQ_W-1:0] slot_freq       [NUM_SLOTS];
   logic                           have_last;
-  logic          [      FREQ_W-1:0] last_freq;
+  logic          [    FREQ_W-1:0] last_freq;
   logic                           slot_free;
   logic          [    SLOT_W-1:0] slot_next;
   assign_entry_t                  item;
-  logic          [       IDX_W-1:0] item_index;
+  logic          [     IDX_W-1:0] item_index;
   logic                           item_record;
   logic                           item_counts;
   logic                           item_takes_slot;
@@ -405,7 +407,7 @@ module lr_bin_assign
 
   // Current item
   always_comb begin
-    item_index      = IDX_W'(walk_index);
+    item_index = IDX_W'(walk_index);
     if (phase == PHASE_DESIGNS) begin
       item_index = match_index[walk_design[SLOT_INDEX_W-1:0]];
     end
@@ -492,16 +494,20 @@ module lr_bin_assign
 
   always_ff @(posedge clk) begin
     if (state == STATE_WALK && item_record) begin
-      header        <= '0;
-      header.kind   <= REC_ASSIGN;
+      header <= '0;
+      header.kind <= REC_ASSIGN;
       header.length <= 8'(REC_ASSIGN_WORDS);
-      header.tag    <= job.desc.tag;
-      header.aux    <= item_assigns ? {4'b1000, slot_next} : 8'h00;
-      header.info   <= 16'(outcome);
+      header.tag <= job.desc.tag;
+      header.aux <= item_assigns ? {4'b1000, slot_next} : 8'h00;
+      header.info <= 16'(outcome);
       candidate_word <= has_candidate ? {item.width, item.frac, item.freq} : '0;
-      result_word    <= {12'b0, has_candidate ? {item.slot, item.flags} : 12'b0,
-                        is_design, is_design ? walk_design : EXPECTED_W'(0),
-                        has_candidate ? item.cf : 32'b0};
+      result_word <= {
+        12'b0,
+        has_candidate ? {item.slot, item.flags} : 12'b0,
+        is_design,
+        is_design ? walk_design : EXPECTED_W'(0),
+        has_candidate ? item.cf : 32'b0
+      };
     end
   end
 
@@ -517,8 +523,8 @@ module lr_bin_assign
 
   // COMMITS
   logic [SLOT_W:0] commit_slot;
-  logic              commit_feed;
-  logic              committer_busy;
+  logic            commit_feed;
+  logic            committer_busy;
 
   assign commit_feed = (state == STATE_COMMIT) && (commit_slot < (SLOT_W + 1)'(NUM_SLOTS)) &&
       slot_used[commit_slot[SLOT_INDEX_W-1:0]];
@@ -589,14 +595,14 @@ module lr_bin_assign
 
           STATE_COLLECT: begin
             if ((chain_seen || chain_done) && input_empty) begin
-              chain_seen <= 1'b0;
-              state      <= design_mode ? STATE_MATCH : STATE_WALK;
-              phase      <= design_mode ? PHASE_DESIGNS : PHASE_CANDIDATES;
+              chain_seen  <= 1'b0;
+              state       <= design_mode ? STATE_MATCH : STATE_WALK;
+              phase       <= design_mode ? PHASE_DESIGNS : PHASE_CANDIDATES;
               walk_design <= '0;
-              walk_index <= '0;
-              counted    <= '0;
-              slots_left <= slot_mask;
-              have_last  <= 1'b0;
+              walk_index  <= '0;
+              counted     <= '0;
+              slots_left  <= slot_mask;
+              have_last   <= 1'b0;
             end
           end
 

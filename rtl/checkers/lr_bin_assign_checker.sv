@@ -6,27 +6,27 @@ module lr_bin_assign_checker
     parameter int unsigned NUM_SLOTS = 16,
     parameter int unsigned DEPTH = LIST_DEPTH
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 start,
-    input logic                                 halt,
-    input logic          [       NUM_SLOTS-1:0] slot_mask,
-    input logic                                 commit,
-    input logic          [          SLOT_W-1:0] commit_slot,
-    input logic                                 assigning,
-    input logic          [          SLOT_W-1:0] assign_slot,
-    input logic          [       NUM_SLOTS-1:0] slot_used,
-    input logic                                 insert,
-    input logic                                 list_full,
-    input logic          [           DEPTH-1:0] filled,
-    input assign_entry_t                        entries       [DEPTH],
-    input logic                                 records_valid,
-    input logic                                 records_ready,
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  start,
+    input logic                                  halt,
+    input logic          [        NUM_SLOTS-1:0] slot_mask,
+    input logic                                  commit,
+    input logic          [           SLOT_W-1:0] commit_slot,
+    input logic                                  assigning,
+    input logic          [           SLOT_W-1:0] assign_slot,
+    input logic          [        NUM_SLOTS-1:0] slot_used,
+    input logic                                  insert,
+    input logic                                  list_full,
+    input logic          [            DEPTH-1:0] filled,
+    input assign_entry_t                         entries      [DEPTH],
+    input logic                                  records_valid,
+    input logic                                  records_ready,
     input logic          [$bits(rec_beat_t)-1:0] records_data,
-    input logic                                 window_valid,
-    input logic                                 window_ready,
+    input logic                                  window_valid,
+    input logic                                  window_ready,
     input logic          [  $bits(window_t)-1:0] window_data,
-    input logic                                 assign_done
+    input logic                                  assign_done
 );
 
   localparam int unsigned SLOT_INDEX_W = $clog2(NUM_SLOTS);
@@ -81,7 +81,11 @@ module lr_bin_assign_checker
   for (genvar index = 0; index + 1 < DEPTH; index++) begin : g_sorted
     list_sorted :
     assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) filled[index+1] |->
-        filled[index] && $signed(entries[index].cf) <= $signed(entries[index+1].cf))
+        filled[index] && $signed(
+        entries[index].cf
+    ) <= $signed(
+        entries[index+1].cf
+    ))
     else $error("candidate list out of order at entry %0d", index);
   end
 

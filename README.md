@@ -53,9 +53,16 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
 - One error record and one done record per job, a watchdog, host abort and
   queue flush, per-side status registers and an interrupt.
 
-The pulse side (readout engine and feedback sequencer), the bin assigner
-with tracking decisions, and window re-search are not built. See the
-known issues below.
+- Bin assignment of a search: candidates sorted as they arrive, matching
+  to an expected count or a design list within a tolerance, minimum tone
+  spacing, slot assignment from the job's mask, missing, extra and merged
+  resonances flagged, re-search windows requested for missing design
+  frequencies, ASSIGN records and whole tone table commits with the
+  discriminator angle corrected for the retune.
+
+The pulse side (readout engine and feedback sequencer), tracking decisions
+and the sweep sequencer's window mode are not built. See the known issues
+below.
 
 ## Documents
 
@@ -110,12 +117,12 @@ reason.
   memories, discriminator or feedback sequencer. Readout and sequence jobs
   end at once with a descriptor error, `trigger_out`, `fb_mask` and
   `fb_valid` stay low, and the feedback latency target is unmeasured.
-- The bin assigner is not built: no candidate sort, design-list matching,
-  slot assignment, tracking decisions, retunes or sweep-side tone table
-  commits. Track jobs measure their windows and report dips only. The
-  invariant that no slot is assigned twice has no proof yet.
-- Window re-search is not built. The DMA engine walks a window plan, but
-  nothing issues one.
+- Tracking decisions and retunes are not built. Track jobs measure their
+  windows and report dips only.
+- The sweep sequencer does not measure re-search windows yet, and the top
+  level holds the window interface's `ready` low. A search with the design
+  list in use that misses a design frequency therefore waits until its
+  watchdog ends it. The bin assigner's own testbench plays the sequencer.
 - Timing is not closed. Static timing of the unplaced netlist misses
   96 MHz by 2.81 ns (large build) and 2.44 ns (small build), on adders that
   synthesis sized to its own placement estimate. The estimate itself meets
