@@ -205,4 +205,24 @@
 #define LR_DONE_POINTS(w)        ((uint32_t)(((w) >> 16) & 0xFFFFu))
 #define LR_DONE_CYCLES(w)        ((uint32_t)((w) >> 32))
 
+/* ASSIGN record: header auxiliary and information fields, word 2 */
+#define LR_ASSIGN_SLOT_VALID     0x80u
+#define LR_ASSIGN_SLOT(aux)      ((uint32_t)((aux) & 0xFu))
+#define LR_ASSIGN_MATCHED        (1u << 0)
+#define LR_ASSIGN_ASSIGNED       (1u << 1)
+#define LR_ASSIGN_MISSING        (1u << 2)
+#define LR_ASSIGN_EXTRA          (1u << 3)
+#define LR_ASSIGN_MERGED         (1u << 4)
+#define LR_ASSIGN_WIDE           (1u << 5)
+#define LR_ASSIGN_SPACING        (1u << 6)
+#define LR_ASSIGN_UNRELIABLE     (1u << 7)
+#define LR_ASSIGN_NO_SLOT        (1u << 8)
+#define LR_ASSIGN_RESEARCHED     (1u << 9)
+#define LR_ASSIGN_FROM_RESEARCH  (1u << 10)
+#define LR_ASSIGN_FREQ(w)        ((uint32_t)((w) & 0xFFFFFFFFu))
+#define LR_ASSIGN_DESIGN(w)      ((uint32_t)(((w) >> 32) & 0x7Fu))
+#define LR_ASSIGN_IS_DESIGN(w)   ((uint32_t)(((w) >> 39) & 0x1u))
+#define LR_ASSIGN_CAND_FLAGS(w)  ((uint32_t)(((w) >> 40) & 0xFFu))
+#define LR_ASSIGN_CAND_SLOT(w)   ((uint32_t)(((w) >> 48) & 0xFu))
+
 #endif
