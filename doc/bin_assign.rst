@@ -131,9 +131,19 @@ Notes and limits
 - The ``pslverr`` for design list writes during a sweep job belongs to the
   register file and is not in this branch. Until it is, a write during a
   search changes the list that the search uses.
-- The unit has not been synthesized. The longest paths we expect are the
-  record walk's read of an entry through the design index, followed by the
-  spacing subtraction and the slot choice, and the 64-way insert compare.
+
+Synthesis
+---------
+
+We synthesized the unit alone at the slow corner (1.08 V, 125 C) with the
+project's constraints, using the unit testbench's wrapper as the boundary,
+by hand rather than through ``make synth``. The large build gave 66,886
+cells with 10,746 registers, and the synthesis layout estimate meets the
+10.42 ns clock with 0.06 ns to spare. The latest path runs from a
+descriptor input of the wrapper into the fraction product register. In the
+block the descriptor comes from a register, so that path starts later
+there. The list flops, its read multiplexers and the 16 design distance
+units take most of the area. The unit has not been placed or routed.
 
 Verification
 ------------
@@ -173,8 +183,12 @@ masks, comb and single-tone grids, tolerances and spacings. The test
 fails unless the random jobs produce every outcome flag and at least one
 re-search window.
 
+A reset in the middle of the records, followed by a job that starts in
+the first cycle after reset, is the last directed case.
+
 ``pytest tests/bin_assign`` runs both builds (16 and 8 slots). We ran it
-under both simulators, and all three tests passed in both builds. We also
+under both simulators, and all four tests passed in both builds. Four more
+seeds with 60 random jobs each also passed under Verilator. We also
 applied four faults to a copy of the RTL (no rounding in the angle, a
 strict spacing test, the later of two equal distances, no rounding of the
 nearest grid index). All four failed the unit test after the two directed

@@ -82,6 +82,18 @@ minutes.
      - unbounded
      - proved
      - 90 to 110 s
+   * - ``lr_bin_assign`` (``prove``)
+     - ``lr_bin_assign``, 4 slots, list of 4
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 4.5 to 7.5 min
+   * - ``lr_bin_assign`` (``reach_two``)
+     - same
+     - ``abc bmc3``
+     - 60 cycles
+     - goal reached at cycle 28
+     - 15 to 21 s
    * - ``lr_sweep_seq`` (``one_point``)
      - ``lr_sweep_seq``, 2 slots, 2 lanes, one point
      - ``abc bmc3``
@@ -251,7 +263,8 @@ task fail:
   offered again after it took the input,
 - record merge: the lock never set inside a record, and the round-robin
   search order reversed,
-- sweep sequencer: a measured segment released without a verdict.
+- sweep sequencer: a measured segment released without a verdict,
+- bin assigner: a slot handed out without being taken off the free slots.
 
 Longer sweep check
 ------------------
