@@ -226,6 +226,9 @@ Not covered yet
 - Window re-search, tracking, LO unlock during tracking and the pulse side
   beyond the refused job have no top test, because those units are not
   built.
+- Bin assignment has no top test of its own yet. Its ASSIGN records and
+  tone table commits are checked by its unit testbench (*Bin assigner*),
+  and the top search tests only pass through it with no design list.
 
 Planned tests for the parts not built yet
 -----------------------------------------
