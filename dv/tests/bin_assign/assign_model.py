@@ -1,5 +1,3 @@
-"""Reference model of the bin assigner, written from the interface specification."""
-
 from dataclasses import dataclass, field
 
 MASK32 = (1 << 32) - 1
