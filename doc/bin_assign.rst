@@ -199,5 +199,6 @@ assigned or committed twice in a job, that every commit is to a masked
 slot, that the list stays sorted and is never overrun, that no commit
 happens while a record is pending, that ``assign_done`` is one cycle long
 and nothing follows it, and the handshakes of the record and window
-streams. The proof ``lr_bin_assign`` in *Formal proofs* shows the slot
+streams. With a fault applied to a copy that never takes a slot off the
+free slots, its ``slot_assigned_once`` assertion stopped the unit test. The proof ``lr_bin_assign`` in *Formal proofs* shows the slot
 properties for any input sequence.
