@@ -924,6 +924,8 @@ Requests that meet
      - ``pslverr``, ignored, so the design list never changes under a job
    * - Halt of a search during its tone table commits
      - The commits already started all complete
+   * - Halt of a search while a re-search window is offered
+     - The request is withdrawn and no further window is sent
 
 Rules for the parts not built yet
 ---------------------------------
