@@ -176,7 +176,9 @@ Directed cases:
 - a design list longer than the mask, with windows clipped at both ends of
   the span,
 - an empty pass, and a track job, which the unit must leave alone,
-- a halt while records are being written, then a clean job.
+- a halt while records are being written, then a clean job,
+- a halt while a re-search window is offered (it must be withdrawn and
+  none may follow), then a clean job.
 
 Twenty-five random jobs follow, with and without a design list, random
 masks, comb and single-tone grids, tolerances and spacings. The test

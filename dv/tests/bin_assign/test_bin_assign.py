@@ -507,6 +507,30 @@ async def halt_and_restart(dut):
     cands = [at_frequency((job.start + (10 + 20 * n) * 4096) & MASK32, job, rng) for n in range(3)]
     await run_case(bench, job, [], cands, label="after halt")
 
+    # Halt while a re-search window waits for the sequencer
+    job = random_job(rng, num_slots, comb=False, points=1024, use_design=True, expected=2,
+                     tolerance=4096, step=4096)
+    designs = [(job.start + 100 * 4096) & MASK32, (job.start + 400 * 4096) & MASK32]
+    await bench.load_designs(designs)
+    await bench.begin(job, random_active(rng, num_slots))
+    bench.window_ready_rate = 0.0
+    await bench.feed([at_frequency(designs[0], job, rng)])
+    assert await bench.wait_for(lambda: bool(dut.window_valid.value)), "no window offered"
+    dut.job_halt.value = 1
+    await RisingEdge(dut.clk)
+    dut.job_halt.value = 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    bench.window_ready_rate = 1.0
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        assert not dut.window_valid.value, "window offered after a halt"
+    assert bench.windows == [] and not bench.records and not bench.commits and bench.done_count == 0
+    await bench.end()
+    bench.window_ready_rate = 0.5
+    job = random_job(rng, num_slots, comb=False, points=1024, expected=0, step=4096)
+    await run_case(bench, job, [], [at_frequency(job.start, job, rng)], label="after halted window")
+
 
 @cocotb.test()
 async def reset_in_traffic(dut):
