@@ -177,6 +177,8 @@ Directed cases:
   the span,
 - an empty pass, and a track job, which the unit must leave alone,
 - a halt while records are being written, then a clean job,
+- a halt at the first commit (every commit must still follow, with no
+  ``assign_done``),
 - a halt while a re-search window is offered (it must be withdrawn and
   none may follow), then a clean job.
 

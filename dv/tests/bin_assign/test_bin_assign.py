@@ -507,6 +507,27 @@ async def halt_and_restart(dut):
     cands = [at_frequency((job.start + (10 + 20 * n) * 4096) & MASK32, job, rng) for n in range(3)]
     await run_case(bench, job, [], cands, label="after halt")
 
+    # Halt at the first commit: the rest of the commits still follow
+    full_mask = (1 << num_slots) - 1
+    job = random_job(rng, num_slots, slot_mask=full_mask, comb=False, points=1024, expected=0, step=4096)
+    cands = [at_frequency((job.start + (10 + 30 * n) * 4096) & MASK32, job, rng) for n in range(num_slots)]
+    active = random_active(rng, num_slots)
+    model = BinAssignModel(job, num_slots, [], active)
+    for cand in cands:
+        model.add(cand)
+    await bench.begin(job, active)
+    await bench.feed(cands)
+    assert await bench.wait_for(lambda: bool(bench.commits)), "no commit"
+    dut.job_halt.value = 1
+    await RisingEdge(dut.clk)
+    dut.job_halt.value = 0
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+    outcome = model.finish()
+    assert bench.commits == outcome.commits, "commits cut by a halt"
+    assert bench.done_count == 0, "assign_done after a halt"
+    await bench.end()
+
     # Halt while a re-search window waits for the sequencer
     job = random_job(rng, num_slots, comb=False, points=1024, use_design=True, expected=2,
                      tolerance=4096, step=4096)
