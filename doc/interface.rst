@@ -508,8 +508,8 @@ whatever the outcome. A design index at or above the number of masked
 slots has no slot.
 
 Matching. For each design index ``n`` the matched candidate is the usable
-candidate nearest to ``D[n]`` that passes the match test, the lower one
-of two at the same distance. Design indices are matched independently,
+candidate nearest to ``D[n]`` that passes the match test, and of two at
+the same distance the one earlier in the list. Design indices are matched independently,
 so two of them can match the same candidate. Then both are merged: the
 lowest such index owns the candidate, and the others are reported merged
 with no slot. A design index with no matched candidate is missing. A
@@ -524,9 +524,10 @@ matching is then computed again from the start over the whole list, and
 its result is final. There is one re-search pass per job at most.
 
 Assignment. The design indices are then walked in ascending order. An
-owner whose candidate passes the spacing test against the last owner that
-passed it (or the first such owner) is assigned to its own slot, or is
-flagged no slot when the index has none. An owner that fails the spacing
+owner passes when no earlier owner has passed, or when its candidate
+passes the spacing test against that of the last owner that did. A passing
+owner is assigned its own slot, or is flagged no slot when the index has
+none. An owner that fails the spacing
 test is reported spacing, and its slot is not assigned. A design index
 still missing leaves its slot unassigned.
 
