@@ -78,8 +78,9 @@ module lr_bin_assign
 
   // CANDIDATE INPUT
   // Stage 0 takes the candidate, stages 1 and 2 hold the fraction product,
-  // stage 3 rounds it into the frequency word, stages 4 and 5 test a
-  // re-search candidate against the missing design frequencies.
+  // stage 3 holds the rounded frequency word and stage 4 its distance to
+  // every design frequency, which decides whether a re-search candidate is
+  // inserted.
   localparam int unsigned FRAC_PRODUCT_W = FRAC_W + FREQ_W;  // modulo 2^48 is enough
 
   logic                               collecting;
@@ -129,7 +130,6 @@ module lr_bin_assign
     entry_cf.research = research;
   end
 
-  // Distance of the candidate to every design frequency, as a magnitude
   always_ff @(posedge clk) begin
     entry_test    <= entry_cf;
     entry_test.cf <= rounded;
@@ -279,6 +279,8 @@ module lr_bin_assign
     end
   end
 
+  // The results are cleared while candidates are collected and stay for
+  // the walk.
   always_ff @(posedge clk) begin
     if (!rst_n || state == STATE_COLLECT) begin
       match_found  <= '0;
@@ -297,8 +299,7 @@ module lr_bin_assign
     end
   end
 
-  // The results are cleared while candidates are collected and stay for
-  // the walk.
+  // MISSING DESIGN FREQUENCIES
   logic [NUM_SLOTS-1:0] design_valid;
   logic [NUM_SLOTS-1:0] missing_now;
   logic                 match_settled;
