@@ -29,7 +29,8 @@ Results
 
 The times are wall clock on the development machine with other jobs
 running, so they vary by a factor of about two. The whole target took 3 to 3.5
-minutes.
+minutes before the bin assigner's proof was added, and 16 minutes with it
+when run with ``JOBS=2`` while other jobs shared the machine.
 
 .. list-table::
    :header-rows: 1

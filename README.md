@@ -102,7 +102,7 @@ named with it. The targets are the requirements' figures.
 | Feedback latency | 24 cycles | not measured, pulse side not built | none |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | large build -2.81 ns, small build -2.44 ns by static timing of the unplaced netlist; the synthesis tool's own placement estimate meets the clock with 0.31 ns to spare (large) and misses it by 0.001 ns (small) | `make synth` |
 | Cells after synthesis | none given | 1,132,617 (large), 496,107 (small) | `make synth` |
-| Formal proofs | every proof decided | 12 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork and record merge proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*). The bin assigner's slot ownership proof and its reachability task were added later and run on their own with the same command, not yet in a whole `make formal` | `make formal` |
+| Formal proofs | every proof decided | 14 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*). The whole target took 16 minutes with `JOBS=2` on the shared machine | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 28 rows drawn so far (the rest wait for the units not built). The last whole run took the first 26: 19 killed, 3 proved equivalent with eqy, 2 waived with reasons, 2 not accepted. The bin assigner's 2 rows were run on their own and both were killed | `make mutants` |
 
 `make test` runs about 110 pytest items (both builds) in about seven
