@@ -29,7 +29,8 @@ Results
 
 The times are wall clock on the development machine with other jobs
 running, so they vary by a factor of about two. The whole target took 3 to 3.5
-minutes.
+minutes before the bin assigner's proof was added, and 16 minutes with it
+when run with ``JOBS=2`` while other jobs shared the machine.
 
 .. list-table::
    :header-rows: 1
@@ -82,6 +83,18 @@ minutes.
      - unbounded
      - proved
      - 90 to 110 s
+   * - ``lr_bin_assign`` (``prove``)
+     - ``lr_bin_assign``, 4 slots, list of 4
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 4.5 to 7.5 min
+   * - ``lr_bin_assign`` (``reach_two``)
+     - same
+     - ``abc bmc3``
+     - 60 cycles
+     - goal reached at cycle 28
+     - 15 to 21 s
    * - ``lr_sweep_seq`` (``one_point``)
      - ``lr_sweep_seq``, 2 slots, 2 lanes, one point
      - ``abc bmc3``
@@ -215,6 +228,27 @@ inside the bound of 100 cycles. The reachability tasks use the same bound as
 the safety task, so a design change that moves a goal past the bound fails
 ``make formal``, and the depth must then be raised.
 
+Bin assigner
+------------
+
+The harness runs ``lr_bin_assign`` with 4 slots and a list of 4 entries.
+Every input is free in every cycle except for these rules, which the block
+itself keeps:
+
+- a job starts only when none is active, and it ends with ``assign_done``
+  or ``END_GUARD`` (16) cycles after a halt, as the error monitor's drain
+  guarantees,
+- the descriptor and the configuration are taken at the start and held,
+- the step is 256 and the delay 0, so the fraction and angle multipliers
+  reduce to wiring. Candidate words, design frequencies, tolerance,
+  spacing, mask, expected count and design-list use stay free.
+
+We prove, with no bound on the run length, that no slot is committed twice
+in one job, that every commit goes to a masked slot below ``NUM_SLOTS``,
+and that the record walk never assigns a slot whose used bit is set. The
+task ``reach_two`` expects the engine to find a job that commits two slots,
+which shows that the commit path lies inside the proof.
+
 Checking the harnesses
 ----------------------
 
@@ -230,7 +264,8 @@ task fail:
   offered again after it took the input,
 - record merge: the lock never set inside a record, and the round-robin
   search order reversed,
-- sweep sequencer: a measured segment released without a verdict.
+- sweep sequencer: a measured segment released without a verdict,
+- bin assigner: a slot handed out without being taken off the free slots.
 
 Longer sweep check
 ------------------
@@ -249,8 +284,9 @@ together.
 What is not proved
 ------------------
 
-- The rule that no tone slot is ever assigned twice is not proved, because
-  the bin assigner is not built yet.
+- The bin assigner proof leaves out the values of the records, the
+  windows and the committed entries. The unit testbench checks them
+  against the model.
 - Sweeps of more than two points, comb sweeps (at least 64 points), track
   windows and sweeps of more than one segment lie beyond any bound that
   finishes in a few minutes. Simulation covers them. The two-point sweep is

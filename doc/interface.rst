@@ -517,8 +517,8 @@ whatever the outcome. A design index at or above the number of masked
 slots has no slot.
 
 Matching. For each design index ``n`` the matched candidate is the usable
-candidate nearest to ``D[n]`` that passes the match test, the lower one
-of two at the same distance. Design indices are matched independently,
+candidate nearest to ``D[n]`` that passes the match test, and of two at
+the same distance the one earlier in the list. Design indices are matched independently,
 so two of them can match the same candidate. Then both are merged: the
 lowest such index owns the candidate, and the others are reported merged
 with no slot. A design index with no matched candidate is missing. A
@@ -533,9 +533,10 @@ matching is then computed again from the start over the whole list, and
 its result is final. There is one re-search pass per job at most.
 
 Assignment. The design indices are then walked in ascending order. An
-owner whose candidate passes the spacing test against the last owner that
-passed it (or the first such owner) is assigned to its own slot, or is
-flagged no slot when the index has none. An owner that fails the spacing
+owner passes when no earlier owner has passed, or when its candidate
+passes the spacing test against that of the last owner that did. A passing
+owner is assigned its own slot, or is flagged no slot when the index has
+none. An owner that fails the spacing
 test is reported spacing, and its slot is not assigned. A design index
 still missing leaves its slot unassigned.
 
@@ -701,15 +702,16 @@ and the angle in turns times 2\ :sup:`16`:
 
 rounded half up, that is ``floor((delta * DELAY + 2^23) / 2^24)``. The old
 frequency, angle, amplitude and threshold are read together from the
-active entry at most four cycles before the commit.
+active entry six cycles before the commit.
 
-The commits follow the last ASSIGN record, one slot per cycle in
-ascending slot order. The assigner then ends its pass, and only after that
-does the job's end sequence (error and done records) start. A host commit
-of the same slot in the same cycle wins, as for any sweep-side commit. A
-halt seen before the last ASSIGN record has been handed on cancels every
-commit of the job. Once the first commit has been started, a halt no
-longer stops the others, so a job commits all of its assignments or none.
+The commits start after the last ASSIGN record has been handed to the
+report ring, at most one slot per cycle in ascending slot order. The
+assigner then ends its pass, and only after that does the job's end
+sequence (error and done records) start, so every commit is made before
+the done record is written. A host commit of the same slot in the same
+cycle wins, as for any sweep-side commit. A halt cancels every commit of
+the job until the commit sequence has begun. From then on a halt no longer
+stops it, so a job commits all of its assignments or none.
 
 A search with the design list in use and a missing design frequency
 waits for the sweep side to accept its re-search windows. The job's
@@ -1647,3 +1649,5 @@ Requests that meet
      - The branch tests the previous mask
    * - ``TRIGGER`` while ``trigger_out`` is high
      - The pulse restarts and ends ``W`` cycles after the new instruction
+   * - Halt of a search while a re-search window is offered
+     - The request is withdrawn and no further window is sent

@@ -54,9 +54,16 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
 - One error record and one done record per job, a watchdog, host abort and
   queue flush, per-side status registers and an interrupt.
 
-The pulse side (readout engine and feedback sequencer), the bin assigner
-with tracking decisions, and window re-search are not built. See the
-known issues below.
+- Bin assignment of a search: candidates sorted as they arrive, matching
+  to an expected count or a design list within a tolerance, minimum tone
+  spacing, slot assignment from the job's mask, missing, extra and merged
+  resonances flagged, re-search windows requested for missing design
+  frequencies, ASSIGN records and whole tone table commits with the
+  discriminator angle corrected for the retune.
+
+The pulse side (readout engine and feedback sequencer), tracking decisions
+and the sweep sequencer's window mode are not built. See the known issues
+below.
 
 ## Documents
 
@@ -97,8 +104,8 @@ named with it. The targets are the requirements' figures.
 | Feedback latency | 24 cycles | not measured, pulse side not built | none |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | large build -2.81 ns, small build -2.44 ns by static timing of the unplaced netlist; the synthesis tool's own placement estimate meets the clock with 0.31 ns to spare (large) and misses it by 0.001 ns (small) | `make synth` |
 | Cells after synthesis | none given | 1,132,617 (large), 496,107 (small) | `make synth` |
-| Formal proofs | every proof decided | 12 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork and record merge proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*) | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 26 rows drawn so far (the rest wait for the units not built): 19 killed, 3 proved equivalent with eqy, 2 waived with reasons, 2 not accepted | `make mutants` |
+| Formal proofs | every proof decided | 14 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*). The whole target took 16 minutes with `JOBS=2` on the shared machine | `make formal` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 28 rows drawn so far (the rest wait for the units not built). The last whole run took the first 26: 19 killed, 3 proved equivalent with eqy, 2 waived with reasons, 2 not accepted. The bin assigner's 2 rows were run on their own and both were killed | `make mutants` |
 
 `make test` runs about 110 pytest items (both builds) in about seven
 minutes on eight cores under the team's simulator.
@@ -112,12 +119,12 @@ reason.
   memories, discriminator or feedback sequencer. Readout and sequence jobs
   end at once with a descriptor error, `trigger_out`, `fb_mask` and
   `fb_valid` stay low, and the feedback latency target is unmeasured.
-- The bin assigner is not built: no candidate sort, design-list matching,
-  slot assignment, tracking decisions, retunes or sweep-side tone table
-  commits. Track jobs measure their windows and report dips only. The
-  invariant that no slot is assigned twice has no proof yet.
-- Window re-search is not built. The DMA engine walks a window plan, but
-  nothing issues one.
+- Tracking decisions and retunes are not built. Track jobs measure their
+  windows and report dips only.
+- The sweep sequencer does not measure re-search windows yet, and the top
+  level holds the window interface's `ready` low. A search with the design
+  list in use that misses a design frequency therefore waits until its
+  watchdog ends it. The bin assigner's own testbench plays the sequencer.
 - Timing is not closed. Static timing of the unplaced netlist misses
   96 MHz by 2.81 ns (large build) and 2.44 ns (small build), on adders that
   synthesis sized to its own placement estimate. The estimate itself meets
