@@ -465,9 +465,9 @@ each window reads its reference entries on the same walk, so every point is
 divided by the entry of its own grid position. Trace records of window
 points hold one point each.
 
-In a track job windows are not clipped and read no reference. Their first
-point is at position 0, step 0, so a window of ``2P`` points walks steps 0
-to ``P - 1`` of position 0 and then of position 1.
+In a track job there is no recorded grid. Windows are not clipped, read no
+reference and do not carry into a next position: their points have
+position 0 and steps 0 to ``N - 1``.
 
 The detector's limit of 64 candidates counts over the whole job, re-search
 windows included. The job's error and done records follow the last pass and

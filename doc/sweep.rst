@@ -164,8 +164,11 @@ the current window. The user must set ``settle`` to at least the tone
 generator latency plus the loop delay, because the sequencer does not delay
 its control against the DAC.
 
-The tones of the current window are on from the first step of the job until
-the last segment is released, at the frequencies of the latest step. The
+The tones of a window are on from its first step until its last segment is
+released, at the frequencies of the latest step. Only the slots of the
+window take new frequencies, so a silent slot keeps its last one. Between
+two track windows, and between re-search windows, every tone is off until
+the next window's first step. The
 amplitude of each slot is the amplitude of its active tone table entry, taken
 at the start of the job. While ``pulse_state.quiet`` is low every sweep
 amplitude is zero, and the attenuation of every slot is the attenuation of
@@ -337,8 +340,8 @@ constants in cycles ``t + 1`` to ``t + 5``: the grid offset ``k0 * P`` by
 shift and add over the four bits of ``first_pos``, the number of points
 ``N'``, the segment count and the step timing for the window's repeats. The
 window then starts like a segment. With its bank free and ``quiet`` high,
-cycle 0 of its first step is cycle ``t + 8``. In a search with division on
-the window's plan is valid from cycle ``t + 6`` and held until it is taken.
+cycle 0 of its first step is cycle ``t + 9``. In a search with division on
+the window's plan is valid from cycle ``t + 7`` and held until it is taken.
 
 A window is measured as a single tone on ``data.slot``:
 
@@ -367,8 +370,8 @@ The released points of a window carry:
      - ``data.slot``
    * - ``slot_pos``, ``step``
      - The grid walk: the first point has ``first_pos`` and ``first_step``.
-       After step ``desc.points - 1`` the step returns to 0 and the position
-       goes up by one.
+       In a search, after step ``desc.points - 1`` the step returns to 0
+       and the position goes up by one. In a track job the step counts on.
    * - ``freq``
      - Frequency word the point was measured at
    * - ``last``
@@ -379,7 +382,7 @@ The released points of a window carry:
 The plan of a search window with division on is ``{base = ref_base,
 rec_slots = K, rec_points = P, first_pos, first_step, count = N',
 window = 1}``, so the DMA engine reads each point's own reference entry. A
-track window sends no plan, and its walk is not clipped. The requester must
+track window sends no plan, and its walk is neither clipped nor carried. The requester must
 keep ``data.points`` within 1 to 1,024, ``data.repeats_log2`` at 4 or
 below, and in a search the first point inside the span (``first_pos < K``
 and ``first_step < P``). The checker flags a request outside these limits.

@@ -159,7 +159,7 @@ module lr_sweep_seq_checker
       end
       if (window_point) begin
         window_first <= window_end;
-        if ({1'b0, expect_step} == points_desc - 1'b1) begin
+        if (!track && ({1'b0, expect_step} == points_desc - 1'b1)) begin
           walk_pos  <= expect_pos + 1'b1;
           walk_step <= '0;
         end else begin

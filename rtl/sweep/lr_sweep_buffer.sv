@@ -141,6 +141,7 @@ module lr_sweep_buffer
   // GRID WALK
   // Window points walk the grid of the job's own sweep, from the first
   // point's position and step, and carry into the next position after P - 1.
+  // A track job has no recorded grid, so its windows count steps on.
   always_comb begin
     if (bank_window_first[rd_bank] && (row == '0)) begin
       grid_pos  = bank_first_pos[rd_bank];
@@ -198,7 +199,7 @@ module lr_sweep_buffer
         bank_first_step[wr_bank]   <= release_first_step;
       end
       if (issue && drain_window) begin
-        if ({1'b0, grid_step} == points - 1'b1) begin
+        if (!track && ({1'b0, grid_step} == points - 1'b1)) begin
           walk_pos  <= grid_pos + 1'b1;
           walk_step <= '0;
         end else begin

@@ -212,8 +212,11 @@ module lr_sweep_segment
     if (!rst_n || flush) begin
       tone_freq <= '0;
     end else if (launch) begin
+      // Only the measured slots step, so a silent slot keeps its frequency
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        tone_freq[slot] <= window_mode ? step_freq : step_freq + offset[slot];
+        if (meas_slots[slot]) begin
+          tone_freq[slot] <= window_mode ? step_freq : step_freq + offset[slot];
+        end
       end
     end
   end
@@ -371,7 +374,10 @@ module lr_sweep_segment
               state <= SEG_FINISH;
               tones <= 1'b0;
             end else if (last_seg) begin
+              // Silent until the next window's first step, to avoid its slot
+              // sounding at a stale frequency
               state <= SEG_WAIT_BANK;
+              tones <= 1'b0;
               seg_index <= '0;
               window_slot <= next_slot;
               seg_freq <= next_freq;
