@@ -69,7 +69,8 @@ the first window and of the wide window below ``f0``.
 Candidates
 ----------
 
-Every candidate taken on ``cands`` passes an eleven-stage pipeline:
+Every candidate taken on ``cands`` passes ten register stages before its
+slot's best is updated:
 
 #. The candidate's fields are registered.
 #. ``frac * step`` (16 by 32 bits) is formed over two register stages.

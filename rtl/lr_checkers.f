@@ -10,6 +10,7 @@ checkers/lr_tone_table_checker.sv
 checkers/lr_err_side_checker.sv
 checkers/lr_err_mon_checker.sv
 checkers/lr_sweep_seq_checker.sv
+checkers/lr_track_checker.sv
 checkers/lr_normalizer_checker.sv
 checkers/lr_deriv_filter_checker.sv
 checkers/lr_deriv_stitch_checker.sv
