@@ -56,7 +56,9 @@ known-issues list of the README.
      - Track windows are centred on each slot's active frequency and
        measured one slot at a time. Only contiguous comb sub-bands are
        stitched.
-     - Not yet covered (tracking not built)
+     - Top ``test_track`` HoldAndRetune: three distant slots, one with its
+       dip in the first 32 points of its window, each retuned or held from
+       its own window
    * - Simultaneous comb tones leak into each other's integrals at -13.7 dB.
      - high
      - Comb spacing on the integrate-and-dump null grid, checked at
@@ -110,7 +112,9 @@ known-issues list of the README.
      - high
      - A committed retune corrects the angle by the frequency change times
        the delay register in the same entry update.
-     - Not yet covered (tracking not built)
+     - Top ``test_track`` HoldAndRetune checks the committed angle against
+       the formula of *Interface specification*. Discrimination after a
+       retune waits for the pulse side
    * - Track tones sweep across readout resonators during a circuit's wait
        and ring down into the next readout integral.
      - high
@@ -137,7 +141,10 @@ known-issues list of the README.
      - high
      - The window walks the recording grid into the next slot position and
        is clipped to the recorded span.
-     - Not yet covered (re-search not built)
+     - The sweep sequencer's window mode and its checker, which follows the
+       walk of every window point, are built. Only track windows run, and
+       they do not carry, so a search window across a boundary with a
+       reference waits for the bin assigner
    * - A slot stops being busy while its pulse still plays, or a play with
        no acquisition is busy forever.
      - medium

@@ -151,6 +151,21 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - Comb spacing, ``P`` below 64 and a dwell of 24: error and done records
        only (status 3, descriptor cause), no trace record, silent DAC port,
        ``SWEEP_RUN``, ``SWEEP_ABORT``, interrupt
+   * - Track job: hold, retune, retune on a dip in the first 32 points of
+       a window, a slot outside the job
+     - ``test_track`` HoldAndRetune
+     - TRACK records bit for bit, active entries (frequency, amplitude,
+       corrected angle, threshold) read back, the other slot untouched,
+       records before error and done, windows on the DAC port
+   * - Track job: dip found only by the wide re-search, drift beyond the
+       capture range, no dip at all
+     - ``test_track`` LostAndWide
+     - Windows of ``P`` then ``2P`` points, retune from the wide window,
+       two final losses, TRACK records and entries
+   * - LO unlock during tracking, once and twice
+     - ``test_track`` UnlockDuringTrack
+     - One slot re-measured after relock and retuned, the other lost after
+       its re-measure also held an unlocked point
    * - Maximum dwell and repeats at full scale (long)
      - ``test_targets`` MaximumDwellFullScale
      - Raw points exactly, so no accumulator overflow
@@ -223,20 +238,30 @@ The cover points are written with cocotb-coverage, and each test run leaves
 Not covered yet
 ---------------
 
-- Window re-search, tracking, LO unlock during tracking and the pulse side
-  beyond the refused job have no top test, because those units are not
+- The pulse side beyond the refused job, and search re-search windows,
+  have no top test, because the pulse side and the bin assigner are not
   built.
+- The tracking boundaries (drift equal to ``RETUNE_THRESHOLD`` or
+  ``CAPTURE_RANGE``), the candidate-drop rule and a halt during the TRACK
+  records have no directed test.
+
+The ``test_track`` tests compute every decision from the DIP and SEGMENT
+records of the job with the rules of *Interface specification*, section
+*Tracking decisions*, written out again in the test. The candidates
+themselves are checked by the dip detector's own tests, and the scenario
+checks that each outcome is the one its feedline was built for.
 
 Planned tests for the parts not built yet
 -----------------------------------------
 
 These cases come from the review of the plan. Each rule is in *Interface
-specification*, section *Rules for the parts not built yet*, and each case
-becomes a directed top test when its unit is built.
+specification*, in section *Rules for the parts not built yet* or in the
+section of its unit, and each case becomes a directed top test when its
+unit is built.
 
 - Retune with a loop delay of 500 ns and a drift of 500 kHz: after the
-  commit, the discriminator angle is corrected by the frequency change
-  times the delay, and the state mask of the next shots matches the model.
+  commit the state mask of the next shots matches the model. The angle
+  correction itself is checked by ``test_track`` HoldAndRetune.
 - A sequence job that waits 20 us between two measurements: no sweep tone
   sounds outside the intervals the program marks free, none sounds within
   the ring-down time before such an interval ends, and the second readout

@@ -104,6 +104,11 @@ POINT_FLAGS = [(7, "adc_over"), (6, "dac_clip"), (5, "gap"), (4, "unlock"), (3, 
         "near_zero_reference",
         "close_resonances",
         "bus_fault",
+        "track_hold",
+        "track_retune",
+        "track_lost",
+        "track_wide_research",
+        "track_unlock_remeasure",
     ],
 )
 def sample_event(name):

@@ -32,7 +32,13 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   dwell up to 4,096 samples and up to 16 power-of-two repeats. A comb
   descriptor off the integrate-and-dump null grid is refused.
 - Track jobs: one centred single-tone window of up to 512 points per slot,
-  measured one slot at a time.
+  measured one slot at a time, then retune, hold or lost per slot, with one
+  wide re-search for a lost slot, one re-measure after an LO unlock, a
+  TRACK record per slot and a whole-entry tone table commit with the
+  discriminator angle corrected for the loop delay.
+- Re-search windows in the sweep sequencer: single-tone windows that walk
+  the grid of the job's own sweep, with their own repeats and, in a search,
+  clipping to the recorded span and a window reference plan.
 - Phase-continuous NCOs with a quarter-wave table and first-order
   correction, per-slot amplitude, retry attenuation on the full-precision
   product, saturating sum and DAC clip detection.
@@ -53,9 +59,8 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
 - One error record and one done record per job, a watchdog, host abort and
   queue flush, per-side status registers and an interrupt.
 
-The pulse side (readout engine and feedback sequencer), the bin assigner
-with tracking decisions, and window re-search are not built. See the
-known issues below.
+The pulse side (readout engine and feedback sequencer) and the bin
+assigner are not built. See the known issues below.
 
 ## Documents
 
@@ -111,11 +116,17 @@ reason.
   end at once with a descriptor error, `trigger_out`, `fb_mask` and
   `fb_valid` stay low, and the feedback latency target is unmeasured.
 - The bin assigner is not built: no candidate sort, design-list matching,
-  slot assignment, tracking decisions, retunes or sweep-side tone table
-  commits. Track jobs measure their windows and report dips only. The
-  invariant that no slot is assigned twice has no proof yet.
-- Window re-search is not built. The DMA engine walks a window plan, but
-  nothing issues one.
+  slot assignment, search commits or search re-search requests. The
+  invariant that no slot is assigned twice has no proof yet. The sweep
+  sequencer's window mode therefore runs only in track jobs, and a search
+  window with a reference plan has no test.
+- A trace record of a comb search packs `K` points, so trace records of
+  comb re-search windows, which hold one point each, are not built in the
+  trace packer. The packer also groups points by the comb bit in a track
+  job.
+- The tracking decisions' boundaries (drift equal to the retune threshold
+  or the capture range), the candidate-drop rule and a halt during the
+  TRACK records are specified but have no directed test.
 - Timing is not closed. Static timing of the unplaced netlist misses
   96 MHz by 2.81 ns (large build) and 2.44 ns (small build), on adders that
   synthesis sized to its own placement estimate. The estimate itself meets
