@@ -440,7 +440,8 @@ module lr_track
                 state <= TRACK_RECORD_FORM;
                 walk  <= next_slot;
               end else begin
-                state <= TRACK_DONE;
+                state <= TRACK_END;
+                done  <= 1'b1;
               end
             end
           end
