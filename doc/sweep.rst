@@ -32,6 +32,9 @@ The unit is split into these parts:
      - Output FIFO of four points and the 32-cycle spacing guard
    * - ``lr_sweep_record``
      - SEGMENT record emitter, one record held
+   * - ``lr_sweep_window``
+     - Re-search window requests, grid offset, clipping and step timing of
+       each window
 
 Ports
 -----
@@ -422,6 +425,15 @@ the halt cycle. It checks:
 - The measure side never writes a bank that is waiting to drain, and the
   drain never pushes into a full output FIFO.
 - Everything is idle in the cycle after a halt.
+- Window points follow the job's own sweep. Each belongs to the oldest
+  taken window whose points have not all left, carries its slot and the
+  expected grid walk, and ``last`` and ``sweep_last`` fall on the window's
+  final point (``sweep_last`` only with ``data.last``).
+- A request holds ``valid`` and ``data`` until taken, has 1 to 1,024 points
+  and at most 4 as ``repeats_log2``, and in a search starts inside the
+  recorded span. ``ready`` comes only between windows, with no plan waiting.
+- ``windows_on`` rises only after a taken request and stays high for the
+  rest of the job.
 
 Timing and size
 ---------------
@@ -452,7 +464,8 @@ layout in both builds:
      - 0.15 ns
 
 The synthesis trades spare time for area, so the small margins reflect small
-adders rather than long paths. By its own guess a build for speed would
+adders rather than long paths. These figures predate the window mode and were not
+measured again after it was added. By its own guess a build for speed would
 leave about 4 ns.
 
 Not built

@@ -142,6 +142,14 @@ taken. In the top level it replaces the dip detector's ``chain_done`` as the
 error monitor's end of the chain in a track job, so the error and done
 records follow the TRACK records on the report ring.
 
+Timing and size
+---------------
+
+The two products (17 by 32 and 32 by 24 bits) use the normalizer's
+two-stage multiplier, and each is followed by one adder stage. The slot
+bests, the reference entries and the per-slot state are flops, about 4,000
+in the large build. The unit has not been synthesized yet.
+
 Halt and job end
 ----------------
 
@@ -162,9 +170,13 @@ halt cycle. It checks:
   retune, for that record's slot, and with the amplitude and threshold
   taken at the job's start.
 - A record's outcome and flags agree: a retune has a chosen candidate, no
-  unlock or drop flag, and a new frequency ``f0 + d``. A hold keeps ``f0``.
+  unlock or drop flag, and a new frequency ``f0 + d``. Hold and lost keep
+  ``f0``. A lost without an unlock or drop flag follows a wide re-search,
+  and a loss by a second unlock follows an unlock re-measure. The old
+  frequency is the one taken at the job's start.
 - Window requests hold ``valid`` and ``data`` until taken, name a slot of
-  the job, have 1 to 1,024 points (``P`` or ``2P``), ``first_pos`` and
-  ``first_step`` of zero, and come in ascending slot order within a pass,
-  the last one with ``data.last``.
+  the job, have ``P`` or ``2P`` points, ``first_pos`` and ``first_step``
+  of zero, at most two per slot, and come in ascending slot order within a
+  pass. No request follows the one with ``data.last`` before the pass's
+  ``chain_done``, and no record is written while a pass is open.
 - Requests, records, commits and ``done`` appear only in track jobs.
