@@ -147,7 +147,7 @@ Timing and size
 
 The two products (17 by 32 and 32 by 24 bits) use the normalizer's
 two-stage multiplier, and each is followed by one adder stage. The slot
-bests, the reference entries and the per-slot state are flops, about 4,000
+bests, the reference entries and the per-slot state are flops, about 5,000
 in the large build. The unit has not been synthesized yet.
 
 Halt and job end
