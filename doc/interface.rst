@@ -449,9 +449,9 @@ single tone on slot ``s`` alone:
   auxiliary field is ``s`` and whose information is the segment index within
   the window.
 - The points of slot ``s`` walk the grid of the job's own sweep. The first
-  point has position ``k0`` and step ``n0``, and after step ``P - 1`` the walk
-  continues at step 0 of the next position. A trace record of a window
-  point carries that step as its information.
+  point has position ``k0`` and step ``n0``, and in a search the walk
+  continues at step 0 of the next position after step ``P - 1``. A trace
+  record of a window point carries that step as its information.
 - The derivative filter and the dip detector take each window as a slot's
   whole data. Window points are never stitched and no dip in them is
   suppressed. An open crossing is decided at the window's last point as an
@@ -502,8 +502,8 @@ left the detector first.
 A window gives the first outcome of this list that applies:
 
 #. The window held a point with the ``unlock`` flag. If the slot has not
-   been re-measured for an unlock yet, the same window (same start and
-   width) is measured again in the next pass. Otherwise the slot is lost.
+   been re-measured for an unlock yet, the same window (same start, width
+   and repeats) is measured again in the next pass. Otherwise the slot is lost.
    Such a window never gives a retune or a hold.
 #. It has no reliable candidate: lost.
 #. ``|d| > CAPTURE_RANGE``: lost.
