@@ -166,6 +166,10 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_track`` UnlockDuringTrack
      - One slot re-measured after relock and retuned, the other lost after
        its re-measure also held an unlocked point
+   * - Host abort during a wide re-search
+     - ``test_track`` AbortDuringWideWindow
+     - End status 1 with the abort cause, no TRACK record, every entry
+       unchanged and nothing pending
    * - Maximum dwell and repeats at full scale (long)
      - ``test_targets`` MaximumDwellFullScale
      - Raw points exactly, so no accumulator overflow
@@ -243,7 +247,7 @@ Not covered yet
   built.
 - The tracking boundaries (drift equal to ``RETUNE_THRESHOLD`` or
   ``CAPTURE_RANGE``), the candidate-drop rule and a halt during the TRACK
-  records have no directed test.
+  records themselves have no directed test.
 
 The ``test_track`` tests compute every decision from the DIP and SEGMENT
 records of the job with the rules of *Interface specification*, section

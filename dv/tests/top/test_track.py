@@ -1,7 +1,7 @@
 from dataclasses import dataclass, field
 
+import cocotb
 import pytest
-from cocotb.triggers import ClockCycles
 from pyuvm import test
 
 from env import coverage
@@ -11,7 +11,7 @@ from env.sweep_check import check_job_end, split_report
 from model import registers as regs
 from model.descriptor import JOB_TRACK, Descriptor
 from model.feedline import Resonator
-from model.records import TYPE_DIP, TYPE_SEGMENT, TYPE_TRACE
+from model.records import CAUSE_ABORT, STATUS_ABORT, TYPE_DIP, TYPE_ERROR, TYPE_SEGMENT, TYPE_TRACE
 from tests.top.top_runner import run_top
 
 MASK32 = 0xFFFFFFFF
@@ -198,6 +198,7 @@ class TrackTest(LurioTest):
     dwell = 32
     threshold_steps = 2
     capture_steps = 20
+    aborted = False
 
     def slots(self):
         """Slot to (centre in Hz, resonator offset in steps or None)."""
@@ -246,6 +247,7 @@ class TrackTest(LurioTest):
         await self.host.wait_cycles(4)
         for slot, entry in entries.items():
             board.check(await self.read_entry(slot) == tuple(v & MASK32 for v in entry), f"slot {slot} entry not active before the job")
+        self.expected_entries = {slot: tuple(v & MASK32 for v in entry) for slot, entry in entries.items()}
 
         # CONFIGURATION
         descriptor = Descriptor(job_type=JOB_TRACK, tag=0x3C, slot_mask=mask, points=self.points, start=0, step=step, settle=24, dwell=self.dwell, trace=True)
@@ -266,6 +268,9 @@ class TrackTest(LurioTest):
         limit = 3 * len(layout) * 2 * self.points * descriptor.step_cycles(build) * 4 + 60_000
         trace, report = await drain_until_idle(self, limit)
         kinds = split_report(report)
+        if self.aborted:
+            self.check_abort(board, report, kinds, descriptor, entries)
+            return
 
         # RECORD ORDER
         tracks = kinds.get(TYPE_TRACK, [])
@@ -314,6 +319,9 @@ class TrackTest(LurioTest):
 
     def check_scenario(self, board, step):
         """Outcomes the scenario was built for, beyond agreement with the model."""
+
+    def check_abort(self, board, report, kinds, descriptor, entries):
+        """A halted job writes no TRACK record and commits nothing."""
 
 
 def expect(test, board, slot, outcome, flags=0):
@@ -394,7 +402,42 @@ class UnlockDuringTrack(TrackTest):
         expect(self, board, 5, LOST, (1 << 3) | (1 << 4))
 
 
-@pytest.mark.parametrize("case", ["HoldAndRetune", "LostAndWide", "UnlockDuringTrack"])
+@test(timeout_time=60, timeout_unit="ms")
+class AbortDuringWideWindow(TrackTest):
+    """A host abort while a wide re-search is measured."""
+
+    def slots(self):
+        return {1: (10e6, 40.2)}
+
+    def arm(self, plan):
+        wide = 2 * self.points
+
+        def listener(event):
+            if isinstance(event.label, tuple) and event.label[1] == wide and event.label[2] == 20 and not self.aborted:
+                self.aborted = True
+                cocotb.start_soon(self.apb.write(regs.CMD, regs.CMD_SWEEP_ABORT))
+                coverage.sample_event("host_abort")
+
+        self.loop.tracker.listeners.append(listener)
+
+    def check_abort(self, board, report, kinds, descriptor, entries):
+        check_job_end(board, report, descriptor.tag, STATUS_ABORT, None, self.get_name(), descriptor)
+        errors = kinds.get(TYPE_ERROR, [])
+        board.check(bool(errors) and errors[-1].error()["causes"] & CAUSE_ABORT, "error record lacks the abort cause")
+        board.check(not kinds.get(TYPE_TRACK), f"{len(kinds.get(TYPE_TRACK, []))} TRACK records after an abort")
+
+    async def body(self):
+        await super().body()
+        board = self.scoreboard
+        board.check(self.aborted, "the wide window never reached the DAC port")
+        for slot in (1, 2):
+            active = await self.read_entry(slot)
+            board.check(active == self.expected_entries[slot], f"slot {slot}: active entry {[hex(v) for v in active]} changed by an aborted job")
+        pending = await self.apb.read(regs.TONE_PENDING)
+        board.check(pending == 0, f"TONE_PENDING {pending:#x} after an aborted job")
+
+
+@pytest.mark.parametrize("case", ["HoldAndRetune", "LostAndWide", "UnlockDuringTrack", "AbortDuringWideWindow"])
 @pytest.mark.parametrize("small", [0, 1])
 def test_track(small, case):
     run_top("test_track", small, testcase=case)

@@ -126,7 +126,7 @@ reason.
   job.
 - The tracking decisions' boundaries (drift equal to the retune threshold
   or the capture range), the candidate-drop rule and a halt during the
-  TRACK records are specified but have no directed test.
+  TRACK records themselves are specified but have no directed test.
 - Timing is not closed. Static timing of the unplaced netlist misses
   96 MHz by 2.81 ns (large build) and 2.44 ns (small build), on adders that
   synthesis sized to its own placement estimate. The estimate itself meets
