@@ -259,6 +259,9 @@ What is not proved
   part of the phase proof.
 - The pulse side is not built and has no proofs.
 - The sweep proof uses a demodulator model rather than ``lr_demod``.
+- The sweep proof never requests a re-search window (the request's
+  ``valid`` is tied low), so the window mode is checked only in simulation,
+  by the sequencer's checker and the top-level track tests.
 
 Bound assertions
 ----------------
