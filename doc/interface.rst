@@ -741,9 +741,9 @@ single tone on slot ``s`` alone:
   auxiliary field is ``s`` and whose information is the segment index within
   the window.
 - The points of slot ``s`` walk the grid of the job's own sweep. The first
-  point has position ``k0`` and step ``n0``, and after step ``P - 1`` the walk
-  continues at step 0 of the next position. A trace record of a window
-  point carries that step as its information.
+  point has position ``k0`` and step ``n0``, and in a search the walk
+  continues at step 0 of the next position after step ``P - 1``. A trace
+  record of a window point carries that step as its information.
 - The derivative filter and the dip detector take each window as a slot's
   whole data. Window points are never stitched and no dip in them is
   suppressed. An open crossing is decided at the window's last point as an
@@ -757,9 +757,9 @@ each window reads its reference entries on the same walk, so every point is
 divided by the entry of its own grid position. Trace records of window
 points hold one point each.
 
-In a track job windows are not clipped and read no reference. Their first
-point is at position 0, step 0, so a window of ``2P`` points walks steps 0
-to ``P - 1`` of position 0 and then of position 1.
+In a track job there is no recorded grid. Windows are not clipped, read no
+reference and do not carry into a next position: their points have
+position 0 and steps 0 to ``N - 1``.
 
 The detector's limit of 64 candidates counts over the whole job, re-search
 windows included. The job's error and done records follow the last pass and
@@ -794,8 +794,8 @@ left the detector first.
 A window gives the first outcome of this list that applies:
 
 #. The window held a point with the ``unlock`` flag. If the slot has not
-   been re-measured for an unlock yet, the same window (same start and
-   width) is measured again in the next pass. Otherwise the slot is lost.
+   been re-measured for an unlock yet, the same window (same start, width
+   and repeats) is measured again in the next pass. Otherwise the slot is lost.
    Such a window never gives a retune or a hold.
 #. It has no reliable candidate: lost.
 #. ``|d| > CAPTURE_RANGE``: lost.

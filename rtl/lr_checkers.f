@@ -11,6 +11,7 @@ checkers/lr_err_side_checker.sv
 checkers/lr_err_mon_checker.sv
 checkers/lr_fb_seq_checker.sv
 checkers/lr_sweep_seq_checker.sv
+checkers/lr_track_checker.sv
 checkers/lr_normalizer_checker.sv
 checkers/lr_deriv_filter_checker.sv
 checkers/lr_deriv_stitch_checker.sv

@@ -32,7 +32,13 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   dwell up to 4,096 samples and up to 16 power-of-two repeats. A comb
   descriptor off the integrate-and-dump null grid is refused.
 - Track jobs: one centred single-tone window of up to 512 points per slot,
-  measured one slot at a time.
+  measured one slot at a time, then retune, hold or lost per slot, with one
+  wide re-search for a lost slot, one re-measure after an LO unlock, a
+  TRACK record per slot and a whole-entry tone table commit with the
+  discriminator angle corrected for the loop delay.
+- Re-search windows in the sweep sequencer: single-tone windows that walk
+  the grid of the job's own sweep, with their own repeats and, in a search,
+  clipping to the recorded span and a window reference plan.
 - Phase-continuous NCOs with a quarter-wave table and first-order
   correction, per-slot amplitude, retry attenuation on the full-precision
   product, saturating sum and DAC clip detection.
@@ -61,9 +67,12 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   frequencies, ASSIGN records and whole tone table commits with the
   discriminator angle corrected for the retune.
 
-The pulse side (readout engine and feedback sequencer), tracking decisions
-and the sweep sequencer's window mode are not built. See the known issues
-below.
+- Tracking decisions for track jobs: hold, retune, lost with one wide
+  re-search, a re-measure after an LO unlock, TRACK records and retune
+  commits.
+
+The pulse side (readout engine and feedback sequencer) is not built. See
+the known issues below.
 
 ## Documents
 
@@ -119,12 +128,13 @@ reason.
   memories, discriminator or feedback sequencer. Readout and sequence jobs
   end at once with a descriptor error, `trigger_out`, `fb_mask` and
   `fb_valid` stay low, and the feedback latency target is unmeasured.
-- Tracking decisions and retunes are not built. Track jobs measure their
-  windows and report dips only.
-- The sweep sequencer does not measure re-search windows yet, and the top
-  level holds the window interface's `ready` low. A search with the design
-  list in use that misses a design frequency therefore waits until its
-  watchdog ends it. The bin assigner's own testbench plays the sequencer.
+- A trace record of a comb search packs `K` points, so trace records of
+  comb re-search windows, which hold one point each, are not built in the
+  trace packer. The packer also groups points by the comb bit in a track
+  job.
+- The tracking decisions' boundaries (drift equal to the retune threshold
+  or the capture range), the candidate-drop rule and a halt during the
+  TRACK records themselves are specified but have no directed test.
 - Timing is not closed. Static timing of the unplaced netlist misses
   96 MHz by 2.81 ns (large build) and 2.44 ns (small build), on adders that
   synthesis sized to its own placement estimate. The estimate itself meets
