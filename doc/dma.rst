@@ -227,11 +227,15 @@ Trace packer
 ------------
 
 The packer latches at job start ``K`` (the number of bits set in
-``desc.slot_mask`` below ``NUM_SLOTS`` for a comb, else 1), the tag and ``desc.trace_enable``. Every row of ``K``
-points becomes one trace record: a header ``{REC_TRACE, length K + 1, tag,
-aux 0, info = step of the row's first point, seq 0}`` followed by the ``K``
-point words as they arrive, with ``last`` on the final word. Points must
-come in slot-position order within a row, which the checker asserts. The
+``desc.slot_mask`` below ``NUM_SLOTS`` for a comb search, else 1), the tag
+and ``desc.trace_enable``. Every row of ``K`` points becomes one trace
+record: a header ``{REC_TRACE, length K + 1, tag, aux 0, info = step of the
+row's first point, seq 0}`` followed by the ``K`` point words as they
+arrive, with ``last`` on the final word. While ``windows_on`` is high the
+rows hold one point, because re-search windows are single tones. The window
+pass starts only after the last point of the job's own sweep has been
+taken, so no open row changes its length. Points of a row of more than one
+point must come in slot-position order, which the checker asserts. The
 output passes through a two-entry FIFO, so the input ready does not depend
 on the ring. With ``trace_enable`` low the packer takes every point and
 writes nothing. ``job.halt`` empties the FIFO and drops the open row.

@@ -395,11 +395,12 @@ module lr_vna_top
   lr_trace_pack #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_trace_pack (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .job    (sweep_job),
-      .points (trace_points),
-      .records(trace_records)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job       (sweep_job),
+      .points    (trace_points),
+      .windows_on(windows.windows_on),
+      .records   (trace_records)
   );
 
   localparam int unsigned REPORT_INPUTS = 5;

@@ -6,6 +6,7 @@ module lr_trace_pack_checker
     input logic                          rst_n,
           lr_job_if.unit                 job,
           lr_stream_if.sink              points,
+    input logic                          windows_on,
           lr_stream_if.source            records,
     input logic                          enable,
     input logic               [SLOT_W:0] row_points,
@@ -41,7 +42,8 @@ module lr_trace_pack_checker
   else $error("trace row without points");
 
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || job.halt)
-                   push && out_ready && row_open |-> (points.data.slot_pos == SLOT_W'(row_count)))
+                   push && out_ready && row_open && (row_points != (SLOT_W + 1)'(1)) |->
+                   (points.data.slot_pos == SLOT_W'(row_count)))
   else $error("points of a row out of slot-position order");
 
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || job.halt)

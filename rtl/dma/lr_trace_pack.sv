@@ -8,6 +8,7 @@ module lr_trace_pack
     input logic               rst_n,
           lr_job_if.unit      job,
           lr_stream_if.sink   points,
+    input logic               windows_on,
           lr_stream_if.source records
 );
 
@@ -16,6 +17,7 @@ module lr_trace_pack
   logic [ SLOT_W:0] row_points;  // K, points of a row
   logic [TAG_W-1:0] tag;
   logic [ SLOT_W:0] mask_count;
+  logic [ SLOT_W:0] job_points;  // K of the job's own sweep
 
   always_comb begin
     mask_count = '0;
@@ -27,14 +29,19 @@ module lr_trace_pack
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enable     <= 1'b0;
-      row_points <= '0;
+      job_points <= '0;
       tag        <= '0;
     end else if (job.start) begin
       enable     <= job.desc.trace_enable;
-      row_points <= job.desc.comb ? mask_count : (SLOT_W + 1)'(1);
+      job_points <= (job.desc.comb && (job.desc.kind == JOB_SEARCH)) ? mask_count : (SLOT_W + 1)'(1);
       tag        <= job.desc.tag;
     end
   end
+
+  // Re-search windows are single tones, so their rows hold one point. The
+  // window pass starts only after every point of the job's own sweep has
+  // been taken, so no open row changes its length.
+  assign row_points = windows_on ? (SLOT_W + 1)'(1) : job_points;
 
   // ROW ASSEMBLY
   point_word_t              point_word;

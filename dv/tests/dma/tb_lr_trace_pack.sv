@@ -10,6 +10,7 @@ module tb_lr_trace_pack
     input  logic                  halt,
     input  logic                  trace_enable,
     input  logic                  comb,
+    input  logic                  windows_on,
     input  logic [ MAX_SLOTS-1:0] slot_mask,
     input  logic [     TAG_W-1:0] tag,
     input  logic                  point_valid,
@@ -57,11 +58,12 @@ module tb_lr_trace_pack
   lr_trace_pack #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_pack (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .job    (job.unit),
-      .points (points.sink),
-      .records(records.source)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job       (job.unit),
+      .points    (points.sink),
+      .windows_on(windows_on),
+      .records   (records.source)
   );
 
 endmodule

@@ -94,6 +94,7 @@ async def trace_rows_become_records(dut):
     dut.point_valid.value = 0
     dut.rec_ready.value = 0
     dut.halt.value = 0
+    dut.windows_on.value = 0
     bench = PackBench(dut)
 
     jobs = [
@@ -145,6 +146,35 @@ async def trace_rows_become_records(dut):
             break
         await bench.cycle()
     assert bench.out == expected, "records after the halt"
+
+    # A comb's own rows, then a re-search window whose points walk the grid
+    # positions one at a time and make rows of one point each
+    mask = 0x0F0F & ((1 << num_slots) - 1)
+    row_points = bin(mask).count("1")
+    await bench.start_job(1, 1, mask, 0x5A)
+    bench.out.clear()
+    rows = make_rows(6, row_points)
+    bench.queue_rows(rows)
+    expected = trace_records(rows, row_points, 0x5A)
+    for _ in range(5000):
+        if len(bench.out) >= len(expected) and not bench.points:
+            break
+        await bench.cycle()
+    assert bench.out == expected, "comb rows before the window pass"
+    await RisingEdge(dut.clk)
+    dut.windows_on.value = 1
+    window = [(step, [random.getrandbits(64)]) for step in (62, 63, 0, 1, 2)]
+    positions = [1, 1, 2, 2, 2]
+    for (step, words), slot_pos in zip(window, positions):
+        bench.points.append((slot_pos, step, words[0]))
+    expected = trace_records(rows, row_points, 0x5A) + trace_records(window, 1, 0x5A)
+    for _ in range(5000):
+        if len(bench.out) >= len(expected) and not bench.points:
+            break
+        await bench.cycle()
+    assert bench.out == expected, "window rows are not one point each"
+    await RisingEdge(dut.clk)
+    dut.windows_on.value = 0
 
 
 # RECORD MERGER
