@@ -42,6 +42,10 @@ module lr_trace_pack_checker
   else $error("trace row without points");
 
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || job.halt)
+                   windows_on |-> (row_points == (SLOT_W + 1)'(1)))
+  else $error("re-search window row of more than one point");
+
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || job.halt)
                    push && out_ready && row_open && (row_points != (SLOT_W + 1)'(1)) |->
                    (points.data.slot_pos == SLOT_W'(row_count)))
   else $error("points of a row out of slot-position order");
