@@ -73,6 +73,12 @@
 #define LR_DESC4_DWELL_SHIFT     16u
 #define LR_DESC4_DWELL_MASK      0x1FFF0000u
 
+/* Descriptor words 2 to 4, readout job */
+#define LR_PULSE_ROW_MASK        0x000003FFu
+#define LR_PULSE_LENGTH_SHIFT    16u
+#define LR_PULSE_LENGTH_MASK     0x07FF0000u
+#define LR_DESC4_PERIOD_MASK     0x00FFFFFFu
+
 /* Descriptor word 6, pulse side */
 #define LR_DESC6_SHOTS_SHIFT     0u
 #define LR_DESC6_SHOTS_MASK      0x0000FFFFu
@@ -82,6 +88,9 @@
 /* Descriptor word 7 */
 #define LR_DESC7_EXPECTED_MASK   0x0000007Fu
 #define LR_DESC7_DESIGN_LIST     (1u << 7)
+#define LR_DESC7_FREE_GAPS       (1u << 9)
+#define LR_DESC7_ACQ_DELAY_SHIFT 16u
+#define LR_DESC7_ACQ_DELAY_MASK  0xFFFF0000u
 
 /* SIDE STATUS */
 #define LR_SWEEP_BASE            0x050u
@@ -116,6 +125,7 @@
 #define LR_DONE_DESC_ERROR       3u
 #define LR_DONE_AXI_ERROR        4u
 #define LR_DONE_BUS_FAULT        5u
+#define LR_DONE_PROGRAM_ERROR    7u
 
 /* SHADOWED CONFIGURATION */
 #define LR_DELAY                 0x100u
@@ -130,6 +140,7 @@
 #define LR_RETUNE_THRESHOLD      0x130u
 #define LR_CAPTURE_RANGE         0x134u
 #define LR_BUS_TIMEOUT           0x138u
+#define LR_RINGDOWN              0x13Cu
 
 #define LR_CLAMP_MANT_MASK       0x00FFFFFFu
 #define LR_CLAMP_EXP_SHIFT       24u
@@ -198,6 +209,28 @@
 #define LR_ERR_FIFO_OVERFLOW     (1ull << 38)
 #define LR_ERR_CAND_OVERFLOW     (1ull << 39)
 #define LR_ERR_HOST_ABORT        (1ull << 40)
+#define LR_ERR_ILLEGAL_INSTR     (1ull << 41)
+#define LR_ERR_STACK_OVERFLOW    (1ull << 42)
+#define LR_ERR_STACK_UNDERFLOW   (1ull << 43)
+#define LR_ERR_PC_OVERRUN        (1ull << 44)
+#define LR_ERR_OVERLAP           (1ull << 45)
+
+/* Sequencer instructions, bits 63:60 */
+#define LR_OP_PLAY               0x1u
+#define LR_OP_ACQUIRE            0x2u
+#define LR_OP_WAIT               0x3u
+#define LR_OP_BRANCH             0x4u
+#define LR_OP_TRIGGER            0x5u
+#define LR_OP_LOOP               0x6u
+#define LR_OP_NEXT               0x7u
+#define LR_OP_END                0x8u
+#define LR_OP_SHIFT              60u
+#define LR_WAIT_CYCLES           0u
+#define LR_WAIT_TRIGGER          1u
+#define LR_WAIT_RESULT           2u
+#define LR_WAIT_MODE_SHIFT       32u
+#define LR_WAIT_FREE             (1ull << 34)
+#define LR_ACQ_RECORD            (1ull << 26)
 
 /* Done record word 1 */
 #define LR_DONE_STATUS(w)        ((uint32_t)((w) & 0xFu))
