@@ -73,7 +73,7 @@ module lr_readout_checker
   else $error("result without an outstanding acquisition");
 
   acquisition_ends_with_result :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) acq_active && !result_valid
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) acq_active && !result_valid && !halt
       |=> acq_active)
   else $error("acquisition ended without a result");
 
@@ -171,8 +171,8 @@ module lr_readout_checker
 
   // RECORDS
   record_held :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) record_valid && !record_ready |=>
-      record_valid && $stable(record_data))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) record_valid && !record_ready && !halt
+      |=> record_valid && $stable(record_data))
   else $error("shot record beat withdrawn or changed before it was taken");
 
   records_idle_waits :

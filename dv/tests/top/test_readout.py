@@ -596,7 +596,97 @@ class WindowWithGaps(ReadoutTest):
             self.check_shot_record(f"shot {index} with gaps", record, 0x55, index, states, slots, rotated)
 
 
-CASES = ["LoopbackDiscrimination", "PlayWithoutAcquisition", "FullReadoutRing", "ResetMidShot", "WindowWithGaps"]
+# A PLAY THAT OUTLASTS ITS ACQUISITION
+@test(timeout_time=40, timeout_unit="ms")
+class PlayOutlastsAcquisition(ReadoutTest):
+    """The slot stays busy until the play ends, so a commit waits for the play."""
+
+    async def body(self):
+        board = self.scoreboard
+        dut = self.dut
+        slots = self.make_slots()[:1]
+        slot = slots[0]
+        await self.start()
+        await self.set_tones(slots)
+        row, play_length, acq_length = 0, 600, 40
+        await self.load_memory(MEM_ENVELOPE, self.random_rows(row, play_length, 20000, 65535), self.envelope)
+        await self.load_memory(MEM_WEIGHT, self.random_rows(row, acq_length, -32768, 32767), self.weight)
+        delay = OWNER_LATENCY + LOOP_DELAY
+        acquire_instruction = (0x2 << 60) | (1 << slot.index) | (row << 16) | (1 << 26) | (acq_length << 32) | (delay << 44)
+        await self.load_program(0, [play_instruction(1 << slot.index, row, play_length), acquire_instruction, OP_END << 60])
+        pushed = self.cycle
+        await self.push_words(sequence_words(0x66, 1 << slot.index, 0))
+        for _ in range(4000):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if self.play_issue(pushed) is not None:
+                break
+        await RisingEdge(dut.clk)
+        play = self.play_issue(pushed)
+        if play is None:
+            board.fail("no play reached the DAC port")
+            return
+        # The acquisition is issued one cycle after the play
+        acquire = play + 1
+        await self.apb.write(regs.TONE_STAGE + 0x10 * slot.index + 4, slot.amplitude // 2)
+        await self.apb.write(regs.TONE_COMMIT, 1 << slot.index)
+        await self.apb.quiet()
+        last_busy = play + play_length + 3
+        samples = []
+        while self.cycle < last_busy + 12:
+            cycle = self.cycle
+            value, error, _ = await raw_access(dut, False, regs.TONE_PENDING)
+            samples.append((cycle, bool(value & (1 << slot.index))))
+        result = acquire + WINDOW_LATENCY + delay + acq_length - 1 + RESULT_LATENCY
+        early = [cycle for cycle, pending in samples if not pending and cycle < last_busy]
+        late = [cycle for cycle, pending in samples if pending and cycle > last_busy + 4]
+        board.check(not early, f"commit active before the play ended (cycle {early[:1]}, acquisition ended {result}, play busy to {last_busy})")
+        board.check(not late, f"commit still pending after the play ended (cycle {late[:1]}, play busy to {last_busy})")
+        board.check(any(pending and result < cycle < last_busy for cycle, pending in samples), "no sample between the acquisition's end and the play's end")
+        await self.wait_pulse_idle()
+        self.check_play("long play", slots, play, (row, play_length))
+        states, rotated, last = self.expected_shot(slots, acquire, delay, acq_length, row)
+        self.check_feedback("long play", [(states, rotated, last, acquire)])
+        records = await self.host.collect(regs.RING_READOUT)
+        shot_records = [record for record in records if record.header.kind == TYPE_SHOT]
+        board.check(len(shot_records) == 1, f"{len(shot_records)} shot records for one acquisition")
+        if shot_records:
+            self.check_shot_record("long play", shot_records[0], 0x66, 0, states, slots, rotated, integrals=False)
+
+
+# A SHOT PERIOD SHORTER THAN THE PLAY
+@test(timeout_time=20, timeout_unit="ms")
+class OverlapRefused(ReadoutTest):
+    async def body(self):
+        board = self.scoreboard
+        slots = self.make_slots()[:2]
+        await self.start()
+        await self.set_tones(slots)
+        length = 40
+        await self.load_memory(MEM_ENVELOPE, self.random_rows(0, length, 20000, 65535), self.envelope)
+        await self.load_memory(MEM_WEIGHT, self.random_rows(0, length, -32768, 32767), self.weight)
+        mask = sum(1 << slot.index for slot in slots)
+        await self.push_words(readout_words(0x77, mask, 0, length, 0, length, 30, 4, OWNER_LATENCY + LOOP_DELAY))
+        await self.wait_pulse_idle()
+        records = await self.host.collect(regs.RING_READOUT)
+        kinds = [record.header.kind for record in records]
+        board.check(kinds.count(TYPE_SHOT) <= 1 and kinds[-2:] == [TYPE_ERROR, TYPE_DONE], f"readout ring record types {kinds}")
+        if kinds[-2:] == [TYPE_ERROR, TYPE_DONE]:
+            cause = records[-2].body[2] >> 41
+            board.check(cause & (1 << 4), f"error record causes {cause:#x} without the overlap bit")
+            board.check(records[-1].body[0] & 0xF == 7, f"done status {records[-1].body[0] & 0xF}, expected a program error")
+        board.check(len(self.fb) <= 1, f"fb_valid in cycles {sorted(self.fb)} after a refused play")
+
+
+CASES = [
+    "LoopbackDiscrimination",
+    "PlayWithoutAcquisition",
+    "PlayOutlastsAcquisition",
+    "OverlapRefused",
+    "FullReadoutRing",
+    "ResetMidShot",
+    "WindowWithGaps",
+]
 
 
 @pytest.mark.parametrize("case", CASES)
