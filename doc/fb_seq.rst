@@ -73,9 +73,14 @@ A taken branch or a jumping ``NEXT`` therefore costs no extra cycle.
 
 Note that this path runs from the macro's output through the branch compare
 and an address multiplexer back into the macro's address input within one
-cycle. It has not yet been timed by synthesis. If it fails, the fix is a
-second fetch of both successors, not an extra cycle per branch, because the
+cycle, and the loop stack's count update hangs off the same output. It has
+not been timed in the full-chip synthesis yet. If it fails, the fix is to
+read both successors ahead, not an extra cycle per branch, because the
 instruction timing is part of the specification.
+
+The free-interval compare of a wait (``K >= R + 2``) takes ``R + 2`` from
+the shadowed configuration, so only a compare, and no subtraction, follows
+the RAM output.
 
 Commands, the trigger output and the error pulses are registered, so an
 instruction executed in cycle ``e`` issues in ``e + 1``. A halt or an

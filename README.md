@@ -52,10 +52,15 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   DECERR, and a bus timeout.
 - One error record and one done record per job, a watchdog, host abort and
   queue flush, per-side status registers and an interrupt.
+- Readout jobs that repeat one play and one acquisition at a fixed shot
+  period, and sequence jobs that run a program of up to 256 instructions:
+  play, acquire, wait on cycles, a trigger or a result, branch on the state
+  mask, trigger out, loops four deep and end, one instruction per cycle.
+- Sweep tones sound beside a pulse job only in waits and shot gaps that it
+  marks free, and stop a programmable ring-down time before they end.
 
-The pulse side (readout engine and feedback sequencer), the bin assigner
-with tracking decisions, and window re-search are not built. See the
-known issues below.
+The bin assigner with tracking decisions and window re-search are not
+built. See the known issues below.
 
 ## Documents
 
@@ -106,10 +111,10 @@ minutes on eight cores under the team's simulator.
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
 
-- The pulse side is not built: no readout engine, envelope and weight
-  memories, discriminator or feedback sequencer. Readout and sequence jobs
-  end at once with a descriptor error, `trigger_out`, `fb_mask` and
-  `fb_valid` stay low, and the feedback latency target is unmeasured.
+- The feedback sequencer forms the next program address from the program
+  SRAM's output and presents it to the SRAM in the same cycle, so that a
+  taken branch costs no cycle. The full-chip synthesis (`make synth`) has
+  not been run since the pulse side was added, so this path is not timed.
 - The bin assigner is not built: no candidate sort, design-list matching,
   slot assignment, tracking decisions, retunes or sweep-side tone table
   commits. Track jobs measure their windows and report dips only. The
