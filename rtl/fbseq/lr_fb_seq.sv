@@ -148,6 +148,16 @@ module lr_fb_seq
       (job.desc.acq_length != '0) && (job.desc.acq_length <= MAX_LENGTH);
   assign start_refused = !slots_ok || ((job.desc.kind == JOB_READOUT) && !readout_ok);
 
+  // FREE INTERVAL LENGTH
+  // A wait of K cycles has free time when K - 2 >= R. The sum is formed from
+  // the shadowed configuration, so only a compare follows the RAM output.
+  logic [16:0] free_margin;
+  logic        long_interval;
+
+  assign free_margin = 17'(ringdown) + 17'd2;
+  assign long_interval = readout ? (24'(job.desc.shot_period) >= 24'(free_margin)) :
+      (wait_cycles >= 32'(free_margin));
+
   // EXECUTE
   logic                     issue_play;
   logic                     issue_acquire;
@@ -327,7 +337,7 @@ module lr_fb_seq
     end
 
     if (go_count && (state == STATE_RUN)) begin
-      free_next = count_free && (count_load >= 32'(ringdown));
+      free_next = count_free && long_interval;
     end
 
     if ((state != STATE_IDLE) && cmd.overlap) begin
