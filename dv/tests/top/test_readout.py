@@ -562,7 +562,8 @@ class WindowWithGaps(ReadoutTest):
         mask = sum(1 << slot.index for slot in slots)
         delay = OWNER_LATENCY + LOOP_DELAY
 
-        # The first two beats of the first window and two inside the second are missing
+        # Two beats inside the first window and the first two of the second are
+        # missing, so the second window must not add to the first one's integral
         pushed = self.cycle
 
         async def gap_writer():
@@ -571,7 +572,7 @@ class WindowWithGaps(ReadoutTest):
                 play = self.play_issue(pushed, limit=4000)
                 if play is not None:
                     first = play + WINDOW_LATENCY + delay
-                    self.gaps.update({first, first + 1, first + 100 + 7, first + 100 + 20})
+                    self.gaps.update({first + 7, first + 20, first + 100, first + 100 + 1})
                     return
 
         cocotb.start_soon(gap_writer())
