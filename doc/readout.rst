@@ -127,9 +127,13 @@ of its ``result_valid``, eight cycles after the last beat. Each slot's
      - none
 
 The cycles count from the last window beat on the ADC port. The unit cosine
-and sine of the angle come from the tone generator's own lane module
-(``lr_nco_lane``) with the angle in the upper 16 phase bits. They are ready
-two cycles after the acquisition starts, long before they are needed.
+and sine of each angle come from the tone generator's own lane module
+(``lr_nco_lane``) with the angle in the upper 16 phase bits. Two such lanes
+serve all slots, one slot each per cycle from the cycle after the issue, so
+the last phasor is held from cycle ``NUM_SLOTS / 2 + 3`` after the issue
+(11 in the large build). The shortest acquisition needs it in cycle 12, when
+its one-beat window's partial products are formed. A lane per slot would
+cost 32 quarter-wave tables in the large build instead of 4.
 
 An integral stays below 2\ :sup:`48` in magnitude within the window limits
 (the rounded lane sum is below 2\ :sup:`22.5`, the weight below
@@ -223,8 +227,15 @@ values and states, the shot records and the feedback timing.
 - ``ResetMidShot``: a reset in the middle of a window, an APB access in the
   first cycle after it, and a job afterwards that relies on the memories
   having kept their contents.
-- ``WindowWithGaps``: missing ADC beats at the start of a window and inside
-  one.
+- ``WindowWithGaps``: missing ADC beats inside a window and at the start of
+  the next one, which must not add to the first window's integral.
+- ``PlayOutlastsAcquisition``: a play of 600 rows with a 40-beat
+  acquisition, and a commit that stays pending until the play ends rather
+  than the acquisition.
+- ``OverlapRefused``: a shot period shorter than the play, so the second
+  play is refused and the job ends with the overlap error.
+- ``ShortestAcquisition``: a window of one beat three cycles after the
+  issue on every slot, which needs the last angle phasor in time.
 
 The sweep side's DAC tracker follows only planned sweep tones, so these tests
 skip its check and compare every beat of their plays with their own model.

@@ -4,38 +4,38 @@ module lr_readout_checker
 #(
     parameter int unsigned NUM_SLOTS = 16
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  halt,
-    input logic                                  play,
-    input logic                                  acquire,
-    input logic        [      NUM_SLOTS-1:0]     cmd_play_slots,
-    input logic        [      NUM_SLOTS-1:0]     cmd_acq_slots,
-    input logic                                  play_start,
-    input logic                                  acq_start,
-    input logic                                  play_active,
-    input logic                                  acq_active,
-    input logic        [      NUM_SLOTS-1:0]     play_slots,
-    input logic        [      NUM_SLOTS-1:0]     acq_slots,
-    input logic        [      NUM_SLOTS-1:0]     busy,
-    input logic        [      NUM_SLOTS-1:0]     tone_on,
-    input logic        [NUM_SLOTS-1:0][AMP_W-1:0] tone_amp,
-    input logic        [      NUM_SLOTS-1:0]     acc_en,
-    input logic        [      NUM_SLOTS-1:0]     acc_first,
-    input logic        [      NUM_SLOTS-1:0]     dump,
-    input logic        [NUM_SLOTS-1:0][   15:0]  angle,
-    input logic        [NUM_SLOTS-1:0][   31:0]  threshold,
-    input logic                                  overlap,
-    input logic                                  result_valid,
-    input logic                                  record_wanted,
-    input logic                                  records_idle,
-    input logic                                  fb_valid,
-    input logic                                  env_read,
-    input logic                                  weight_read,
-    input logic                                  host_load,
-    input logic                                  record_valid,
-    input logic                                  record_ready,
-    input rec_beat_t                             record_data
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 halt,
+    input logic                                 play,
+    input logic                                 acquire,
+    input logic      [NUM_SLOTS-1:0]            cmd_play_slots,
+    input logic      [NUM_SLOTS-1:0]            cmd_acq_slots,
+    input logic                                 play_start,
+    input logic                                 acq_start,
+    input logic                                 play_active,
+    input logic                                 acq_active,
+    input logic      [NUM_SLOTS-1:0]            play_slots,
+    input logic      [NUM_SLOTS-1:0]            acq_slots,
+    input logic      [NUM_SLOTS-1:0]            busy,
+    input logic      [NUM_SLOTS-1:0]            tone_on,
+    input logic      [NUM_SLOTS-1:0][AMP_W-1:0] tone_amp,
+    input logic      [NUM_SLOTS-1:0]            acc_en,
+    input logic      [NUM_SLOTS-1:0]            acc_first,
+    input logic      [NUM_SLOTS-1:0]            dump,
+    input logic      [NUM_SLOTS-1:0][     15:0] angle,
+    input logic      [NUM_SLOTS-1:0][     31:0] threshold,
+    input logic                                 overlap,
+    input logic                                 result_valid,
+    input logic                                 record_wanted,
+    input logic                                 records_idle,
+    input logic                                 fb_valid,
+    input logic                                 env_read,
+    input logic                                 weight_read,
+    input logic                                 host_load,
+    input logic                                 record_valid,
+    input logic                                 record_ready,
+    input rec_beat_t                            record_data
 );
 
   // Checks start after the first reset, because a clock edge may come before
@@ -82,7 +82,9 @@ module lr_readout_checker
   else $error("acquisition still active after its result");
 
   feedback_follows_result :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fb_valid == $past(result_valid))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fb_valid == $past(
+      result_valid
+  ))
   else $error("fb_valid is not the registered result");
 
   // BUSY
@@ -141,8 +143,13 @@ module lr_readout_checker
   else $error("dump outside an acquisition or on part of the slots");
 
   angle_stable_in_acquisition :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) acq_active && $past(acq_active)
-      |-> $stable(angle) && $stable(threshold))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) acq_active && $past(
+      acq_active
+  ) |-> $stable(
+      angle
+  ) && $stable(
+      threshold
+  ))
   else $error("captured angle or threshold changed during an acquisition");
 
   // COMMANDS
@@ -155,8 +162,9 @@ module lr_readout_checker
   else $error("acquisition issued during an acquisition was not reported as an overlap");
 
   overlap_has_cause :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) overlap |->
-      $past((play && play_active) || (acquire && acq_active)))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) overlap |-> $past(
+      (play && play_active) || (acquire && acq_active)
+  ))
   else $error("overlap without a refused command");
 
   // MEMORIES
@@ -172,7 +180,9 @@ module lr_readout_checker
   // RECORDS
   record_held :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) record_valid && !record_ready && !halt
-      |=> record_valid && $stable(record_data))
+      |=> record_valid && $stable(
+      record_data
+  ))
   else $error("shot record beat withdrawn or changed before it was taken");
 
   records_idle_waits :
@@ -191,36 +201,36 @@ endmodule
 bind lr_readout lr_readout_checker #(
     .NUM_SLOTS(NUM_SLOTS)
 ) u_lr_readout_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .halt          (halt),
-    .play          (cmd.play),
-    .acquire       (cmd.acquire),
+    .clk(clk),
+    .rst_n(rst_n),
+    .halt(halt),
+    .play(cmd.play),
+    .acquire(cmd.acquire),
     .cmd_play_slots(cmd.play_slots),
-    .cmd_acq_slots (cmd.acq_slots),
-    .play_start    (play_start),
-    .acq_start     (acq_start),
-    .play_active   (play_active),
-    .acq_active    (acq_active),
-    .play_slots    (play_slots),
-    .acq_slots     (acq_slots),
-    .busy          (busy),
-    .tone_on       (tone.on),
-    .tone_amp      (tone.amp),
-    .acc_en        (acq.acc_en),
-    .acc_first     (acq.acc_first),
-    .dump          (acq.dump),
-    .angle         (angle),
-    .threshold     (threshold),
-    .overlap       (cmd.overlap),
-    .result_valid  (result_valid),
-    .record_wanted (record_wanted),
-    .records_idle  (cmd.records_idle),
-    .fb_valid      (fb_valid),
-    .env_read      (env_read),
-    .weight_read   (weight_read),
-    .host_load     (host_mem_wr && (host_mem_sel == SELECT_ENVELOPE || host_mem_sel == SELECT_WEIGHT)),
-    .record_valid  (records.valid),
-    .record_ready  (records.ready),
-    .record_data   (records.data)
+    .cmd_acq_slots(cmd.acq_slots),
+    .play_start(play_start),
+    .acq_start(acq_start),
+    .play_active(play_active),
+    .acq_active(acq_active),
+    .play_slots(play_slots),
+    .acq_slots(acq_slots),
+    .busy(busy),
+    .tone_on(tone.on),
+    .tone_amp(tone.amp),
+    .acc_en(acq.acc_en),
+    .acc_first(acq.acc_first),
+    .dump(acq.dump),
+    .angle(angle),
+    .threshold(threshold),
+    .overlap(cmd.overlap),
+    .result_valid(result_valid),
+    .record_wanted(record_wanted),
+    .records_idle(cmd.records_idle),
+    .fb_valid(fb_valid),
+    .env_read(env_read),
+    .weight_read(weight_read),
+    .host_load(host_mem_wr && (host_mem_sel == SELECT_ENVELOPE || host_mem_sel == SELECT_WEIGHT)),
+    .record_valid(records.valid),
+    .record_ready(records.ready),
+    .record_data(records.data)
 );

@@ -7,12 +7,12 @@ module lr_readout
     input logic clk,
     input logic rst_n,
 
-    lr_job_if.unit           job,
-    lr_pulse_cmd_if.engine   cmd,
-    lr_tone_table_if.reader  tone_table,
-    lr_tone_src_if.source    tone,
-    lr_acq_if.source         acq,
-    output logic [NUM_SLOTS-1:0] busy,
+           lr_job_if.unit                          job,
+           lr_pulse_cmd_if.engine                  cmd,
+           lr_tone_table_if.reader                 tone_table,
+           lr_tone_src_if.source                   tone,
+           lr_acq_if.source                        acq,
+    output logic                   [NUM_SLOTS-1:0] busy,
 
     input logic adc_valid,
 
@@ -79,9 +79,9 @@ module lr_readout
   assign tone.atten = '0;
 
   // ENTRY CAPTURE
-  logic [NUM_SLOTS-1:0][ AMP_W-1:0] entry_amp;
-  logic [NUM_SLOTS-1:0][      15:0] angle;
-  logic [NUM_SLOTS-1:0][      31:0] threshold;
+  logic [NUM_SLOTS-1:0][AMP_W-1:0] entry_amp;
+  logic [NUM_SLOTS-1:0][     15:0] angle;
+  logic [NUM_SLOTS-1:0][     31:0] threshold;
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -216,19 +216,83 @@ module lr_readout
     end
   end
 
+  // ANGLE PHASORS
+  // Two oscillator lanes, shared by all slots, turn the captured angles into
+  // unit phasors one slot each per cycle. The last phasor is held from the
+  // cycle NUM_SLOTS / 2 + 3 after the issue, and the earliest result needs
+  // it from cycle 12 on.
+  localparam int unsigned PHASOR_LANES = 2;
+  localparam int unsigned PHASOR_STEPS = NUM_SLOTS / PHASOR_LANES;
+  localparam int unsigned PHASOR_STEP_W = $clog2(PHASOR_STEPS + 1);
+  localparam int unsigned PHASOR_DELAY = 2;  // lr_nco_lane
+
+  logic [PHASOR_STEP_W-1:0] phasor_step;
+  logic [PHASOR_DELAY-1:0] phasor_valid;
+  logic [PHASOR_DELAY-1:0][PHASOR_STEP_W-1:0] phasor_slot;
+  logic signed [NUM_SLOTS-1:0][UNIT_W-1:0] angle_cos;
+  logic signed [NUM_SLOTS-1:0][UNIT_W-1:0] angle_sin;
+  logic signed [PHASOR_LANES-1:0][UNIT_W-1:0] lane_cos;
+  logic signed [PHASOR_LANES-1:0][UNIT_W-1:0] lane_sin;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phasor_step  <= PHASOR_STEP_W'(PHASOR_STEPS);
+      phasor_valid <= '0;
+      phasor_slot  <= '0;
+    end else begin
+      if (acq_start) begin
+        phasor_step <= '0;
+      end else if (phasor_step != PHASOR_STEP_W'(PHASOR_STEPS)) begin
+        phasor_step <= phasor_step + 1'b1;
+      end
+      phasor_valid <= {phasor_valid[PHASOR_DELAY-2:0], phasor_step != PHASOR_STEP_W'(PHASOR_STEPS)};
+      phasor_slot <= {phasor_slot[PHASOR_DELAY-2:0], phasor_step};
+    end
+  end
+
+  for (genvar lane = 0; lane < PHASOR_LANES; lane++) begin : g_phasor
+    logic [15:0] lane_angle;
+
+    always_comb begin
+      lane_angle = '0;
+      for (int step = 0; step < PHASOR_STEPS; step++) begin
+        if (phasor_step == PHASOR_STEP_W'(step)) begin
+          lane_angle = angle[lane*PHASOR_STEPS+step];
+        end
+      end
+    end
+
+    lr_nco_lane u_phasor (
+        .clk   (clk),
+        .phase ({lane_angle, {(PHASE_W - 16) {1'b0}}}),
+        .cosine(lane_cos[lane]),
+        .sine  (lane_sin[lane])
+    );
+
+    always_ff @(posedge clk) begin
+      for (int step = 0; step < PHASOR_STEPS; step++) begin
+        if (phasor_valid[PHASOR_DELAY-1] && (phasor_slot[PHASOR_DELAY-1] == PHASOR_STEP_W'(step))) begin
+          angle_cos[lane*PHASOR_STEPS+step] <= lane_cos[lane];
+          angle_sin[lane*PHASOR_STEPS+step] <= lane_sin[lane];
+        end
+      end
+    end
+  end
+
   // DISCRIMINATOR
-  logic                                    capture;
-  logic [ ROTATE_DELAY-1:0]                rotate_valid;
-  logic signed [NUM_SLOTS-1:0][VALUE_W-1:0] rotated_re;
-  logic signed [NUM_SLOTS-1:0][VALUE_W-1:0] rotated_im;
-  logic [    NUM_SLOTS-1:0]                states;
+  logic                                        capture;
+  logic        [ROTATE_DELAY-1:0]              rotate_valid;
+  logic signed [   NUM_SLOTS-1:0][VALUE_W-1:0] rotated_re;
+  logic signed [   NUM_SLOTS-1:0][VALUE_W-1:0] rotated_im;
+  logic        [   NUM_SLOTS-1:0]              states;
 
   assign capture = (acq.result_valid != '0) && result_expected;
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_rotate
     lr_readout_rotate u_rotate (
         .clk       (clk),
-        .angle     (angle[slot]),
+        .cosine    (angle_cos[slot]),
+        .sine      (angle_sin[slot]),
         .load      (capture),
         .integral_i(acq.result_i[slot]),
         .integral_q(acq.result_q[slot]),

@@ -77,7 +77,7 @@ module lr_readout_mem
   logic                  ram_write;
   logic [ENV_ADDR_W-1:0] ram_addr;
   logic [    BANK_W-1:0] read_bank;
-  logic [     ROW_W-1:0] bank_data [BANKS];
+  logic [     ROW_W-1:0] bank_data  [BANKS];
 
   always_comb begin
     ram_select = 1'b0;

@@ -22,9 +22,9 @@ module lr_readout_play
     output logic [ENV_ADDR_W-1:0] env_row,
     input  logic [     ROW_W-1:0] env_data,
 
-    output logic                               active,
-    output logic [NUM_SLOTS-1:0]               slots,
-    output logic [NUM_SLOTS-1:0][   AMP_W-1:0] amp
+    output logic                            active,
+    output logic [NUM_SLOTS-1:0]            slots,
+    output logic [NUM_SLOTS-1:0][AMP_W-1:0] amp
 );
 
   localparam int unsigned TAIL = 3;  // read to the amplitude register
@@ -106,7 +106,8 @@ module lr_readout_play
     end
   end
 
-  function automatic logic [AMP_W-1:0] scaled(logic [PARTIAL_W-1:0] high, logic [PARTIAL_W-1:0] low);
+  function automatic logic [AMP_W-1:0] scaled(logic [PARTIAL_W-1:0] high,
+                                              logic [PARTIAL_W-1:0] low);
     // Only the rounded upper half is kept, and the top bit is never set
     /* verilator lint_off UNUSEDSIGNAL */
     logic [PRODUCT_W:0] sum;

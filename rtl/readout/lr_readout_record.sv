@@ -10,12 +10,12 @@ module lr_readout_record
     input logic flush,
 
     // Ended acquisition with its record bit
-    input logic                                   push,
-    input logic        [             TAG_W-1:0]   tag,
-    input logic        [                  15:0]   shot,
-    input logic        [         FB_MASK_W-1:0]   states,
-    input logic        [         NUM_SLOTS-1:0]   slots,
-    input logic                                   integrals,
+    input logic                                     push,
+    input logic        [    TAG_W-1:0]              tag,
+    input logic        [         15:0]              shot,
+    input logic        [FB_MASK_W-1:0]              states,
+    input logic        [NUM_SLOTS-1:0]              slots,
+    input logic                                     integrals,
     input logic signed [NUM_SLOTS-1:0][VALUE_W-1:0] rotated_re,
     input logic signed [NUM_SLOTS-1:0][VALUE_W-1:0] rotated_im,
 
@@ -30,24 +30,24 @@ module lr_readout_record
   localparam int unsigned INDEX_W = $clog2(NUM_SLOTS);
 
   typedef struct packed {
-    logic [TAG_W-1:0]                          tag;
-    logic [15:0]                               shot;
-    logic [7:0]                                dropped;
-    logic [7:0]                                length;
-    logic [FB_MASK_W-1:0]                      states;
-    logic [NUM_SLOTS-1:0]                      slots;
-    logic [NUM_SLOTS-1:0]                      listed;  // slots whose integrals follow
-    logic [NUM_SLOTS-1:0][2*VALUE_W-1:0]       values;
+    logic [TAG_W-1:0]                    tag;
+    logic [15:0]                         shot;
+    logic [7:0]                          dropped;
+    logic [7:0]                          length;
+    logic [FB_MASK_W-1:0]                states;
+    logic [NUM_SLOTS-1:0]                slots;
+    logic [NUM_SLOTS-1:0]                listed;   // slots whose integrals follow
+    logic [NUM_SLOTS-1:0][2*VALUE_W-1:0] values;
   } shot_t;
 
   // QUEUE
-  shot_t              entry;
-  shot_t              head;
-  logic               queue_ready;
-  logic               head_valid;
-  logic               pop;
-  logic [COUNT_W-1:0] queue_count;
-  logic [        7:0] dropped;
+  shot_t               entry;
+  shot_t               head;
+  logic                queue_ready;
+  logic                head_valid;
+  logic                pop;
+  logic  [COUNT_W-1:0] queue_count;
+  logic  [        7:0] dropped;
 
   always_comb begin
     entry         = '0;
@@ -99,13 +99,13 @@ module lr_readout_record
     BEAT_VALUES
   } beat_e;
 
-  beat_e                 beat;
-  logic  [NUM_SLOTS-1:0] remaining;
-  logic  [NUM_SLOTS-1:0] lowest;
-  logic  [INDEX_W-1:0]   value_slot;
-  rec_header_t           header;
-  logic                  send;
-  logic                  record_last;
+  beat_e                       beat;
+  logic        [NUM_SLOTS-1:0] remaining;
+  logic        [NUM_SLOTS-1:0] lowest;
+  logic        [  INDEX_W-1:0] value_slot;
+  rec_header_t                 header;
+  logic                        send;
+  logic                        record_last;
 
   assign lowest = remaining & (~remaining + 1'b1);
 

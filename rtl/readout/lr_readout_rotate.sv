@@ -2,15 +2,15 @@
 module lr_readout_rotate
   import lr_pkg::*;
 #(
-    localparam int unsigned ANGLE_W = 16,
-    localparam int unsigned OUT_W   = 32
+    localparam int unsigned OUT_W = 32
 ) (
     input logic clk,
 
-    input logic        [ANGLE_W-1:0] angle,  // held from the acquisition's start
-    input logic                         load,
-    input logic signed [     ACC_W-1:0] integral_i,
-    input logic signed [     ACC_W-1:0] integral_q,
+    input logic signed [UNIT_W-1:0] cosine,      // unit phasor of the captured angle
+    input logic signed [UNIT_W-1:0] sine,
+    input logic                     load,
+    input logic signed [ ACC_W-1:0] integral_i,
+    input logic signed [ ACC_W-1:0] integral_q,
 
     output logic signed [OUT_W-1:0] rotated_re,
     output logic signed [OUT_W-1:0] rotated_im
@@ -21,17 +21,6 @@ module lr_readout_rotate
   localparam int unsigned PRODUCT_W = ACC_W + UNIT_W;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned SCALE = 33;  // unit phasor 2^15 and integral bits 49:18
-
-  // UNIT PHASOR
-  logic signed [UNIT_W-1:0] cosine;
-  logic signed [UNIT_W-1:0] sine;
-
-  lr_nco_lane u_phasor (
-      .clk   (clk),
-      .phase ({angle, {(PHASE_W - ANGLE_W) {1'b0}}}),
-      .cosine(cosine),
-      .sine  (sine)
-  );
 
   // CAPTURE
   // The demodulator holds the integrals for one cycle only.

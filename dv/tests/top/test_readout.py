@@ -679,6 +679,51 @@ class OverlapRefused(ReadoutTest):
         board.check(len(self.fb) <= 1, f"fb_valid in cycles {sorted(self.fb)} after a refused play")
 
 
+# THE SHORTEST ACQUISITION ON EVERY SLOT
+@test(timeout_time=20, timeout_unit="ms")
+class ShortestAcquisition(ReadoutTest):
+    """A window of one beat right after the issue, with the integrals of every slot recorded."""
+
+    async def body(self):
+        board = self.scoreboard
+        sounding = self.make_slots()
+        if sounding[-1].index != self.slots - 1:
+            sounding[-1].index = self.slots - 1
+        taken = {slot.index for slot in sounding}
+        silent = [Slot(index, 0, 0, int(self.rng.integers(0, 1 << 16)), 0) for index in range(self.slots) if index not in taken]
+        everything = sorted(sounding + silent, key=lambda slot: slot.index)
+        await self.start()
+        await self.set_tones(everything)
+        row, length, wait = 0, 64, 20
+        await self.load_memory(MEM_ENVELOPE, self.random_rows(row, length, 20000, 65535), self.envelope)
+        await self.load_memory(MEM_WEIGHT, self.random_rows(row, 1, -32768, 32767), self.weight)
+        play_mask = sum(1 << slot.index for slot in sounding)
+        all_mask = (1 << self.slots) - 1
+        acquire_instruction = (0x2 << 60) | all_mask | (row << 16) | (1 << 26) | (1 << 32)
+        wait_instruction = (0x3 << 60) | wait
+        await self.load_program(0, [play_instruction(play_mask, row, length), wait_instruction, acquire_instruction, OP_END << 60])
+        pushed = self.cycle
+        words = sequence_words(0x88, all_mask, 0)
+        words[7] = 1 << 8
+        await self.push_words(words)
+        await self.wait_pulse_idle()
+        await self.host.wait_cycles(8)
+        play = self.play_issue(pushed)
+        if play is None:
+            board.fail("no play reached the DAC port")
+            return
+        self.check_play("play before the short window", sounding, play, (row, length))
+        # The acquisition follows the play by the wait and one instruction
+        acquire = play + 1 + wait
+        states, rotated, last = self.expected_shot(everything, acquire, 0, 1, row)
+        self.check_feedback("shortest window", [(states, rotated, last, acquire)])
+        records = await self.host.collect(regs.RING_READOUT)
+        shot_records = [record for record in records if record.header.kind == TYPE_SHOT]
+        board.check(len(shot_records) == 1, f"{len(shot_records)} shot records for one acquisition")
+        if shot_records:
+            self.check_shot_record("shortest window", shot_records[0], 0x88, 0, states, everything, rotated)
+
+
 CASES = [
     "LoopbackDiscrimination",
     "PlayWithoutAcquisition",
@@ -687,6 +732,7 @@ CASES = [
     "FullReadoutRing",
     "ResetMidShot",
     "WindowWithGaps",
+    "ShortestAcquisition",
 ]
 
 
