@@ -730,6 +730,12 @@ class HangsAndRefusals(PulseTest):
         records = await self.finish(job)
         self.check_end(records, job, STATUS_ABORT, causes=["abort"], name="host abort")
 
+        # SHOT PERIOD SHORTER THAN THE PLAY
+        job = PulseJob(kind=JOB_READOUT, tag=0x78, slot_mask=1, play_length=48, acq_length=8, acq_delay=9 + LOOP_DELAY, period=20, shots=3)
+        await self.push(job)
+        records = await self.finish(job)
+        self.check_end(records, job, STATUS_PROGRAM, causes=["overlap"], name="short period")
+
         # REFUSED DESCRIPTORS
         bad = {
             "no shots": PulseJob(kind=JOB_READOUT, tag=0x73, slot_mask=1, play_length=8, acq_length=8, period=100, shots=0),
