@@ -444,10 +444,9 @@ in cycle ``e + 1``.
 A play or acquisition is outstanding from its issue cycle through the cycle
 in which it ends: an acquisition through its result (``result_valid``, one
 cycle before ``fb_valid`` on the port), a play through its last cycle of
-``play_active`` (see *Readout engine*). Every
-command's slot set is the instruction's or descriptor's slot field ANDed
-with the descriptor's slot mask, with slots at or above ``NUM_SLOTS``
-removed.
+``play_active`` (see *Readout engine*). Every command's slot set is the
+instruction's or descriptor's slot field ANDed with the descriptor's slot
+mask, with slots at or above ``NUM_SLOTS`` removed.
 
 Readout job
 ~~~~~~~~~~~
