@@ -217,14 +217,14 @@ module lr_readout
   end
 
   // ANGLE PHASORS
-  // A quarter of the slots' oscillator lanes, shared, turn the captured
-  // angles into unit phasors one slot each per cycle. The selected angle is
-  // registered before the table lookup. The last phasor is held from cycle 8
-  // after the issue, and the earliest result needs it in cycle 11.
-  localparam int unsigned PHASOR_STEPS = 4;
-  localparam int unsigned PHASOR_LANES = NUM_SLOTS / PHASOR_STEPS;
+  // Two oscillator lanes, shared by all slots, turn the captured angles into
+  // unit phasors one slot each per cycle. The last phasor is held from the
+  // cycle NUM_SLOTS / 2 + 3 after the issue, and the earliest result needs
+  // it from cycle 12 on.
+  localparam int unsigned PHASOR_LANES = 2;
+  localparam int unsigned PHASOR_STEPS = NUM_SLOTS / PHASOR_LANES;
   localparam int unsigned PHASOR_STEP_W = $clog2(PHASOR_STEPS + 1);
-  localparam int unsigned PHASOR_DELAY = 3;  // angle register and lr_nco_lane
+  localparam int unsigned PHASOR_DELAY = 2;  // lr_nco_lane
 
   logic [PHASOR_STEP_W-1:0] phasor_step;
   logic [PHASOR_DELAY-1:0] phasor_valid;
@@ -253,11 +253,11 @@ module lr_readout
   for (genvar lane = 0; lane < PHASOR_LANES; lane++) begin : g_phasor
     logic [15:0] lane_angle;
 
-    always_ff @(posedge clk) begin
-      lane_angle <= '0;
+    always_comb begin
+      lane_angle = '0;
       for (int step = 0; step < PHASOR_STEPS; step++) begin
         if (phasor_step == PHASOR_STEP_W'(step)) begin
-          lane_angle <= angle[lane*PHASOR_STEPS+step];
+          lane_angle = angle[lane*PHASOR_STEPS+step];
         end
       end
     end

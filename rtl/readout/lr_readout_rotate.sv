@@ -22,50 +22,21 @@ module lr_readout_rotate
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned SCALE = 33;  // unit phasor 2^15 and integral bits 49:18
 
-  // QUARTER PRODUCTS
-  // The demodulator holds the integrals for one cycle only, so they are
-  // multiplied at once. Each 50 x 16 product is split into four 25 x 8
-  // products: the upper halves are signed, the lower ones unsigned.
-  localparam int unsigned LOW_W = ACC_W / 2;
-  localparam int unsigned QUARTER_W = LOW_W + HALF_W + 2;
-
-  typedef logic signed [3:0][QUARTER_W-1:0] quarters_t;
-
-  quarters_t i_cos_quarters;
-  quarters_t q_sin_quarters;
-  quarters_t q_cos_quarters;
-  quarters_t i_sin_quarters;
-
-  function automatic quarters_t quarters(logic signed [ACC_W-1:0] value,
-                                         logic signed [UNIT_W-1:0] unit);
-    logic signed [ LOW_W-1:0] value_high;
-    logic signed [   LOW_W:0] value_low;
-    logic signed [HALF_W-1:0] unit_high;
-    logic signed [  HALF_W:0] unit_low;
-    quarters_t                result;
-    value_high = value[ACC_W-1:LOW_W];
-    value_low  = {1'b0, value[LOW_W-1:0]};
-    unit_high  = unit[UNIT_W-1:HALF_W];
-    unit_low   = {1'b0, unit[HALF_W-1:0]};
-    result[3]  = value_high * unit_high;
-    result[2]  = value_high * unit_low;
-    result[1]  = value_low * unit_high;
-    result[0]  = value_low * unit_low;
-    return result;
-  endfunction
+  // CAPTURE
+  // The demodulator holds the integrals for one cycle only.
+  logic signed [ACC_W-1:0] held_i;
+  logic signed [ACC_W-1:0] held_q;
 
   always_ff @(posedge clk) begin
     if (load) begin
-      i_cos_quarters <= quarters(integral_i, cosine);
-      q_sin_quarters <= quarters(integral_q, sine);
-      q_cos_quarters <= quarters(integral_q, cosine);
-      i_sin_quarters <= quarters(integral_i, sine);
+      held_i <= integral_i;
+      held_q <= integral_q;
     end
   end
 
   // PARTIAL PRODUCTS
-  // One partial product for each byte of the unit, as the sum of its two
-  // quarters.
+  // Each 50 x 16 product is split at the unit's byte boundary: the upper
+  // byte is signed, the lower one unsigned.
   logic signed [PARTIAL_W-1:0] i_cos_high;
   logic signed [PARTIAL_W-1:0] i_cos_low;
   logic signed [PARTIAL_W-1:0] q_sin_high;
@@ -75,20 +46,15 @@ module lr_readout_rotate
   logic signed [PARTIAL_W-1:0] i_sin_high;
   logic signed [PARTIAL_W-1:0] i_sin_low;
 
-  function automatic logic signed [PARTIAL_W-1:0] joined(logic signed [QUARTER_W-1:0] high,
-                                                         logic signed [QUARTER_W-1:0] low);
-    return (PARTIAL_W'(high) <<< LOW_W) + PARTIAL_W'(low);
-  endfunction
-
   always_ff @(posedge clk) begin
-    i_cos_high <= joined(i_cos_quarters[3], i_cos_quarters[1]);
-    i_cos_low  <= joined(i_cos_quarters[2], i_cos_quarters[0]);
-    q_sin_high <= joined(q_sin_quarters[3], q_sin_quarters[1]);
-    q_sin_low  <= joined(q_sin_quarters[2], q_sin_quarters[0]);
-    q_cos_high <= joined(q_cos_quarters[3], q_cos_quarters[1]);
-    q_cos_low  <= joined(q_cos_quarters[2], q_cos_quarters[0]);
-    i_sin_high <= joined(i_sin_quarters[3], i_sin_quarters[1]);
-    i_sin_low  <= joined(i_sin_quarters[2], i_sin_quarters[0]);
+    i_cos_high <= held_i * $signed(cosine[UNIT_W-1:HALF_W]);
+    i_cos_low  <= held_i * $signed({1'b0, cosine[HALF_W-1:0]});
+    q_sin_high <= held_q * $signed(sine[UNIT_W-1:HALF_W]);
+    q_sin_low  <= held_q * $signed({1'b0, sine[HALF_W-1:0]});
+    q_cos_high <= held_q * $signed(cosine[UNIT_W-1:HALF_W]);
+    q_cos_low  <= held_q * $signed({1'b0, cosine[HALF_W-1:0]});
+    i_sin_high <= held_i * $signed(sine[UNIT_W-1:HALF_W]);
+    i_sin_low  <= held_i * $signed({1'b0, sine[HALF_W-1:0]});
   end
 
   // PRODUCTS
