@@ -168,6 +168,36 @@ The readout ring has a two-input record mux in front of it, for the shot
 records and the error monitor's end records of the pulse job. Both are
 flushed by the pulse side's halt.
 
+Timing
+------
+
+One synthesis of the small build at the slow corner (1.08 V, 125 C) with a
+10.42 ns clock, by the synthesis script of ``make synth`` with the timing
+report extended to 3,000 paths, gives these figures for the engine. They are
+static timing of the unplaced netlist, the same measure by which the whole
+design misses the clock (its worst path there was -2.66 ns, outside the
+engine), while the tool's own layout estimate met the clock for the whole
+small build with 0.26 ns to spare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Path
+     - Slack
+     - Run
+   * - Held integral to the 50 x 8 partial products
+     - -2.21 ns
+     - ``make synth`` (small build)
+   * - Shared angle lane, table lookup and correction
+     - -1.38 ns
+     - ``make synth`` (small build)
+
+Splitting the partial products into 25 x 8 quarters formed in the cycle of
+the demodulator's result, with the selected angle registered before the
+lookup, was tried and timed worse (-3.15 ns and -1.44 ns), so it was taken
+back. The large build has not been synthesized with the engine.
+
 Assertions
 ----------
 
@@ -254,4 +284,6 @@ Known limits
 - The rotation uses four 50 x 16 multipliers per slot. A shared rotator for
   the imaginary parts, which only the records need, would save a quarter of
   the engine's multipliers at the cost of a longer record path.
-- No synthesis or timing run has been made of the engine yet.
+- Timing is not closed (see *Timing*). One more register stage in the
+  rotation would cost one cycle of feedback latency (15 of the 24 allowed)
+  and a change of the specified latencies, which has not been made.
