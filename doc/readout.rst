@@ -266,6 +266,10 @@ values and states, the shot records and the feedback timing.
   play is refused and the job ends with the overlap error.
 - ``ShortestAcquisition``: a window of one beat three cycles after the
   issue on every slot, which needs the last angle phasor in time.
+- ``SlowBusRecordDrops``: AXI ready and valid held low on 97% of cycles
+  for 24 shots of 40, so that the engine's queue fills. Every record that
+  gets through carries the exact number dropped before it, and the shots
+  keep their timing.
 
 The sweep side's DAC tracker follows only planned sweep tones, so these tests
 skip its check and compare every beat of their plays with their own model.

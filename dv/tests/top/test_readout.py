@@ -724,6 +724,66 @@ class ShortestAcquisition(ReadoutTest):
             self.check_shot_record("shortest window", shot_records[0], 0x88, 0, states, everything, rotated)
 
 
+# A SLOW BUS THAT FILLS THE ENGINE'S RECORD QUEUE
+@test(timeout_time=40, timeout_unit="ms")
+class SlowBusRecordDrops(ReadoutTest):
+    """Shot records pile up behind a slow bus and the engine drops and counts some."""
+
+    async def body(self):
+        board = self.scoreboard
+        slots = self.make_slots()
+        await self.start()
+        await self.set_tones(slots)
+        length, period, shots, slow_shots = 8, 40, 40, 24
+        await self.load_memory(MEM_ENVELOPE, self.random_rows(0, length, 20000, 65535), self.envelope)
+        await self.load_memory(MEM_WEIGHT, self.random_rows(0, length, -32768, 32767), self.weight)
+        mask = sum(1 << slot.index for slot in slots)
+        delay = OWNER_LATENCY + LOOP_DELAY
+        self.memory.set_backpressure(0.97)
+        pushed = self.cycle
+        await self.push_words(readout_words(0x99, mask, 0, length, 0, length, period, shots, delay))
+        play = None
+        for _ in range(4000):
+            await RisingEdge(self.dut.clk)
+            play = self.play_issue(pushed, limit=4000)
+            if play is not None:
+                break
+        if play is None:
+            board.fail("no play reached the DAC port")
+            return
+        # The bus recovers well before the last shots, so their records carry the count
+        while self.cycle < play + slow_shots * period:
+            await RisingEdge(self.dut.clk)
+        self.memory.set_backpressure(0.0)
+        await self.wait_pulse_idle()
+        await self.host.wait_cycles(8)
+        seen = []
+        for shot in range(shots):
+            issue = play + shot * period
+            self.check_play(f"shot {shot}", slots, issue, (0, length))
+            states, rotated, last = self.expected_shot(slots, issue, delay, length, 0)
+            seen.append((states, rotated, last, issue))
+        self.check_feedback("slow bus", seen)
+        drops = await self.apb.read(regs.SHOT_DROPS)
+        records = await self.host.collect(regs.RING_READOUT)
+        shot_records = [record for record in records if record.header.kind == TYPE_SHOT]
+        engine_drops = sum(record.header.aux for record in shot_records)
+        board.check(drops == 0, f"SHOT_DROPS {drops} with a ring that never fills")
+        board.check(engine_drops > 0, "no shot record dropped in the engine behind the slow bus")
+        board.check(len(shot_records) + engine_drops == shots, f"{len(shot_records)} records and {engine_drops} counted drops for {shots} shots")
+        indices = [record.header.info for record in shot_records]
+        board.check(indices == sorted(indices) and len(set(indices)) == len(indices), f"shot indices {indices}")
+        previous = -1
+        for record in shot_records:
+            index = record.header.info
+            board.check(record.header.aux == index - previous - 1, f"shot {index}: {record.header.aux} drops counted after shot {previous}")
+            previous = index
+            if index < shots:
+                states, rotated, _, _ = seen[index]
+                self.check_shot_record(f"shot {index}", record, 0x99, index, states, slots, rotated)
+        self.logger.info(f"{len(shot_records)} shot records written, {engine_drops} dropped in the engine")
+
+
 CASES = [
     "LoopbackDiscrimination",
     "PlayWithoutAcquisition",
@@ -733,6 +793,7 @@ CASES = [
     "ResetMidShot",
     "WindowWithGaps",
     "ShortestAcquisition",
+    "SlowBusRecordDrops",
 ]
 
 
