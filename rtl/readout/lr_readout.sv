@@ -1,4 +1,4 @@
-// Readout engine: pulse playback, weighted acquisition windows, discrimination and shot records.
+// Readout engine with pulse playback, weighted acquisition windows, discrimination and shot records.
 module lr_readout
   import lr_pkg::*;
 #(
