@@ -22,6 +22,11 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   |       v                                                                |
   |  lr_normalizer --> lr_deriv_filter --> lr_dip_detect --> lr_cand_record |
   +------------------------------------------------------------------------+
+  lr_fb_seq: pulse jobs, program memory, triggers, quiet time for the sweep
+     | plays and acquisitions
+     v
+  lr_readout: envelopes to lr_tone_gen, weighted windows in lr_demod,
+              discriminator, fb_mask, shot records to the readout ring
   lr_err_mon: segment verdicts, watchdog, error and done records
   lr_dma: reference prefetch, trace / report / readout rings ----> AXI4
 ```
