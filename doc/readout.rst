@@ -171,13 +171,15 @@ flushed by the pulse side's halt.
 Timing
 ------
 
-One synthesis of the small build at the slow corner (1.08 V, 125 C) with a
+One synthesis of each build at the slow corner (1.08 V, 125 C) with a
 10.42 ns clock, by the synthesis script of ``make synth`` with the timing
 report extended to 3,000 paths, gives these figures for the engine. They are
 static timing of the unplaced netlist, the same measure by which the whole
-design misses the clock (its worst path there was -2.66 ns, outside the
-engine), while the tool's own layout estimate met the clock for the whole
-small build with 0.26 ns to spare.
+design misses the clock. The worst paths of the design were outside the
+engine (-2.66 ns small, -5.14 ns large, the latter in the demodulator's
+weight multipliers, which synthesis builds now that the engine drives the
+weights). The tool's own layout estimate met the clock for the whole small
+build with 0.26 ns to spare and missed it for the large build by 1.61 ns.
 
 .. list-table::
    :header-rows: 1
@@ -187,16 +189,17 @@ small build with 0.26 ns to spare.
      - Slack
      - Run
    * - Held integral to the 50 x 8 partial products
-     - -2.21 ns
-     - ``make synth`` (small build)
+     - -2.21 ns (small), -2.86 ns (large)
+     - ``make synth``
    * - Shared angle lane, table lookup and correction
-     - -1.38 ns
-     - ``make synth`` (small build)
+     - -1.38 ns (small), -1.94 ns (large)
+     - ``make synth``
 
 Splitting the partial products into 25 x 8 quarters formed in the cycle of
 the demodulator's result, with the selected angle registered before the
 lookup, was tried and timed worse (-3.15 ns and -1.44 ns), so it was taken
-back. The large build has not been synthesized with the engine.
+back (small build). The whole design had 690,518 cells in the small build
+and 1,509,270 in the large one.
 
 Assertions
 ----------

@@ -126,6 +126,13 @@ reason.
 - A readout window without a single valid ADC beat returns the slot's
   previous integral, because the demodulator clears an integrator only on a
   beat that it integrates.
+- With the readout engine driving the weights, synthesis now builds the
+  demodulator's weight multipliers, which the tied-off weights had removed.
+  In one synthesis of the large build by the `make synth` script they are
+  the worst paths at -5.14 ns in static timing of the unplaced netlist, and
+  the layout estimate misses 96 MHz by 1.61 ns (1,509,270 cells). The table
+  above predates the pulse side. The engine's own worst paths are in
+  *Readout engine*, section *Timing*.
 - The bin assigner is not built: no candidate sort, design-list matching,
   slot assignment, tracking decisions, retunes or sweep-side tone table
   commits. Track jobs measure their windows and report dips only. The
