@@ -939,7 +939,50 @@ class MemoryLoadRule(PulseTest):
         self.check_end(records, job, STATUS_OK, name="program after refused loads", points=0)
 
 
-CASES = ["ReadoutShots", "MidCircuitFeedback", "TriggerWaitsAndLoops", "ProgramErrors", "HangsAndRefusals", "QuietBesideSearch", "ResetMidProgram", "MemoryLoadRule"]
+@test(timeout_time=20, timeout_unit="ms")
+class LoadAtDispatch(PulseTest):
+    """Program loads are refused in every cycle of the hand-over from one queued pulse job to the next."""
+
+    async def body(self):
+        board = self.scoreboard
+        dut = self.dut
+        await self.host.setup_rings()
+        await self.apb.write(RINGDOWN, 0)
+        await self.load_program([trigger(1), wait(300), end()])
+        await self.load_program([trigger(3), end()], start=10)
+        # the low half of a wider trigger waits for a high half that must never land
+        await self.apb.write(regs.MEM_ADDR, 20)
+        await self.apb.write(regs.MEM_DATA, trigger(9) & 0xFFFFFFFF)
+        for shift in (0, 1):
+            first_job = PulseJob(tag=0x30 + shift, slot_mask=0x1)
+            second_job = PulseJob(tag=0x32 + shift, slot_mask=0x1, program_start=10)
+            await self.apb.write(regs.MEM_ADDR, 21)
+            start = self.now
+            await self.push(first_job)
+            await self.push(second_job)
+            await self.apb.quiet()
+            await ClockCycles(dut.clk, 1 + shift)
+            # back-to-back accesses land on every other cycle, so the two shifts cover both
+            # parities, until the second job's trigger shows that it runs
+            accepted = []
+            while len([cycle for cycle in self.line.trigger_out if cycle > start]) < 2 and self.now < start + 2000:
+                _, error, _ = await raw_access(dut, True, regs.MEM_DATA, trigger(9) >> 32)
+                if not error:
+                    accepted.append(self.now)
+            self.apb.restart()
+            board.check(not accepted, f"shift {shift}: program loads accepted in cycles {accepted[:6]} while pulse jobs were queued")
+            address = await self.apb.read(regs.MEM_ADDR)
+            board.check(address == 21, f"shift {shift}: MEM_ADDR {address} after refused loads")
+            records = await self.finish(second_job)
+            ends = [record for record in records if record.kind == TYPE_DONE]
+            board.check([record.header.tag for record in ends] == [first_job.tag, second_job.tag], f"shift {shift}: done records {[record.header.tag for record in ends]}")
+            if len(records) >= 2:
+                self.check_end(records, second_job, STATUS_OK, name=f"second job, shift {shift}", points=0)
+            pulses = sorted(cycle for cycle in self.line.trigger_out if cycle > start)
+            board.check(len(pulses) == 1 + 3, f"shift {shift}: trigger_out high in {len(pulses)} cycles, expected 4 (the second program unchanged)")
+
+
+CASES = ["ReadoutShots", "MidCircuitFeedback", "TriggerWaitsAndLoops", "ProgramErrors", "HangsAndRefusals", "QuietBesideSearch", "ResetMidProgram", "MemoryLoadRule", "LoadAtDispatch"]
 
 
 @pytest.mark.parametrize("case", CASES)
