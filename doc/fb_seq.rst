@@ -183,4 +183,5 @@ specification: the readout job's plays on the DAC port and its results on
 conditionally, trigger waits and nested loops on ``trigger_out``, each program
 error, the watchdog, a host abort, refused descriptors, quiet time beside a
 running search, a reset in mid-program with an access in the first cycle
-after it, and the memory load rule.
+after it, and the memory load rule, including every cycle of the hand-over
+between two queued pulse jobs.
