@@ -118,8 +118,8 @@ reason.
 
 - The feedback sequencer forms the next program address from the program
   SRAM's output and presents it to the SRAM in the same cycle, so that a
-  taken branch costs no cycle. The full-chip synthesis (`make synth`) has
-  not been run since the pulse side was added, so this path is not timed.
+  taken branch costs no cycle. The slack of this path and of the loop stack
+  update beside it has not been read from a `make synth` report yet.
 - Shot records that the readout engine drops because its two-record queue is
   full are counted only in the auxiliary field of the next shot record, not
   in `SHOT_DROPS`, because that counter sits in the DMA engine.
