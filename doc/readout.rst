@@ -127,9 +127,13 @@ of its ``result_valid``, eight cycles after the last beat. Each slot's
      - none
 
 The cycles count from the last window beat on the ADC port. The unit cosine
-and sine of the angle come from the tone generator's own lane module
-(``lr_nco_lane``) with the angle in the upper 16 phase bits. They are ready
-two cycles after the acquisition starts, long before they are needed.
+and sine of each angle come from the tone generator's own lane module
+(``lr_nco_lane``) with the angle in the upper 16 phase bits. Two such lanes
+serve all slots, one slot each per cycle from the cycle after the issue, so
+the last phasor is held from cycle ``NUM_SLOTS / 2 + 3`` after the issue
+(11 in the large build). The shortest acquisition needs it in cycle 12, when
+its one-beat window's partial products are formed. A lane per slot would
+cost 32 quarter-wave tables in the large build instead of 4.
 
 An integral stays below 2\ :sup:`48` in magnitude within the window limits
 (the rounded lane sum is below 2\ :sup:`22.5`, the weight below
@@ -163,6 +167,39 @@ because that counter sits in the DMA.
 The readout ring has a two-input record mux in front of it, for the shot
 records and the error monitor's end records of the pulse job. Both are
 flushed by the pulse side's halt.
+
+Timing
+------
+
+One synthesis of each build at the slow corner (1.08 V, 125 C) with a
+10.42 ns clock, by the synthesis script of ``make synth`` with the timing
+report extended to 3,000 paths, gives these figures for the engine. They are
+static timing of the unplaced netlist, the same measure by which the whole
+design misses the clock. The worst paths of the design were outside the
+engine (-2.66 ns small, -5.14 ns large, the latter in the demodulator's
+weight multipliers, which synthesis builds now that the engine drives the
+weights). The tool's own layout estimate met the clock for the whole small
+build with 0.26 ns to spare and missed it for the large build by 1.61 ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Path
+     - Slack
+     - Run
+   * - Held integral to the 50 x 8 partial products
+     - -2.21 ns (small), -2.86 ns (large)
+     - ``make synth``
+   * - Shared angle lane, table lookup and correction
+     - -1.38 ns (small), -1.94 ns (large)
+     - ``make synth``
+
+Splitting the partial products into 25 x 8 quarters formed in the cycle of
+the demodulator's result, with the selected angle registered before the
+lookup, was tried and timed worse (-3.15 ns and -1.44 ns), so it was taken
+back (small build). The whole design had 690,518 cells in the small build
+and 1,509,270 in the large one.
 
 Assertions
 ----------
@@ -223,8 +260,19 @@ values and states, the shot records and the feedback timing.
 - ``ResetMidShot``: a reset in the middle of a window, an APB access in the
   first cycle after it, and a job afterwards that relies on the memories
   having kept their contents.
-- ``WindowWithGaps``: missing ADC beats at the start of a window and inside
-  one.
+- ``WindowWithGaps``: missing ADC beats inside a window and at the start of
+  the next one, which must not add to the first window's integral.
+- ``PlayOutlastsAcquisition``: a play of 600 rows with a 40-beat
+  acquisition, and a commit that stays pending until the play ends rather
+  than the acquisition.
+- ``OverlapRefused``: a shot period shorter than the play, so the second
+  play is refused and the job ends with the overlap error.
+- ``ShortestAcquisition``: a window of one beat three cycles after the
+  issue on every slot, which needs the last angle phasor in time.
+- ``SlowBusRecordDrops``: AXI ready and valid held low on 97% of cycles
+  for 24 shots of 40, so that the engine's queue fills. Every record that
+  gets through carries the exact number dropped before it, and the shots
+  keep their timing.
 
 The sweep side's DAC tracker follows only planned sweep tones, so these tests
 skip its check and compare every beat of their plays with their own model.
@@ -243,4 +291,6 @@ Known limits
 - The rotation uses four 50 x 16 multipliers per slot. A shared rotator for
   the imaginary parts, which only the records need, would save a quarter of
   the engine's multipliers at the cost of a longer record path.
-- No synthesis or timing run has been made of the engine yet.
+- Timing is not closed (see *Timing*). One more register stage in the
+  rotation would cost one cycle of feedback latency (15 of the 24 allowed)
+  and a change of the specified latencies, which has not been made.

@@ -562,7 +562,8 @@ class WindowWithGaps(ReadoutTest):
         mask = sum(1 << slot.index for slot in slots)
         delay = OWNER_LATENCY + LOOP_DELAY
 
-        # The first two beats of the first window and two inside the second are missing
+        # Two beats inside the first window and the first two of the second are
+        # missing, so the second window must not add to the first one's integral
         pushed = self.cycle
 
         async def gap_writer():
@@ -571,7 +572,7 @@ class WindowWithGaps(ReadoutTest):
                 play = self.play_issue(pushed, limit=4000)
                 if play is not None:
                     first = play + WINDOW_LATENCY + delay
-                    self.gaps.update({first, first + 1, first + 100 + 7, first + 100 + 20})
+                    self.gaps.update({first + 7, first + 20, first + 100, first + 100 + 1})
                     return
 
         cocotb.start_soon(gap_writer())
@@ -596,7 +597,204 @@ class WindowWithGaps(ReadoutTest):
             self.check_shot_record(f"shot {index} with gaps", record, 0x55, index, states, slots, rotated)
 
 
-CASES = ["LoopbackDiscrimination", "PlayWithoutAcquisition", "FullReadoutRing", "ResetMidShot", "WindowWithGaps"]
+# A PLAY THAT OUTLASTS ITS ACQUISITION
+@test(timeout_time=40, timeout_unit="ms")
+class PlayOutlastsAcquisition(ReadoutTest):
+    """The slot stays busy until the play ends, so a commit waits for the play."""
+
+    async def body(self):
+        board = self.scoreboard
+        dut = self.dut
+        slots = self.make_slots()[:1]
+        slot = slots[0]
+        await self.start()
+        await self.set_tones(slots)
+        row, play_length, acq_length = 0, 600, 40
+        await self.load_memory(MEM_ENVELOPE, self.random_rows(row, play_length, 20000, 65535), self.envelope)
+        await self.load_memory(MEM_WEIGHT, self.random_rows(row, acq_length, -32768, 32767), self.weight)
+        delay = OWNER_LATENCY + LOOP_DELAY
+        acquire_instruction = (0x2 << 60) | (1 << slot.index) | (row << 16) | (1 << 26) | (acq_length << 32) | (delay << 44)
+        await self.load_program(0, [play_instruction(1 << slot.index, row, play_length), acquire_instruction, OP_END << 60])
+        pushed = self.cycle
+        await self.push_words(sequence_words(0x66, 1 << slot.index, 0))
+        for _ in range(4000):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if self.play_issue(pushed) is not None:
+                break
+        await RisingEdge(dut.clk)
+        play = self.play_issue(pushed)
+        if play is None:
+            board.fail("no play reached the DAC port")
+            return
+        # The acquisition is issued one cycle after the play
+        acquire = play + 1
+        await self.apb.write(regs.TONE_STAGE + 0x10 * slot.index + 4, slot.amplitude // 2)
+        await self.apb.write(regs.TONE_COMMIT, 1 << slot.index)
+        await self.apb.quiet()
+        last_busy = play + play_length + 3
+        samples = []
+        while self.cycle < last_busy + 12:
+            cycle = self.cycle
+            value, error, _ = await raw_access(dut, False, regs.TONE_PENDING)
+            samples.append((cycle, bool(value & (1 << slot.index))))
+        result = acquire + WINDOW_LATENCY + delay + acq_length - 1 + RESULT_LATENCY
+        early = [cycle for cycle, pending in samples if not pending and cycle < last_busy]
+        late = [cycle for cycle, pending in samples if pending and cycle > last_busy + 4]
+        board.check(not early, f"commit active before the play ended (cycle {early[:1]}, acquisition ended {result}, play busy to {last_busy})")
+        board.check(not late, f"commit still pending after the play ended (cycle {late[:1]}, play busy to {last_busy})")
+        board.check(any(pending and result < cycle < last_busy for cycle, pending in samples), "no sample between the acquisition's end and the play's end")
+        await self.wait_pulse_idle()
+        self.check_play("long play", slots, play, (row, play_length))
+        states, rotated, last = self.expected_shot(slots, acquire, delay, acq_length, row)
+        self.check_feedback("long play", [(states, rotated, last, acquire)])
+        records = await self.host.collect(regs.RING_READOUT)
+        shot_records = [record for record in records if record.header.kind == TYPE_SHOT]
+        board.check(len(shot_records) == 1, f"{len(shot_records)} shot records for one acquisition")
+        if shot_records:
+            self.check_shot_record("long play", shot_records[0], 0x66, 0, states, slots, rotated, integrals=False)
+
+
+# A SHOT PERIOD SHORTER THAN THE PLAY
+@test(timeout_time=20, timeout_unit="ms")
+class OverlapRefused(ReadoutTest):
+    async def body(self):
+        board = self.scoreboard
+        slots = self.make_slots()[:2]
+        await self.start()
+        await self.set_tones(slots)
+        length = 40
+        await self.load_memory(MEM_ENVELOPE, self.random_rows(0, length, 20000, 65535), self.envelope)
+        await self.load_memory(MEM_WEIGHT, self.random_rows(0, length, -32768, 32767), self.weight)
+        mask = sum(1 << slot.index for slot in slots)
+        await self.push_words(readout_words(0x77, mask, 0, length, 0, length, 30, 4, OWNER_LATENCY + LOOP_DELAY))
+        await self.wait_pulse_idle()
+        records = await self.host.collect(regs.RING_READOUT)
+        kinds = [record.header.kind for record in records]
+        board.check(kinds.count(TYPE_SHOT) <= 1 and kinds[-2:] == [TYPE_ERROR, TYPE_DONE], f"readout ring record types {kinds}")
+        if kinds[-2:] == [TYPE_ERROR, TYPE_DONE]:
+            cause = records[-2].body[2] >> 41
+            board.check(cause & (1 << 4), f"error record causes {cause:#x} without the overlap bit")
+            board.check(records[-1].body[0] & 0xF == 7, f"done status {records[-1].body[0] & 0xF}, expected a program error")
+        board.check(len(self.fb) <= 1, f"fb_valid in cycles {sorted(self.fb)} after a refused play")
+
+
+# THE SHORTEST ACQUISITION ON EVERY SLOT
+@test(timeout_time=20, timeout_unit="ms")
+class ShortestAcquisition(ReadoutTest):
+    """A window of one beat right after the issue, with the integrals of every slot recorded."""
+
+    async def body(self):
+        board = self.scoreboard
+        sounding = self.make_slots()
+        if sounding[-1].index != self.slots - 1:
+            sounding[-1].index = self.slots - 1
+        taken = {slot.index for slot in sounding}
+        silent = [Slot(index, 0, 0, int(self.rng.integers(0, 1 << 16)), 0) for index in range(self.slots) if index not in taken]
+        everything = sorted(sounding + silent, key=lambda slot: slot.index)
+        await self.start()
+        await self.set_tones(everything)
+        row, length, wait = 0, 64, 20
+        await self.load_memory(MEM_ENVELOPE, self.random_rows(row, length, 20000, 65535), self.envelope)
+        await self.load_memory(MEM_WEIGHT, self.random_rows(row, 1, -32768, 32767), self.weight)
+        play_mask = sum(1 << slot.index for slot in sounding)
+        all_mask = (1 << self.slots) - 1
+        acquire_instruction = (0x2 << 60) | all_mask | (row << 16) | (1 << 26) | (1 << 32)
+        wait_instruction = (0x3 << 60) | wait
+        await self.load_program(0, [play_instruction(play_mask, row, length), wait_instruction, acquire_instruction, OP_END << 60])
+        pushed = self.cycle
+        words = sequence_words(0x88, all_mask, 0)
+        words[7] = 1 << 8
+        await self.push_words(words)
+        await self.wait_pulse_idle()
+        await self.host.wait_cycles(8)
+        play = self.play_issue(pushed)
+        if play is None:
+            board.fail("no play reached the DAC port")
+            return
+        self.check_play("play before the short window", sounding, play, (row, length))
+        # The acquisition follows the play by the wait and one instruction
+        acquire = play + 1 + wait
+        states, rotated, last = self.expected_shot(everything, acquire, 0, 1, row)
+        self.check_feedback("shortest window", [(states, rotated, last, acquire)])
+        records = await self.host.collect(regs.RING_READOUT)
+        shot_records = [record for record in records if record.header.kind == TYPE_SHOT]
+        board.check(len(shot_records) == 1, f"{len(shot_records)} shot records for one acquisition")
+        if shot_records:
+            self.check_shot_record("shortest window", shot_records[0], 0x88, 0, states, everything, rotated)
+
+
+# A SLOW BUS THAT FILLS THE ENGINE'S RECORD QUEUE
+@test(timeout_time=40, timeout_unit="ms")
+class SlowBusRecordDrops(ReadoutTest):
+    """Shot records pile up behind a slow bus and the engine drops and counts some."""
+
+    async def body(self):
+        board = self.scoreboard
+        slots = self.make_slots()
+        await self.start()
+        await self.set_tones(slots)
+        length, period, shots, slow_shots = 8, 40, 40, 24
+        await self.load_memory(MEM_ENVELOPE, self.random_rows(0, length, 20000, 65535), self.envelope)
+        await self.load_memory(MEM_WEIGHT, self.random_rows(0, length, -32768, 32767), self.weight)
+        mask = sum(1 << slot.index for slot in slots)
+        delay = OWNER_LATENCY + LOOP_DELAY
+        self.memory.set_backpressure(0.97)
+        pushed = self.cycle
+        await self.push_words(readout_words(0x99, mask, 0, length, 0, length, period, shots, delay))
+        play = None
+        for _ in range(4000):
+            await RisingEdge(self.dut.clk)
+            play = self.play_issue(pushed, limit=4000)
+            if play is not None:
+                break
+        if play is None:
+            board.fail("no play reached the DAC port")
+            return
+        # The bus recovers well before the last shots, so their records carry the count
+        while self.cycle < play + slow_shots * period:
+            await RisingEdge(self.dut.clk)
+        self.memory.set_backpressure(0.0)
+        await self.wait_pulse_idle()
+        await self.host.wait_cycles(8)
+        seen = []
+        for shot in range(shots):
+            issue = play + shot * period
+            self.check_play(f"shot {shot}", slots, issue, (0, length))
+            states, rotated, last = self.expected_shot(slots, issue, delay, length, 0)
+            seen.append((states, rotated, last, issue))
+        self.check_feedback("slow bus", seen)
+        drops = await self.apb.read(regs.SHOT_DROPS)
+        records = await self.host.collect(regs.RING_READOUT)
+        shot_records = [record for record in records if record.header.kind == TYPE_SHOT]
+        engine_drops = sum(record.header.aux for record in shot_records)
+        board.check(drops == 0, f"SHOT_DROPS {drops} with a ring that never fills")
+        board.check(engine_drops > 0, "no shot record dropped in the engine behind the slow bus")
+        board.check(len(shot_records) + engine_drops == shots, f"{len(shot_records)} records and {engine_drops} counted drops for {shots} shots")
+        indices = [record.header.info for record in shot_records]
+        board.check(indices == sorted(indices) and len(set(indices)) == len(indices), f"shot indices {indices}")
+        previous = -1
+        for record in shot_records:
+            index = record.header.info
+            board.check(record.header.aux == index - previous - 1, f"shot {index}: {record.header.aux} drops counted after shot {previous}")
+            previous = index
+            if index < shots:
+                states, rotated, _, _ = seen[index]
+                self.check_shot_record(f"shot {index}", record, 0x99, index, states, slots, rotated)
+        self.logger.info(f"{len(shot_records)} shot records written, {engine_drops} dropped in the engine")
+
+
+CASES = [
+    "LoopbackDiscrimination",
+    "PlayWithoutAcquisition",
+    "PlayOutlastsAcquisition",
+    "OverlapRefused",
+    "FullReadoutRing",
+    "ResetMidShot",
+    "WindowWithGaps",
+    "ShortestAcquisition",
+    "SlowBusRecordDrops",
+]
 
 
 @pytest.mark.parametrize("case", CASES)

@@ -22,6 +22,11 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   |       v                                                                |
   |  lr_normalizer --> lr_deriv_filter --> lr_dip_detect --> lr_cand_record |
   +------------------------------------------------------------------------+
+  lr_fb_seq: pulse jobs, program memory, triggers, quiet time for the sweep
+     | plays and acquisitions
+     v
+  lr_readout: envelopes to lr_tone_gen, weighted windows in lr_demod,
+              discriminator, fb_mask, shot records to the readout ring
   lr_err_mon: segment verdicts, watchdog, error and done records
   lr_dma: reference prefetch, trace / report / readout rings ----> AXI4
 ```
@@ -59,6 +64,12 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   DECERR, and a bus timeout.
 - One error record and one done record per job, a watchdog, host abort and
   queue flush, per-side status registers and an interrupt.
+- Readout jobs that repeat one play and one acquisition at a fixed shot
+  period, and sequence jobs that run a program of up to 256 instructions:
+  play, acquire, wait on cycles, a trigger or a result, branch on the state
+  mask, trigger out, loops four deep and end, one instruction per cycle.
+- Sweep tones sound beside a pulse job only in waits and shot gaps that it
+  marks free, and stop a programmable ring-down time before they end.
 
 - Bin assignment of a search: candidates sorted as they arrive, matching
   to an expected count or a design list within a tolerance, minimum tone
@@ -71,8 +82,6 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   re-search, a re-measure after an LO unlock, TRACK records and retune
   commits.
 
-The pulse side (readout engine and feedback sequencer) is not built. See
-the known issues below.
 
 ## Documents
 
@@ -110,7 +119,7 @@ named with it. The targets are the requirements' figures.
 | Dip on a comb sub-band boundary reported exactly once | every dip | 81 of 81 (large) and 45 of 45 (small) dips at -4 to +4 steps around the split of every inner boundary, each within 0.1 step of the float model | `make test` (`tests/dip_detect`, comb_split_offsets) |
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
-| Feedback latency | 24 cycles | not measured, pulse side not built | none |
+| Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_readout`) |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | large build -2.81 ns, small build -2.44 ns by static timing of the unplaced netlist; the synthesis tool's own placement estimate meets the clock with 0.31 ns to spare (large) and misses it by 0.001 ns (small) | `make synth` |
 | Cells after synthesis | none given | 1,132,617 (large), 496,107 (small) | `make synth` |
 | Formal proofs | every proof decided | 14 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*). The whole target took 16 minutes with `JOBS=2` on the shared machine | `make formal` |
@@ -124,14 +133,23 @@ minutes on eight cores under the team's simulator.
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
 
-- The pulse side is not built: no readout engine, envelope and weight
-  memories, discriminator or feedback sequencer. Readout and sequence jobs
-  end at once with a descriptor error, `trigger_out`, `fb_mask` and
-  `fb_valid` stay low, and the feedback latency target is unmeasured.
-- A trace record of a comb search packs `K` points, so trace records of
-  comb re-search windows, which hold one point each, are not built in the
-  trace packer. The packer also groups points by the comb bit in a track
-  job.
+- The feedback sequencer forms the next program address from the program
+  SRAM's output and presents it to the SRAM in the same cycle, so that a
+  taken branch costs no cycle. The slack of this path and of the loop stack
+  update beside it has not been read from a `make synth` report yet.
+- Shot records that the readout engine drops because its two-record queue is
+  full are counted only in the auxiliary field of the next shot record, not
+  in `SHOT_DROPS`, because that counter sits in the DMA engine.
+- A readout window without a single valid ADC beat returns the slot's
+  previous integral, because the demodulator clears an integrator only on a
+  beat that it integrates.
+- With the readout engine driving the weights, synthesis now builds the
+  demodulator's weight multipliers, which the tied-off weights had removed.
+  In one synthesis of the large build by the `make synth` script they are
+  the worst paths at -5.14 ns in static timing of the unplaced netlist, and
+  the layout estimate misses 96 MHz by 1.61 ns (1,509,270 cells). The table
+  above predates the pulse side. The engine's own worst paths are in
+  *Readout engine*, section *Timing*.
 - The tracking decisions' boundaries (drift equal to the retune threshold
   or the capture range), the candidate-drop rule and a halt during the
   TRACK records themselves are specified but have no directed test.
