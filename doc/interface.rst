@@ -160,7 +160,12 @@ Every slot has a 32-bit phase accumulator. The frequency word ``F`` is the
 phase increment per sample, in turns times 2\ :sup:`32`, two's complement.
 Each cycle the slot's base phase advances by ``LANES * F`` and lane ``k``
 uses ``base + k * F`` (modulo 2\ :sup:`32`). A frequency change never touches
-the accumulated phase, so the phase is continuous.
+the accumulated phase, so the phase is continuous. Written per beat, with
+``F_n`` the word of beat ``n``, ``base_(n+1) = base_n + LANES * F_n`` and
+lane ``k`` of beat ``n`` has phase ``base_n + k * F_n``. The first beat with
+a new word therefore starts from the base that the previous word reached,
+whichever side owns the slot. Reset clears every base and every word to
+zero, and a slot with no owner keeps its last word.
 
 The unit sine and cosine are computed from the phase ``phi`` as follows.
 ``q`` is ``phi[31:30]`` and ``p`` is ``phi[29:0]``. For a 30-bit ``x``, with
