@@ -1,0 +1,140 @@
+import math
+
+import numpy as np
+
+from model import LARGE, SMALL
+from model import assign as am
+from model.descriptor import Descriptor
+
+STEP = 1 << 20
+
+
+def candidate(word, order, width=24, flags=0, depth=1000, frac=0, slot=0):
+    return am.Candidate(freq=word & 0xFFFFFFFF, frac=frac, width=width, depth=depth, prominence=depth, step=0, slot=slot, flags=flags, order=order)
+
+
+def search(mask=0xF, expected=4, design=True, points=256, start=0x01000000, comb=False, repeats=0):
+    return Descriptor(slot_mask=mask, points=points, start=start, step=STEP, expected=expected, match_design=design, comb=comb, repeats_log2=repeats, dwell=16)
+
+
+def test_angle_correction_against_float_phase():
+    rng = np.random.default_rng(7)
+    for _ in range(2000):
+        old = int(rng.integers(0, 1 << 16))
+        delta = int(rng.integers(-(1 << 31), 1 << 31))
+        delay = int(rng.integers(0, 1 << 24))
+        # loop delay of delay/256 samples turns a tone of delta/2^32 turns per sample by this much
+        turns = delta / 2**32 * delay / 256
+        exact = (old - turns * 2**16) % 2**16
+        got = am.corrected_angle(old, delta, delay)
+        error = (got - exact + 2**15) % 2**16 - 2**15
+        assert -0.5 < error <= 0.5, (old, delta, delay, got, exact)
+
+
+def test_angle_correction_rounds_half_up():
+    assert am.corrected_angle(0, 1 << 23, 1) == 0xFFFF
+    assert am.corrected_angle(10, 1, (1 << 23) - 1) == 10
+    assert am.corrected_angle(10, -1, 1 << 23) == 10
+    assert am.corrected_angle(10, -1, (1 << 23) + 1) == 11
+    assert am.corrected_angle(0, 1 << 24, 1) == 0xFFFF
+
+
+def test_candidate_word_against_float():
+    rng = np.random.default_rng(3)
+    for _ in range(2000):
+        freq = int(rng.integers(0, 1 << 32))
+        frac = int(rng.integers(0, 1 << 16))
+        step = int(rng.integers(0, 1 << 32))
+        signed_step = step - (1 << 32) if step >= 1 << 31 else step
+        exact = freq + frac * signed_step / 65536
+        got = am.candidate_word(freq, frac, step)
+        assert got == math.floor(exact + 0.5) % 2**32
+
+
+def test_grid_index_against_numpy_rounding():
+    rng = np.random.default_rng(11)
+    for _ in range(2000):
+        start = int(rng.integers(-(1 << 30), 1 << 30))
+        step = int(rng.integers(1, 1 << 22))
+        grid = int(rng.integers(1, 4096))
+        design = start + int(rng.integers(-(1 << 24), grid * step + (1 << 24)))
+        design = min(max(design, -(1 << 31)), (1 << 31) - 1)
+        expected = int(np.clip(np.floor((design - start) / step + 0.5), 0, grid - 1))
+        assert am.grid_index(design & 0xFFFFFFFF, start & 0xFFFFFFFF, step, grid) == expected
+    assert am.grid_index(5, 0, 0, 100) == 99
+
+
+def test_research_window_grid_and_clipping():
+    descriptor = search(mask=0xF, comb=True, points=128, repeats=3)
+    window = am.research_window(descriptor.start + 130 * STEP, descriptor, LARGE)
+    assert (window.first_pos, window.first_step, window.points, window.repeats_log2) == (0, 98, 64, 4)
+    assert window.start == descriptor.start + 98 * STEP
+    assert window.walk(128)[29:32] == [(0, 127), (1, 0), (1, 1)]
+    top = am.research_window(descriptor.start + 600 * STEP, descriptor, LARGE)
+    assert top.first_pos * 128 + top.first_step == 4 * 128 - 64
+    assert am.clipped_points(top, descriptor, LARGE) == 64
+    low = am.research_window(descriptor.start - 10 * STEP, descriptor, LARGE)
+    assert (low.first_pos, low.first_step) == (0, 0)
+    small = am.research_window(0, search(mask=1, points=40), SMALL)
+    assert (small.points, small.first_step) == (40, 0)
+
+
+def test_design_match_merge_and_extra():
+    descriptor = search(expected=3)
+    base = descriptor.start
+    design = [base + 100 * STEP, base + 100 * STEP + STEP // 4, base + 200 * STEP]
+    cands = [candidate(base + 100 * STEP + 10, 0), candidate(base + 150 * STEP, 1), candidate(base + 200 * STEP - 5, 2)]
+    model = am.Assigner(descriptor, LARGE, tolerance=STEP, min_spacing=STEP, delay=0, design=design)
+    result = model.run(cands)
+    flags = [record.flags for record in result.records]
+    assert flags[0] == am.MATCHED | am.MERGED | am.ASSIGNED
+    assert flags[1] == am.MATCHED | am.MERGED
+    assert result.records[1].slot is None
+    assert flags[2] == am.MATCHED | am.ASSIGNED and result.records[2].slot == 2
+    assert flags[3] == am.EXTRA and result.records[3].candidate.order == 1
+    assert [slot for slot, _ in result.commits] == [0, 2]
+    assert not result.windows
+
+
+def test_design_spacing_and_research():
+    descriptor = search(expected=3)
+    base = descriptor.start
+    design = [base + 100 * STEP, base + 103 * STEP, base + 200 * STEP]
+    first = [candidate(base + 100 * STEP, 0), candidate(base + 102 * STEP, 1), candidate(base + 200 * STEP, 2, flags=am.DIP_UNRELIABLE)]
+    model = am.Assigner(descriptor, LARGE, tolerance=2 * STEP, min_spacing=5 * STEP, delay=0, design=design)
+    late = [candidate(base + 199 * STEP, 3), candidate(base + 50 * STEP, 4)]
+    for item in late:
+        item.from_research = True
+    result = model.run(first, late)
+    assert len(result.windows) == 1 and result.windows[0].last and result.windows[0].design_index == 2
+    flags = [record.flags for record in result.records]
+    assert flags[0] == am.MATCHED | am.ASSIGNED
+    assert flags[1] == am.MATCHED | am.SPACING
+    assert flags[2] == am.MATCHED | am.ASSIGNED | am.RESEARCHED | am.FROM_RESEARCH
+    assert flags[3] == am.UNRELIABLE
+    assert len(result.records) == 4  # the far re-search candidate is dropped
+
+
+def test_without_design_list():
+    descriptor = search(mask=0x3, expected=4, design=False)
+    base = descriptor.start
+    cands = [candidate(base + 10 * STEP, 0), candidate(base + 10 * STEP + 3, 1), candidate(base + 40 * STEP, 2, width=100),
+             candidate(base + 60 * STEP, 3, flags=am.DIP_UNRELIABLE), candidate(base + 90 * STEP, 4)]
+    model = am.Assigner(descriptor, LARGE, tolerance=0, min_spacing=STEP, delay=0)
+    records = model.run(cands).records
+    flags = [record.flags for record in records]
+    assert flags == [am.MATCHED | am.ASSIGNED, am.SPACING, am.MATCHED | am.ASSIGNED | am.WIDE, am.UNRELIABLE,
+                     am.MATCHED | am.NO_SLOT, am.MISSING]
+    limited = am.Assigner(search(mask=0x3, expected=1, design=False), LARGE, 0, STEP, 0).run(cands).records
+    assert [record.flags & am.EXTRA for record in limited].count(am.EXTRA) == 2
+
+
+def test_commit_entry_keeps_amplitude_and_threshold():
+    descriptor = search(mask=0x2, expected=1)
+    word = descriptor.start + 7 * STEP
+    model = am.Assigner(descriptor, LARGE, tolerance=STEP, min_spacing=0, delay=0x1234,
+                        design=[word], active={1: (descriptor.start, 500, 100, -7)})
+    result = model.run([candidate(word, 0)])
+    slot, entry = result.commits[0]
+    assert slot == 1 and entry[0] == word and entry[1] == 500 and entry[3] == -7
+    assert entry[2] == am.corrected_angle(100, 7 * STEP, 0x1234)
