@@ -147,21 +147,33 @@ class ToneTracker:
             found = self._search_silence(cycle, dac_i, dac_q)
             if found is not None:
                 return found
+        else:
+            found = self._search_silence(cycle, dac_i, dac_q, new_slots_only=True)
+            if found is not None:
+                return found
         self.mismatches.append((cycle, dac_i.tolist(), dac_q.tolist(), self.label))
         return False
 
-    def _search_silence(self, cycle, dac_i, dac_q):
+    def _search_silence(self, cycle, dac_i, dac_q, new_slots_only=False):
         """A tone after silence: find the cycle in which the slots took their new words.
 
-        When the plan leaves the amplitude open, it is fitted per hypothesis and learnt.
+        When the plan leaves the amplitude open, it is fitted per hypothesis and learnt. With
+        new_slots_only, other slots are sounding and the search is limited to settings whose
+        slots were all silent until now. Such a slot may have taken its word some time before
+        it sounds, so its phase is unknown, while a sounding slot's phase never is.
         """
         events = [event for event in self.events if not event.amp.any()]
         start = events[-1].cycle if events else 0
-        span = min(cycle - start, SEARCH_LIMIT)
         for word, amp, atten, label in self._candidates()[1:]:
             owned = amp != 0
             if not owned.any():
                 continue
+            if new_slots_only:
+                if (owned & (self.amp != 0)).any():
+                    continue
+                sounded = [event.cycle for event in self.events if (event.amp[owned] != 0).any()]
+                start = sounded[-1] if sounded else 0
+            span = min(cycle - start, SEARCH_LIMIT)
             changed = np.arange(span + 1, dtype=np.int64)  # cycles spent with the new words
             old_steps = (span - changed)[:, None] * (self.lanes * self.word)[None, :]
             new_steps = changed[:, None] * (self.lanes * word)[None, :]
