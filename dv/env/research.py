@@ -66,7 +66,7 @@ def fmt_entry(entry):
     return f"(freq {freq:#010x}, amp {amp}, angle {angle:#06x}, threshold {threshold})"
 
 
-def watchdog_cycles(descriptor, build, windows=0, window_points=64, margin=4):
+def watchdog_cycles(descriptor, build, windows=0, window_points=64, margin=2):
     """A watchdog well past the job's expected length, so a job that never ends fails fast."""
     dwell = descriptor.dwell // build.lanes
     repeats = 1 << min(descriptor.repeats_log2 + 2, 4)
