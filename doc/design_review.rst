@@ -124,8 +124,10 @@ known-issues list of the README.
        sweep side commits whole entries, and the host wins a same-cycle
        commit.
      - Top ``test_review`` ToneStagingAtomic and the tone table checker
-       (entries copied whole, host wins). A same-cycle sweep-side commit
-       waits for the bin assigner
+       (entries copied whole, host wins), and top ``test_assign``
+       AssignAllFound, which reads back whole entries committed by the bin
+       assigner. A same-cycle sweep-side commit has no top test, because no
+       port shows its cycle ahead of time
    * - The DAC clip flag latched only over the dwell misses clipping of the
        samples that the dwell integrates after the loop delay.
      - high

@@ -54,7 +54,12 @@ formulas, the tracker against a reference tone generator (single tone with
 an unknown amplitude, comb with a retry), the loop's log against absolute
 cycles, descriptor rules, block floating point, ring walking, the
 Savitzky-Golay coefficients against SciPy and the float dip detector against
-``find_peaks``. One chain test starts the loop in cycles 0, 1 and 7 and
+``find_peaks``. The assignment and tracking models are
+checked against independent arithmetic: the angle correction against a
+floating-point phase, the candidate frequency word against exact fractions,
+and the re-search grid index against NumPy rounding. Hand-worked cases cover
+merge, spacing, extra, missing and re-search outcomes, and the tracking
+boundaries of *Tracking decisions*. One chain test starts the loop in cycles 0, 1 and 7 and
 expects the same points, because a log read one cycle off adds a phase of
 ``LANES`` times the tone's phase increment to every point. The self-tests
 run with the rest of the suite.
@@ -157,6 +162,17 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
    * - Random jobs with backpressure and random initial state
      - ``test_random`` RandomSeedA, RandomSeedB on two fixed seeds
      - Single tones, combs and refused combs against the model
+   * - Search with a design list, every resonance found
+     - ``test_assign`` AssignAllFound
+     - Raw points, DIP records against the float model, ASSIGN records and
+       tone table commits (frequency, kept amplitude and threshold, corrected
+       angle) read back over APB, all against the assignment model fed with
+       the reported candidates
+   * - Extra resonance, merged pair, spacing violation
+     - ``test_assign`` AssignExtraResonance, AssignMergedPair,
+       AssignSpacingViolation
+     - As above, with the extra, merged and spacing outcomes and the slots
+       left unassigned
    * - Dip accuracy and detection (long)
      - ``test_targets`` DipTargetsFirstHalf, DipTargetsSecondHalf
      - 12 sweeps of 512 points with 4 seeded resonators each, six sweeps
@@ -220,11 +236,58 @@ The cover points are written with cocotb-coverage, and each test run leaves
        during APB and AXI traffic, LO unlock, ADC gap, near-zero reference,
        close resonances, bus fault
 
+Tests waiting for units
+-----------------------
+
+The tests below are in the suite as expected failures, because the units
+they need are not yet joined in one top. The scoreboard follows every
+window through the DAC stream, predicts its points and segment words from
+the logged samples, feeds the reported candidates of each pass to the
+assignment or tracking model, and checks the windows, ASSIGN or TRACK
+records, the commits read back over APB and the done record's counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Case
+     - Test
+     - Waits for
+   * - Resonance missed by the first pass (unlocked points) and found by
+       the re-search window
+     - ``test_assign`` AssignResearchFinds
+     - Window mode joined to the bin assigner
+   * - Absent resonance, flagged missing after its window
+     - ``test_assign`` AssignAbsentFlagged
+     - Window mode joined to the bin assigner
+   * - Re-search window across a comb sub-band boundary, divided by the
+       reference entry of each grid position
+     - ``test_assign`` CombResearchAcrossBoundary
+     - Window mode joined to the bin assigner
+   * - Hold, retune with entry and angle, LO unlock during a track window
+     - ``test_tracking`` TrackHold, TrackRetune, TrackLoUnlock
+     - Tracking unit merged (they pass against its branch)
+   * - Lost with and without a wide re-search
+     - ``test_tracking`` TrackLostWide, TrackLostOutOfRange
+     - Tracking unit merged, and the trace pack checker's assertion on the
+       second half of a wide window
+   * - Tones at a change of track window
+     - ``test_tracking`` TrackWindowTones
+     - Tracking unit merged, and a new window's slot that sounds for two
+       beats at the previous window's word
+   * - Track job queued behind a search, host commit of the tracked slot
+       during the job
+     - ``test_tracking`` TrackBehindSearch
+     - Bin assigner and tracking joined in one top
+
+A host commit and a sweep-side commit of one slot in the same cycle has no
+top test, because no port shows the cycle of a sweep-side commit ahead of
+time.
+
 Not covered yet
 ---------------
 
-- Window re-search, tracking, LO unlock during tracking and the pulse side
-  beyond the refused job have no top test, because those units are not
+- The pulse side beyond the refused job has no top test, because it is not
   built.
 
 Planned tests for the parts not built yet
