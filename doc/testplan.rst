@@ -173,6 +173,10 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
        AssignSpacingViolation
      - As above, with the extra, merged and spacing outcomes and the slots
        left unassigned
+   * - Search without a design list, more resonances than slots and fewer
+       than expected
+     - ``test_assign`` AssignExpectedCount
+     - Counted, no-slot and missing records, commits of the two slots
    * - Dip accuracy and detection (long)
      - ``test_targets`` DipTargetsFirstHalf, DipTargetsSecondHalf
      - 12 sweeps of 512 points with 4 seeded resonators each, six sweeps

@@ -38,6 +38,8 @@ class AssignTest(LurioTest):
     tag = 0x30
     resonators = ((50.3, 10_000), (120.6, 10_000), (180.4, 10_000))
     design_steps = (50.3, 120.6, 180.4)
+    use_design = True
+    expected = None  # resonator count without a design list
     slot_mask = 0x0F
     tolerance_steps = 2.0
     spacing_steps = 4.0
@@ -50,13 +52,15 @@ class AssignTest(LurioTest):
         self.feedline.resonators = [resonator_at(position, loaded_q=q) for position, q in self.resonators]
         await self.host.setup_rings()
         design = [hz_to_word(build, START_HZ + position * STEP_HZ) for position in self.design_steps]
-        descriptor = single_tone(build, self.tag, points=256, dwell=16, expected=len(design), match_design=True)
+        expected = len(design) if self.use_design else self.expected
+        descriptor = single_tone(build, self.tag, points=256, dwell=16, expected=expected, match_design=self.use_design)
         descriptor.slot_mask = self.slot_mask
         descriptor.watchdog = watchdog_cycles(descriptor, build, len(design))
         config = await prepare(self, descriptor)
         step_word = descriptor.step
         await write_assign_config(self, int(self.tolerance_steps * step_word), int(self.spacing_steps * step_word))
-        await load_design_list(self, design)
+        if self.use_design:
+            await load_design_list(self, design)
         await stage_entries(self, other_entries(self, descriptor, descriptor.start))
         if self.unlock_step is not None:
             unlock_on_step(self, self.unlock_step)
@@ -120,6 +124,17 @@ class AssignSpacingViolation(AssignTest):
     expect_flags = (am.MATCHED | am.SPACING,)
 
 
+@test(timeout_time=60, timeout_unit="ms")
+class AssignExpectedCount(AssignTest):
+    """No design list: three resonances on two slots against an expected count of four."""
+
+    tag = 0x37
+    use_design = False
+    expected = 4
+    slot_mask = 0x03
+    expect_flags = (am.MATCHED | am.ASSIGNED, am.MATCHED | am.NO_SLOT, am.MISSING)
+
+
 @test(timeout_time=120, timeout_unit="ms")
 class CombResearchAcrossBoundary(LurioTest):
     """A missing resonance near sub-band 1's lower edge gets a window that starts in sub-band 0."""
@@ -177,6 +192,7 @@ CASES = [
     "AssignExtraResonance",
     "AssignMergedPair",
     "AssignSpacingViolation",
+    "AssignExpectedCount",
     pytest.param("CombResearchAcrossBoundary", marks=pytest.mark.xfail(strict=False, reason=NOT_JOINED)),
 ]
 
