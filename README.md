@@ -110,12 +110,21 @@ reason.
   memories, discriminator or feedback sequencer. Readout and sequence jobs
   end at once with a descriptor error, `trigger_out`, `fb_mask` and
   `fb_valid` stay low, and the feedback latency target is unmeasured.
-- The bin assigner is not built: no candidate sort, design-list matching,
-  slot assignment, tracking decisions, retunes or sweep-side tone table
-  commits. Track jobs measure their windows and report dips only. The
+- The bin assigner is in, but the tracking unit and the window mode of the
+  sweep sequencer are not, so a search that needs a re-search window waits
+  until its watchdog ends it, and track jobs measure their windows and report
+  dips only. The top tests of re-search (`test_assign` AssignResearchFinds,
+  AssignAbsentFlagged, CombResearchAcrossBoundary) and of tracking
+  (`test_tracking`, every test) stay in the suite as expected failures. The
   invariant that no slot is assigned twice has no proof yet.
-- Window re-search is not built. The DMA engine walks a window plan, but
-  nothing issues one.
+- Against the tracking unit's own RTL, the trace pack checker's assertion
+  fires on every point of the second half of a wide track window (2P points,
+  slot position 1), and a later track window's slot sounds for two beats at
+  the previous window's last word before its own first word (`test_tracking`
+  TrackLostWide, TrackLostOutOfRange and TrackWindowTones).
+- A host commit and a sweep-side commit of one slot in the same cycle has no
+  top test, because no port shows the cycle of a sweep-side commit ahead of
+  time.
 - Timing is not closed. Static timing of the unplaced netlist misses
   96 MHz by 2.81 ns (large build) and 2.44 ns (small build), on adders that
   synthesis sized to its own placement estimate. The estimate itself meets
