@@ -109,6 +109,43 @@ word is that of point ``c-1``, computed as ``freq[c] - desc.step``, and its
 step index is ``step[c] - 1``. The dip frequency is
 ``freq + frac * desc.step / 65536``.
 
+Start window
+------------
+
+The filter gives no derivative for the first ``h`` points of a slot's data,
+so a dip there cannot arm the slot. To keep such a dip from going unseen,
+the first derivative point of a slot's data (point ``s``, step ``h`` in the
+slot's own numbering) opens a start window, unless it is also the slot's
+last point. Its magnitude is ``min(m[0..h])`` instead of ``m[h]`` (see
+*Derivative filter*), so the window's minimum covers the points before the
+first centre.
+
+A start window follows the rules of a crossing window, with these values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Quantity
+     - Start window
+   * - ``min``
+     - magnitude of point ``s``
+   * - ``left_max``
+     - ``right_max`` at the decision, so ``depth = prominence = right_max - min``
+   * - ``frac``, ``width``
+     - 0
+   * - frequency word, step
+     - those of point ``s-1``, as for a crossing at ``s``
+
+It is decided like any other window (32nd point, a crossing, or ``last``)
+and accepted by the same prominence test. The candidate is always an edge
+candidate. Its ``unreliable`` flag comes from the window points only, because
+the flags of points 0 to ``h-1`` do not reach the detector. The start window
+does not arm or disarm the slot. In a stitched comb, the start window of
+every sub-band above the lowest lies in its first 32 steps, so it is dropped
+like any other window there, and the stitch pass of the sub-band below sees
+that part of the data whole.
+
 Flags
 -----
 
@@ -147,8 +184,16 @@ candidates. The step of a candidate from a stitch pass counts on past
 ``P-1`` in the numbering of its own slot, and wraps at 2^10 when ``P`` is
 near 1024. Its frequency word is always exact.
 
-A dip centred within a few points of the 32-point split can be found one
-step apart by the two passes, which then give two candidates or none.
+Both passes see the same derivative points from step ``h`` of sub-band
+``k+1`` on, because the filter window then lies wholly in that sub-band.
+They can differ only in whether the slot is armed, and the descent of a dip
+near the split arms both passes at a point past step ``h``. From there on
+they find the same crossings, so the window step, and with it the pass that
+keeps the window, is the same in both. A dip at the split is therefore
+reported exactly once. Only its prominence and width can differ from what
+the other pass would have reported, because the own pass of ``k+1`` has no
+history before its step ``h`` and its left shoulder is taken from fewer
+than 32 points.
 
 Re-search windows
 -----------------
@@ -267,8 +312,9 @@ and the candidate count are cleared by ``job.start``. A halted job never gets
 What the rules do not cover
 ---------------------------
 
-- A dip in the first ``h`` points of a slot is not seen, because the filter
-  gives no derivative there, so the slot cannot arm before it.
+- A dip in the first ``h`` points of a slot is reported by the start window
+  only, at step ``h-1`` with no fraction or width, and only when the
+  magnitude rises from it by the prominence within 32 points.
 - A dip whose minimum lies beyond the slot's last point never crosses zero
   and gives no candidate.
 - Two resonances less than one step apart give one crossing and one
@@ -354,6 +400,14 @@ Directed cases, each checked bit for bit as above:
   false candidate (18 boundary dips with 9 reported by a stitch pass, and 10
   with 6). A dip in the first 32 points of the lowest sub-band and one in
   the last 32 points of the top sub-band were found as edge candidates,
+- one dip at every offset from -4 to +4 steps around the split of every
+  inner boundary (step 32 of the upper sub-band, plus up to half a step),
+  nine sweeps per build with noise drawn as in the seeded run. Every dip
+  was reported exactly once and lay within 0.1 step of the float model's
+  candidate, 81 dips with 41 from a stitch pass (16 slots) and 45 with 21
+  (8 slots),
+- dips whose minimum lies in the first ``h`` points of every slot, with
+  ``h`` of 2, 4 and 7, each reported as one start candidate,
 - the same layout in a track job with the comb bit set, which is neither
   stitched nor suppressed.
 - the same layout in a comb search followed by two re-search windows with

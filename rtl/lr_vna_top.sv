@@ -112,7 +112,11 @@ module lr_vna_top
   lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) tone_table ();
   lr_dma_csr_if dma_csr ();
   lr_err_event_if err_events ();
+  lr_window_if windows ();
+  lr_window_if track_windows ();
   lr_window_if research_windows ();
+  lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) assign_table ();
+  lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) track_table ();
 
   lr_stream_if #(.T(dump_t)) dump ();
   lr_stream_if #(.T(point_t)) points ();
@@ -130,11 +134,14 @@ module lr_vna_top
   lr_stream_if #(.T(rec_beat_t)) trace_records ();
   lr_stream_if #(.T(rec_beat_t)) report_records ();
   lr_stream_if #(.T(rec_beat_t)) assign_records ();
+  lr_stream_if #(.T(rec_beat_t)) track_records ();
 
   logic sweep_desc_error;
   logic sweep_chain_done;
+  logic dip_chain_done;
   logic assign_done;
-  logic sweep_pass_done;
+  logic track_done;
+  logic sweep_is_track;
 
   // PULSE SIDE TIE-OFFS
   // The readout engine and feedback sequencer are not built, so the pulse
@@ -153,9 +160,26 @@ module lr_vna_top
   assign fb_mask = '0;
   assign fb_valid = 1'b0;
 
-  // The sweep sequencer takes no re-search window yet.
-  assign research_windows.ready = 1'b0;
-  assign research_windows.windows_on = 1'b0;
+  // SEARCH AND TRACK HAND-OFF
+  // Tracking owns the window requests and the end of the chain in track
+  // jobs, the bin assigner in search jobs.
+  assign sweep_is_track = (sweep_job.desc.kind == JOB_TRACK);
+  assign windows.valid = sweep_is_track ? track_windows.valid : research_windows.valid;
+  assign windows.data = sweep_is_track ? track_windows.data : research_windows.data;
+  assign track_windows.ready = sweep_is_track && windows.ready;
+  assign research_windows.ready = !sweep_is_track && windows.ready;
+  assign track_windows.windows_on = windows.windows_on;
+  assign research_windows.windows_on = windows.windows_on;
+  assign sweep_chain_done = sweep_is_track ? track_done : assign_done;
+
+  assign assign_table.active = tone_table.active;
+  assign assign_table.pending = tone_table.pending;
+  assign track_table.active = tone_table.active;
+  assign track_table.pending = tone_table.pending;
+  assign tone_table.commit = sweep_is_track ? track_table.commit : assign_table.commit;
+  assign tone_table.commit_slot = sweep_is_track ? track_table.commit_slot : assign_table.commit_slot;
+  assign tone_table.commit_entry = sweep_is_track ? track_table.commit_entry : assign_table.commit_entry;
+
 
   // REGISTERS AND JOB QUEUE
   logic        host_mem_wr;
@@ -206,7 +230,7 @@ module lr_vna_top
       .norm_points     (norm_points),
       .cands           (cands),
       .sweep_desc_error(sweep_desc_error),
-      .sweep_chain_done(sweep_pass_done),
+      .sweep_chain_done(sweep_chain_done),
       .ring_idle       (dma_csr.ring_idle),
       .sweep_records   (sweep_end_records),
       .pulse_records   (pulse_end_records)
@@ -264,6 +288,7 @@ module lr_vna_top
       .points     (points),
       .seg_records(seg_records),
       .ref_plan   (ref_plan),
+      .window     (windows),
       .desc_error (sweep_desc_error)
   );
 
@@ -302,7 +327,7 @@ module lr_vna_top
   ) u_deriv_filter (
       .clk       (clk),
       .rst_n     (rst_n),
-      .windows_on(1'b0),           // window re-search joins at merge
+      .windows_on(windows.windows_on),
       .job       (sweep_job),
       .in        (filter_points),
       .out       (deriv_points)
@@ -313,12 +338,29 @@ module lr_vna_top
   ) u_dip_detect (
       .clk       (clk),
       .rst_n     (rst_n),
-      .windows_on(1'b0),             // window re-search joins at merge
+      .windows_on(windows.windows_on),
       .job       (sweep_job),
       .in        (deriv_points),
       .cands     (cands),
       .err_events(err_events),
-      .chain_done(sweep_chain_done)
+      .chain_done(dip_chain_done)
+  );
+
+  // TRACKING DECISIONS
+  lr_track #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job          (sweep_job),
+      .cands        (cands),
+      .points       (points),
+      .cand_overflow(err_events.cand_overflow),
+      .chain_done   (dip_chain_done),
+      .window       (track_windows),
+      .tone_table   (track_table),
+      .records      (track_records),
+      .done         (track_done)
   );
 
   // BIN ASSIGNER
@@ -331,18 +373,17 @@ module lr_vna_top
       .rst_n         (rst_n),
       .job           (sweep_job),
       .cands         (cands),
-      .chain_done    (sweep_chain_done),
+      .chain_done    (dip_chain_done),
       .host_mem_wr   (host_mem_wr),
       .host_mem_sel  (host_mem_sel),
       .host_mem_addr (host_mem_addr),
       .host_mem_wdata(host_mem_wdata),
       .windows       (research_windows),
-      .tone_table    (tone_table),
+      .tone_table    (assign_table),
       .records       (assign_records),
       .assign_done   (assign_done)
   );
 
-  assign sweep_pass_done = (sweep_job.desc.kind == JOB_SEARCH) ? assign_done : sweep_chain_done;
 
   lr_cand_record u_cand_record (
       .clk    (clk),
@@ -363,23 +404,29 @@ module lr_vna_top
       .records(trace_records)
   );
 
-  localparam int unsigned REPORT_INPUTS = 4;
+  localparam int unsigned REPORT_INPUTS = 5;
 
   logic      [REPORT_INPUTS-1:0] report_valid;
   logic      [REPORT_INPUTS-1:0] report_ready;
   rec_beat_t                     report_data  [REPORT_INPUTS];
 
   assign report_valid = {
-    assign_records.valid, sweep_end_records.valid, dip_records.valid, seg_records.valid
+    track_records.valid,
+    assign_records.valid,
+    sweep_end_records.valid,
+    dip_records.valid,
+    seg_records.valid
   };
   assign report_data[0] = seg_records.data;
   assign report_data[1] = dip_records.data;
   assign report_data[2] = sweep_end_records.data;
   assign report_data[3] = assign_records.data;
+  assign report_data[4] = track_records.data;
   assign seg_records.ready = report_ready[0];
   assign dip_records.ready = report_ready[1];
   assign sweep_end_records.ready = report_ready[2];
   assign assign_records.ready = report_ready[3];
+  assign track_records.ready = report_ready[4];
 
   lr_rec_mux #(
       .INPUTS(REPORT_INPUTS)
@@ -456,10 +503,5 @@ module lr_vna_top
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The sweep sequencer's window mode will consume these.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic research_unused;
-  assign research_unused = ^{research_windows.valid, research_windows.data, research_windows.windows_on};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
