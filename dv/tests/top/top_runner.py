@@ -13,7 +13,7 @@ def run_top(test_module, small, seed=None, testcase=None, timeout=900.0):
     """Run one top-level test module on one build, or only its cocotb test named testcase."""
     name = f"{test_module}_{'small' if small else 'large'}" + (f"_{seed}" if seed is not None else "") + (f"_{testcase}" if testcase else "")
     if "LR_RTL_ROOT" in os.environ:
-        name += "_" + RTL_ROOT.resolve().name
+        name += "_" + "_".join(RTL_ROOT.resolve().parts[-2:])
     return run(
         toplevel="lr_vna_top",
         sources=SOURCES,
