@@ -180,20 +180,20 @@ class CombResearchAcrossBoundary(LurioTest):
         board.check(flags[:1] == [am.MATCHED | am.ASSIGNED | am.RESEARCHED | am.FROM_RESEARCH], f"comb re-search: model outcome {[hex(f) for f in flags]}")
 
 
-# The bin assigner and the sweep sequencer's window mode are not joined in one
-# top yet, so a search that needs a re-search window waits for it until its
-# watchdog ends the job.
-NOT_JOINED = "window re-search needs the bin assigner and the sweep sequencer's window mode in one top, which this tree does not have"
+COMB_WINDOW_HANG = (
+    "a comb search's re-search window is packed into rows of K points (trace pack checker fires), "
+    "the job hangs and its watchdog does not end it"
+)
 
 CASES = [
     "AssignAllFound",
-    pytest.param("AssignResearchFinds", marks=pytest.mark.xfail(strict=False, reason=NOT_JOINED)),
-    pytest.param("AssignAbsentFlagged", marks=pytest.mark.xfail(strict=False, reason=NOT_JOINED)),
+    "AssignResearchFinds",
+    "AssignAbsentFlagged",
     "AssignExtraResonance",
     "AssignMergedPair",
     "AssignSpacingViolation",
     "AssignExpectedCount",
-    pytest.param("CombResearchAcrossBoundary", marks=pytest.mark.xfail(strict=False, reason=NOT_JOINED)),
+    pytest.param("CombResearchAcrossBoundary", marks=pytest.mark.xfail(strict=False, reason=COMB_WINDOW_HANG)),
 ]
 
 

@@ -235,13 +235,8 @@ class TrackBehindSearch(LurioTest):
         return trace, report
 
 
-# The tracking unit and the sweep sequencer's window mode are not in this tree
-# yet. They pass against the tracking branch's RTL (LR_RTL_ROOT), apart from the
-# faults named below.
-NOT_MERGED = "the tracking unit and the window mode of the sweep sequencer are not merged into this tree"
-WIDE_WINDOW_CHECKER = NOT_MERGED + ", and the trace pack checker fires on the second half of a wide track window"
-WINDOW_GLITCH = NOT_MERGED + ", and a later window's slot sounds for two beats at the previous window's word"
-BOTH_UNITS = NOT_MERGED + ", and the bin assigner and tracking are not joined in one top"
+WIDE_WINDOW_CHECKER = "the trace pack checker fires on every point of the second half of a wide track window"
+WINDOW_GLITCH = "a later window's slot sounds for two beats at the previous window's word before its own"
 
 
 def expected_failure(name, reason):
@@ -249,13 +244,13 @@ def expected_failure(name, reason):
 
 
 CASES = [
-    expected_failure("TrackHold", NOT_MERGED),
+    "TrackHold",
     expected_failure("TrackWindowTones", WINDOW_GLITCH),
-    expected_failure("TrackRetune", NOT_MERGED),
+    "TrackRetune",
     expected_failure("TrackLostWide", WIDE_WINDOW_CHECKER),
     expected_failure("TrackLostOutOfRange", WIDE_WINDOW_CHECKER),
-    expected_failure("TrackLoUnlock", NOT_MERGED),
-    expected_failure("TrackBehindSearch", BOTH_UNITS),
+    "TrackLoUnlock",
+    "TrackBehindSearch",
 ]
 
 
