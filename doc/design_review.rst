@@ -33,7 +33,9 @@ known-issues list of the README.
      - Reference addresses come from the step index and slot position of
        the recording sweep, and extra integration is power-of-two repeats
        taken off the exponent.
-     - Not yet covered (re-search not built)
+     - Top ``test_assign`` AssignResearchFinds for the repeats (window points
+       exactly, at the sweep's scale). The comb walk with reference division
+       has no passing test yet
    * - A re-search at four times the longest dwell with 16 repeats wraps the
        accumulator into a false minimum, and weighted readout integration
        reaches 2^58.
@@ -56,7 +58,7 @@ known-issues list of the README.
      - Track windows are centred on each slot's active frequency and
        measured one slot at a time. Only contiguous comb sub-bands are
        stitched.
-     - Not yet covered (tracking not built)
+     - Top ``test_tracking`` TrackHold and TrackRetune
    * - Simultaneous comb tones leak into each other's integrals at -13.7 dB.
      - high
      - Comb spacing on the integrate-and-dump null grid, checked at
@@ -110,7 +112,8 @@ known-issues list of the README.
      - high
      - A committed retune corrects the angle by the frequency change times
        the delay register in the same entry update.
-     - Not yet covered (tracking not built)
+     - Top ``test_tracking`` TrackRetune (entry and angle read back over
+       APB). The effect on shot states waits for the pulse side
    * - Track tones sweep across readout resonators during a circuit's wait
        and ring down into the next readout integral.
      - high
@@ -124,9 +127,10 @@ known-issues list of the README.
        sweep side commits whole entries, and the host wins a same-cycle
        commit.
      - Top ``test_review`` ToneStagingAtomic and the tone table checker
-       (entries copied whole, host wins), and top ``test_assign``
+       (entries copied whole, host wins), top ``test_assign``
        AssignAllFound, which reads back whole entries committed by the bin
-       assigner. A same-cycle sweep-side commit has no top test, because no
+       assigner, and top ``test_tracking`` TrackBehindSearch, in which a
+       retune replaces a host entry committed during the job. A same-cycle sweep-side commit has no top test, because no
        port shows its cycle ahead of time
    * - The DAC clip flag latched only over the dwell misses clipping of the
        samples that the dwell integrates after the loop delay.

@@ -167,7 +167,9 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - Raw points, DIP records against the float model, ASSIGN records and
        tone table commits (frequency, kept amplitude and threshold, corrected
        angle) read back over APB, all against the assignment model fed with
-       the reported candidates
+       the reported candidates. The tone tracker follows every window on
+       the DAC port, and the tracking tests check their decisions the same
+       way, pass by pass, against the tracking model
    * - Extra resonance, merged pair, spacing violation
      - ``test_assign`` AssignExtraResonance, AssignMergedPair,
        AssignSpacingViolation
@@ -177,6 +179,31 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
        than expected
      - ``test_assign`` AssignExpectedCount
      - Counted, no-slot and missing records, commits of the two slots
+   * - Resonance missed by the first pass (a segment measured while
+       unlocked) and found by its re-search window
+     - ``test_assign`` AssignResearchFinds
+     - The window on the DAC port, its points exactly at four times the
+       integration, its segment records, the re-search DIP records against
+       the float model, and the researched and from-research outcome
+   * - Absent resonance
+     - ``test_assign`` AssignAbsentFlagged
+     - Window measured, the re-search candidate outside the tolerance
+       dropped, the design index missing and researched, its slot left
+       unchanged
+   * - Track drift below the retune threshold, and a retune
+     - ``test_tracking`` TrackHold, TrackRetune
+     - Windows centred on each slot's entry one slot at a time, raw window
+       points, TRACK records, and the retuned entry with its corrected angle
+       read back over APB
+   * - LO unlock during a track window
+     - ``test_tracking`` TrackLoUnlock
+     - The same window measured again after relock, the decision taken
+       from it, the unlock re-measure bit
+   * - Track job queued behind a search, host commit of the tracked slot
+       during the job
+     - ``test_tracking`` TrackBehindSearch
+     - Both jobs against their models, the window centred on the entry
+       taken at the job's start, and the retune replacing the host's entry
    * - Dip accuracy and detection (long)
      - ``test_targets`` DipTargetsFirstHalf, DipTargetsSecondHalf
      - 12 sweeps of 512 points with 4 seeded resonators each, six sweeps
@@ -240,15 +267,11 @@ The cover points are written with cocotb-coverage, and each test run leaves
        during APB and AXI traffic, LO unlock, ADC gap, near-zero reference,
        close resonances, bus fault
 
-Tests waiting for units
------------------------
+Known failures
+--------------
 
-The tests below are in the suite as expected failures, because the units
-they need are not yet joined in one top. The scoreboard follows every
-window through the DAC stream, predicts its points and segment words from
-the logged samples, feeds the reported candidates of each pass to the
-assignment or tracking model, and checks the windows, ASSIGN or TRACK
-records, the commits read back over APB and the done record's counts.
+These tests stay in the suite as expected failures, each for a design fault
+listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -256,33 +279,20 @@ records, the commits read back over APB and the done record's counts.
 
    * - Case
      - Test
-     - Waits for
-   * - Resonance missed by the first pass (unlocked points) and found by
-       the re-search window
-     - ``test_assign`` AssignResearchFinds
-     - Window mode joined to the bin assigner
-   * - Absent resonance, flagged missing after its window
-     - ``test_assign`` AssignAbsentFlagged
-     - Window mode joined to the bin assigner
+     - Fault
    * - Re-search window across a comb sub-band boundary, divided by the
        reference entry of each grid position
      - ``test_assign`` CombResearchAcrossBoundary
-     - Window mode joined to the bin assigner
-   * - Hold, retune with entry and angle, LO unlock during a track window
-     - ``test_tracking`` TrackHold, TrackRetune, TrackLoUnlock
-     - Tracking unit merged (they pass against its branch)
-   * - Lost with and without a wide re-search
+     - The window's points are packed into rows of ``K`` points, the job
+       hangs and its watchdog does not end it
+   * - Lost with a wide re-search that retunes, and lost after it
      - ``test_tracking`` TrackLostWide, TrackLostOutOfRange
-     - Tracking unit merged, and the trace pack checker's assertion on the
-       second half of a wide window
+     - The trace pack checker's assertion fires on the second half of the
+       wide window. Every record agrees with the model
    * - Tones at a change of track window
      - ``test_tracking`` TrackWindowTones
-     - Tracking unit merged, and a new window's slot that sounds for two
-       beats at the previous window's word
-   * - Track job queued behind a search, host commit of the tracked slot
-       during the job
-     - ``test_tracking`` TrackBehindSearch
-     - Bin assigner and tracking joined in one top
+     - The next window's slot sounds for two beats at the previous window's
+       last word
 
 A host commit and a sweep-side commit of one slot in the same cycle has no
 top test, because no port shows the cycle of a sweep-side commit ahead of

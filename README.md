@@ -53,10 +53,14 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   DECERR, and a bus timeout.
 - One error record and one done record per job, a watchdog, host abort and
   queue flush, per-side status registers and an interrupt.
+- A bin assigner with design-list matching, merge and spacing rules, slot
+  assignment, ASSIGN records and tone table commits with angle correction,
+  and window re-search of missing resonances.
+- Tracking decisions for track jobs (hold, retune, lost, wide re-search and
+  LO unlock re-measure) with TRACK records and retune commits.
 
-The pulse side (readout engine and feedback sequencer), the bin assigner
-with tracking decisions, and window re-search are not built. See the
-known issues below.
+The pulse side (readout engine and feedback sequencer) is not built. See
+the known issues below.
 
 ## Documents
 
@@ -112,21 +116,19 @@ reason.
   memories, discriminator or feedback sequencer. Readout and sequence jobs
   end at once with a descriptor error, `trigger_out`, `fb_mask` and
   `fb_valid` stay low, and the feedback latency target is unmeasured.
-- The bin assigner is in, but the tracking unit and the window mode of the
-  sweep sequencer are not, so a search that needs a re-search window waits
-  until its watchdog ends it, and track jobs measure their windows and report
-  dips only. The top tests of re-search (`test_assign` AssignResearchFinds,
-  AssignAbsentFlagged, CombResearchAcrossBoundary) and of tracking
-  (`test_tracking`, every test) stay in the suite as expected failures. The
-  invariant that no slot is assigned twice has no proof yet.
-- Against the tracking unit's own RTL, the trace pack checker's assertion
-  fires on every point of the second half of a wide track window (2P points,
-  slot position 1), and a later track window's slot sounds for two beats at
-  the previous window's last word before its own first word (`test_tracking`
-  TrackLostWide, TrackLostOutOfRange and TrackWindowTones).
+- A comb search whose re-search window is measured packs the window's
+  points into rows of `K` points (the trace pack checker's assertion fires),
+  then hangs with the sweep side active, and its watchdog does not end it
+  (`test_assign` CombResearchAcrossBoundary, an expected failure).
+- The trace pack checker's assertion fires on every point of the second half
+  of a wide track window (slot position 1), although every record is right
+  (`test_tracking` TrackLostWide and TrackLostOutOfRange, expected failures).
+- At a change of track window, the next window's slot sounds for two beats at
+  the previous window's last word before its own first word
+  (`test_tracking` TrackWindowTones, an expected failure).
 - A host commit and a sweep-side commit of one slot in the same cycle has no
   top test, because no port shows the cycle of a sweep-side commit ahead of
-  time.
+  time. The invariant that no slot is assigned twice has no proof yet.
 - Timing is not closed. Static timing of the unplaced netlist misses
   96 MHz by 2.81 ns (large build) and 2.44 ns (small build), on adders that
   synthesis sized to its own placement estimate. The estimate itself meets
