@@ -139,12 +139,14 @@ class AssignExpectedCount(AssignTest):
 class CombResearchAcrossBoundary(LurioTest):
     """A missing resonance near sub-band 1's lower edge gets a window that starts in sub-band 0."""
 
+    divide = True
+
     async def body(self):
         board = self.scoreboard
         build = self.build
         quiet_feedline(self)
         await self.host.setup_rings()
-        descriptor = comb(build, 0x36, 3, points=64, dwell=16, divide=True, trace_normalized=True, expected=1, match_design=True)
+        descriptor = comb(build, 0x36, 3, points=64, dwell=16, divide=self.divide, trace_normalized=self.divide, expected=1, match_design=True)
         descriptor.reference_base = REFERENCE_BASE
         descriptor.watchdog = watchdog_cycles(descriptor, build, 1)
         start_hz = descriptor.start / 2**32 * build.sample_rate
@@ -152,7 +154,25 @@ class CombResearchAcrossBoundary(LurioTest):
         position = descriptor.points + 2.3
         self.feedline.resonators = [resonator_at(position, loaded_q=5_000, start_hz=start_hz, step_hz=step_hz)]
 
-        # THROUGH REFERENCE
+        references = None
+        if self.divide:
+            references = await self.through_reference(descriptor)
+
+        # SEARCH WITH THE FIRST SEGMENT UNLOCKED
+        config = await prepare(self, descriptor, amplitude=5000, divide=self.divide)
+        design = [(descriptor.start + int(round(position * descriptor.step))) & 0xFFFFFFFF]
+        await write_assign_config(self, 2 * descriptor.step, descriptor.step)
+        await load_design_list(self, design)
+        await stage_entries(self, other_entries(self, descriptor, descriptor.start))
+        await prepare(self, descriptor, amplitude=5000, divide=self.divide)
+        unlock_on_step(self, 3)
+        result = await run_assign_search(self, descriptor, config, "comb re-search", design, 2 * descriptor.step, descriptor.step, references, main_dips=False)
+        windows = result.model.windows
+        board.check(len(windows) == 1 and windows[0].first_pos == 0 and windows[0].first_step + windows[0].points > descriptor.points, f"comb re-search: model window {windows} does not cross into sub-band 1")
+        flags = [record.flags for record in result.model.records]
+        board.check(flags[:1] == [am.MATCHED | am.ASSIGNED | am.RESEARCHED | am.FROM_RESEARCH], f"comb re-search: model outcome {[hex(f) for f in flags]}")
+
+    async def through_reference(self, descriptor):
         through = Descriptor(**{**descriptor.__dict__, "divide": False, "trace_normalized": False, "tag": 0x7F, "expected": 0, "match_design": False, "watchdog": 0})
         config = await prepare(self, through, amplitude=5000)
         saved = self.feedline.resonators
@@ -164,20 +184,14 @@ class CombResearchAcrossBoundary(LurioTest):
             for slot_position, point in enumerate(row):
                 self.memory.write_word(REFERENCE_BASE + 8 * (step * len(row) + slot_position), point.word() & ~0xFF)
                 references[(step, slot_position)] = point.value
+        return references
 
-        # SEARCH WITH THE FIRST SEGMENT UNLOCKED
-        config = await prepare(self, descriptor, amplitude=5000, divide=True)
-        design = [(descriptor.start + int(round(position * descriptor.step))) & 0xFFFFFFFF]
-        await write_assign_config(self, 2 * descriptor.step, descriptor.step)
-        await load_design_list(self, design)
-        await stage_entries(self, other_entries(self, descriptor, descriptor.start))
-        await prepare(self, descriptor, amplitude=5000, divide=True)
-        unlock_on_step(self, 3)
-        result = await run_assign_search(self, descriptor, config, "comb re-search", design, 2 * descriptor.step, descriptor.step, references, main_dips=False)
-        windows = result.model.windows
-        board.check(len(windows) == 1 and windows[0].first_pos == 0 and windows[0].first_step + windows[0].points > descriptor.points, f"comb re-search: model window {windows} does not cross into sub-band 1")
-        flags = [record.flags for record in result.model.records]
-        board.check(flags[:1] == [am.MATCHED | am.ASSIGNED | am.RESEARCHED | am.FROM_RESEARCH], f"comb re-search: model outcome {[hex(f) for f in flags]}")
+
+@test(timeout_time=120, timeout_unit="ms")
+class CombResearchRaw(CombResearchAcrossBoundary):
+    """The same window without division, raw points in the trace."""
+
+    divide = False
 
 
 COMB_WINDOW_HANG = (
@@ -194,6 +208,7 @@ CASES = [
     "AssignSpacingViolation",
     "AssignExpectedCount",
     pytest.param("CombResearchAcrossBoundary", marks=pytest.mark.xfail(strict=False, reason=COMB_WINDOW_HANG)),
+    pytest.param("CombResearchRaw", marks=pytest.mark.xfail(strict=False, reason=COMB_WINDOW_HANG)),
 ]
 
 

@@ -7,6 +7,7 @@ from env.research import check_assign_search, check_tone_table, load_design_list
 from env.scenario import drain_until_idle
 from env.tracking import check_track_job, track_windows, write_track_config
 from env.windows import JobPlan, WindowGlitch, WindowStep, key_of, log_window_starts
+from model import registers as regs
 from model import track as tm
 from model.descriptor import JOB_TRACK, Descriptor
 from tests.top.search_common import AMPLITUDE, START_HZ, STEP_HZ, hz_to_word, prepare, quiet_feedline, resonator_at, single_tone
@@ -222,16 +223,16 @@ class TrackBehindSearch(LurioTest):
                 await stage_entries(self, {2: entry})
                 done = True
                 self.logger.info(f"host committed slot 2 during the track window (window step 10 at cycle {committed[0]})")
-            trace += await self.host.collect(0)
-            report += await self.host.collect(1)
+            trace += await self.host.collect(regs.RING_TRACE)
+            report += await self.host.collect(regs.RING_REPORT)
             status = await self.host.status()
-            if (status & 0x1F) == 0 and not status & 0x100:
+            if (status & 0x1F) == 0 and not status & regs.STATUS_SWEEP_ACTIVE:
                 break
             if waited >= limit:
                 raise TimeoutError(f"sweep side still busy after {waited} cycles (STATUS {status:#x})")
         await self.host.wait_cycles(50)
-        trace += await self.host.collect(0)
-        report += await self.host.collect(1)
+        trace += await self.host.collect(regs.RING_TRACE)
+        report += await self.host.collect(regs.RING_REPORT)
         return trace, report
 
 
