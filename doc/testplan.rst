@@ -282,7 +282,8 @@ listed in the README's known issues.
      - Fault
    * - Re-search window across a comb sub-band boundary, divided by the
        reference entry of each grid position
-     - ``test_assign`` CombResearchAcrossBoundary
+     - ``test_assign`` CombResearchAcrossBoundary, and CombResearchRaw
+       without division
      - The window's points are packed into rows of ``K`` points, the job
        hangs and its watchdog does not end it
    * - Lost with a wide re-search that retunes, and lost after it

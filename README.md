@@ -119,7 +119,8 @@ reason.
 - A comb search whose re-search window is measured packs the window's
   points into rows of `K` points (the trace pack checker's assertion fires),
   then hangs with the sweep side active, and its watchdog does not end it
-  (`test_assign` CombResearchAcrossBoundary, an expected failure).
+  (`test_assign` CombResearchAcrossBoundary and CombResearchRaw, expected
+  failures).
 - The trace pack checker's assertion fires on every point of the second half
   of a wide track window (slot position 1), although every record is right
   (`test_tracking` TrackLostWide and TrackLostOutOfRange, expected failures).
