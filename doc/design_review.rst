@@ -33,7 +33,9 @@ known-issues list of the README.
      - Reference addresses come from the step index and slot position of
        the recording sweep, and extra integration is power-of-two repeats
        taken off the exponent.
-     - Not yet covered (re-search not built)
+     - Top ``test_assign`` AssignResearchFinds for the repeats (window points
+       exactly, at the sweep's scale). The comb walk with reference division
+       has no passing test yet
    * - A re-search at four times the longest dwell with 16 repeats wraps the
        accumulator into a false minimum, and weighted readout integration
        reaches 2^58.
@@ -59,6 +61,7 @@ known-issues list of the README.
      - Top ``test_track`` HoldAndRetune: three distant slots, one with its
        dip in the first 32 points of its window, each retuned or held from
        its own window
+       and top ``test_tracking`` TrackHold and TrackRetune
    * - Simultaneous comb tones leak into each other's integrals at -13.7 dB.
      - high
      - Comb spacing on the integrate-and-dump null grid, checked at
@@ -115,6 +118,8 @@ known-issues list of the README.
      - Top ``test_track`` HoldAndRetune checks the committed angle against
        the formula of *Interface specification*. Discrimination after a
        retune waits for the pulse side
+       and top ``test_tracking`` TrackRetune (entry and angle read back over
+       APB). The effect on shot states waits for the pulse side
    * - Track tones sweep across readout resonators during a circuit's wait
        and ring down into the next readout integral.
      - high
@@ -128,8 +133,11 @@ known-issues list of the README.
        sweep side commits whole entries, and the host wins a same-cycle
        commit.
      - Top ``test_review`` ToneStagingAtomic and the tone table checker
-       (entries copied whole, host wins). A same-cycle sweep-side commit
-       waits for the bin assigner
+       (entries copied whole, host wins), top ``test_assign``
+       AssignAllFound, which reads back whole entries committed by the bin
+       assigner, and top ``test_tracking`` TrackBehindSearch, in which a
+       retune replaces a host entry committed during the job. A same-cycle sweep-side commit has no top test, because no
+       port shows its cycle ahead of time
    * - The DAC clip flag latched only over the dwell misses clipping of the
        samples that the dwell integrates after the loop delay.
      - high

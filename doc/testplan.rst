@@ -54,7 +54,12 @@ formulas, the tracker against a reference tone generator (single tone with
 an unknown amplitude, comb with a retry), the loop's log against absolute
 cycles, descriptor rules, block floating point, ring walking, the
 Savitzky-Golay coefficients against SciPy and the float dip detector against
-``find_peaks``. One chain test starts the loop in cycles 0, 1 and 7 and
+``find_peaks``. The assignment and tracking models are
+checked against independent arithmetic: the angle correction against a
+floating-point phase, the candidate frequency word against exact fractions,
+and the re-search grid index against NumPy rounding. Hand-worked cases cover
+merge, spacing, extra, missing and re-search outcomes, and the tracking
+boundaries of *Tracking decisions*. One chain test starts the loop in cycles 0, 1 and 7 and
 expects the same points, because a log read one cycle off adds a phase of
 ``LANES`` times the tone's phase increment to every point. The self-tests
 run with the rest of the suite.
@@ -176,6 +181,48 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
    * - Random jobs with backpressure and random initial state
      - ``test_random`` RandomSeedA, RandomSeedB on two fixed seeds
      - Single tones, combs and refused combs against the model
+   * - Search with a design list, every resonance found
+     - ``test_assign`` AssignAllFound
+     - Raw points, DIP records against the float model, ASSIGN records and
+       tone table commits (frequency, kept amplitude and threshold, corrected
+       angle) read back over APB, all against the assignment model fed with
+       the reported candidates. The tone tracker follows every window on
+       the DAC port, and the tracking tests check their decisions the same
+       way, pass by pass, against the tracking model
+   * - Extra resonance, merged pair, spacing violation
+     - ``test_assign`` AssignExtraResonance, AssignMergedPair,
+       AssignSpacingViolation
+     - As above, with the extra, merged and spacing outcomes and the slots
+       left unassigned
+   * - Search without a design list, more resonances than slots and fewer
+       than expected
+     - ``test_assign`` AssignExpectedCount
+     - Counted, no-slot and missing records, commits of the two slots
+   * - Resonance missed by the first pass (a segment measured while
+       unlocked) and found by its re-search window
+     - ``test_assign`` AssignResearchFinds
+     - The window on the DAC port, its points exactly at four times the
+       integration, its segment records, the re-search DIP records against
+       the float model, and the researched and from-research outcome
+   * - Absent resonance
+     - ``test_assign`` AssignAbsentFlagged
+     - Window measured, the re-search candidate outside the tolerance
+       dropped, the design index missing and researched, its slot left
+       unchanged
+   * - Track drift below the retune threshold, and a retune
+     - ``test_tracking`` TrackHold, TrackRetune
+     - Windows centred on each slot's entry one slot at a time, raw window
+       points, TRACK records, and the retuned entry with its corrected angle
+       read back over APB
+   * - LO unlock during a track window
+     - ``test_tracking`` TrackLoUnlock
+     - The same window measured again after relock, the decision taken
+       from it, the unlock re-measure bit
+   * - Track job queued behind a search, host commit of the tracked slot
+       during the job
+     - ``test_tracking`` TrackBehindSearch
+     - Both jobs against their models, the window centred on the entry
+       taken at the job's start, and the retune replacing the host's entry
    * - Dip accuracy and detection (long)
      - ``test_targets`` DipTargetsFirstHalf, DipTargetsSecondHalf
      - 12 sweeps of 512 points with 4 seeded resonators each, six sweeps
@@ -239,11 +286,42 @@ The cover points are written with cocotb-coverage, and each test run leaves
        during APB and AXI traffic, LO unlock, ADC gap, near-zero reference,
        close resonances, bus fault
 
+Known failures
+--------------
+
+These tests stay in the suite as expected failures, each for a design fault
+listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Case
+     - Test
+     - Fault
+   * - Re-search window across a comb sub-band boundary, divided by the
+       reference entry of each grid position
+     - ``test_assign`` CombResearchAcrossBoundary, and CombResearchRaw
+       without division
+     - The window's points are packed into rows of ``K`` points, the job
+       hangs and its watchdog does not end it
+   * - Lost with a wide re-search that retunes, and lost after it
+     - ``test_tracking`` TrackLostWide, TrackLostOutOfRange
+     - The trace pack checker's assertion fires on the second half of the
+       wide window. Every record agrees with the model
+   * - Tones at a change of track window
+     - ``test_tracking`` TrackWindowTones
+     - The next window's slot sounds for two beats at the previous window's
+       last word
+
+A host commit and a sweep-side commit of one slot in the same cycle has no
+top test, because no port shows the cycle of a sweep-side commit ahead of
+time.
+
 Not covered yet
 ---------------
 
-- The pulse side beyond the refused job, and search re-search windows,
-  have no top test, because the pulse side and the bin assigner are not
+- The pulse side beyond the refused job has no top test, because it is not
   built.
 - Bin assignment has no top test of its own yet. Its ASSIGN records and
   tone table commits are checked by its unit testbench (*Bin assigner*),

@@ -153,6 +153,20 @@ reason.
 - The tracking decisions' boundaries (drift equal to the retune threshold
   or the capture range), the candidate-drop rule and a halt during the
   TRACK records themselves are specified but have no directed test.
+- A comb search whose re-search window is measured packs the window's
+  points into rows of `K` points (the trace pack checker's assertion fires),
+  then hangs with the sweep side active, and its watchdog does not end it
+  (`test_assign` CombResearchAcrossBoundary and CombResearchRaw, expected
+  failures).
+- The trace pack checker's assertion fires on every point of the second half
+  of a wide track window (slot position 1), although every record is right
+  (`test_tracking` TrackLostWide and TrackLostOutOfRange, expected failures).
+- At a change of track window, the next window's slot sounds for two beats at
+  the previous window's last word before its own first word
+  (`test_tracking` TrackWindowTones, an expected failure).
+- A host commit and a sweep-side commit of one slot in the same cycle has no
+  top test, because no port shows the cycle of a sweep-side commit ahead of
+  time. The invariant that no slot is assigned twice has no proof yet.
 - Timing is not closed. Static timing of the unplaced netlist misses
   96 MHz by 2.81 ns (large build) and 2.44 ns (small build), on adders that
   synthesis sized to its own placement estimate. The estimate itself meets
