@@ -146,6 +146,27 @@ every sub-band above the lowest lies in its first 32 steps, so it is dropped
 like any other window there, and the stitch pass of the sub-band below sees
 that part of the data whole.
 
+Noise level
+-----------
+
+Every slot measures the noise of its own magnitudes during the sweep, so
+that the host can judge each candidate against it without knowing the noise
+beforehand. From the slot's third point on, each point gives
+
+   ``a = min(|m[i] - 2 m[i-1] + m[i-2]|, 2^32 - 1)``
+
+and the slot keeps ``T``, sixteen times a running mean of ``a``. The third
+point sets ``T = 16 a``, and every later point sets
+``T = T - floor(T / 16) + a``. ``T`` is cleared at ``job.start`` and after the
+slot's last point. A candidate carries ``noise = floor(T / 16)`` as it stood
+before the deciding point. The second difference ignores a straight baseline,
+and for white noise of rms ``s`` on every point its mean is about
+``1.95 s``.
+
+The level is reported only. The thresholds ``H`` and ``cfg.prominence`` stay
+as set by the host, which can compare each candidate's prominence with the
+level.
+
 Flags
 -----
 
@@ -241,7 +262,8 @@ candidate that has left the detector is always a whole record.
    * - 2
      - ``prominence`` [63:32], ``depth`` [31:0]
    * - 3
-     - candidate flags [31:24], ``slot`` [19:16], ``step`` [9:0], other bits 0
+     - ``noise`` [63:32], candidate flags [31:24], ``slot`` [19:16],
+       ``step`` [9:0], other bits 0
 
 Structure and timing
 --------------------

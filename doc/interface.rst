@@ -524,6 +524,11 @@ Dip record body:
    * - 3
      - 31:24
      - Flags: 7 edge, 6 unreliable, 5 stitched, 4 merged, 3 extra, 2 missing
+   * - 3
+     - 63:32
+     - Noise level of the slot at the decision, a running mean of
+       ``|m[n] - 2m[n-1] + m[n-2]|`` (about 1.95 times the rms magnitude
+       noise of one point)
 
 Segment record body: bits 1:0 attenuation, 3:2 clip retries, 5:4 gap
 retries, 8:6 final verdict (0 release, 1 retry lower, 2 released clipped,

@@ -46,7 +46,7 @@ module lr_cand_record
       2'd0: word.data = header;
       2'd1: word.data = {cand.width, cand.frac, cand.freq};
       2'd2: word.data = {cand.prominence, cand.depth};
-      default: word.data = {32'b0, cand.flags, 4'b0, cand.slot, 6'b0, cand.step};
+      default: word.data = {cand.noise, cand.flags, 4'b0, cand.slot, 6'b0, cand.step};
     endcase
   end
 

@@ -61,6 +61,7 @@ module lr_dip_cand_out
     issue_body.edge_candidate = decision.edge_candidate;
     issue_body.unreliable = decision.unreliable;
     issue_body.stitched = decision.stitched;
+    issue_body.noise = decision.noise;
   end
 
   logic  frac_valid;
@@ -187,6 +188,7 @@ module lr_dip_cand_out
     cand.flags.edge_candidate = body_head.edge_candidate;
     cand.flags.unreliable     = body_head.unreliable;
     cand.flags.stitched       = body_head.stitched;
+    cand.noise                = body_head.noise;
   end
 
   assign cands.valid = quot_valid;

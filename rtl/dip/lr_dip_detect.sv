@@ -58,6 +58,7 @@ module lr_dip_detect
     logic                      unreliable;
     logic                      short_left;
     logic                      start;        // window opened at the first point of the data
+    logic [NOISE_W-1:0]        noise_total;  // sixteen times the noise level
   } slot_state_t;
 
 
@@ -209,6 +210,11 @@ module lr_dip_detect
   logic                                  c_cross;
   logic                                  c_start;
   logic                                  c_armed;
+  logic         [    MAG_W:0]            c_outer;  // m[n] + m[n-2]
+  logic         [    MAG_W:0]            c_middle;  // 2 m[n-1]
+  logic         [NOISE_W-1:0]            c_noise_keep;  // the average less its 1/16 share
+  logic                                  c_noise_update;
+  logic                                  c_noise_seed;
   logic                                  c_decide_old;
   logic         [  MAG_W-1:0]            c_min;
   logic         [        3:0][MAG_W-1:0] c_group_max;
@@ -230,6 +236,11 @@ module lr_dip_detect
       c_bad <= b_bad;
       c_cross <= b_cross;
       c_start <= (b_count == '0) && !b_point.last;
+      c_outer <= {1'b0, b_mag} + {1'b0, b_history[1]};
+      c_middle <= {b_prev_mag, 1'b0};
+      c_noise_keep <= b_state.noise_total - (b_state.noise_total >> NOISE_SHIFT);
+      c_noise_update <= b_count >= COUNT_W'(2);
+      c_noise_seed <= b_count == COUNT_W'(2);
       c_armed <= !b_cross && (b_state.armed || b_below_arm);
       c_decide_old  <= b_state.open && ((b_lag == COUNT_W'(DECISION_LAG)) || b_cross || b_point.last);
       c_min <= (b_count != '0 && b_prev_mag < b_mag) ? b_prev_mag : b_mag;
@@ -272,6 +283,10 @@ module lr_dip_detect
   logic                                  d_cross;
   logic                                  d_start;
   logic                                  d_armed;
+  logic signed  [  MAG_W+1:0]            d_second;  // m[n] - 2 m[n-1] + m[n-2]
+  logic         [NOISE_W-1:0]            d_noise_keep;
+  logic                                  d_noise_update;
+  logic                                  d_noise_seed;
   logic                                  d_decide_old;
   logic         [  MAG_W-1:0]            d_min;
   logic         [  MAG_W-1:0]            d_left_max;
@@ -287,21 +302,31 @@ module lr_dip_detect
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      d_point       <= c_point;
-      d_state       <= c_state;
-      d_history     <= c_history;
-      d_history_bad <= c_history_bad;
-      d_count       <= c_count;
-      d_bad         <= c_bad;
-      d_cross       <= c_cross;
-      d_start       <= c_start;
-      d_armed       <= c_armed;
-      d_decide_old  <= c_decide_old;
-      d_min         <= c_min;
-      d_left_max    <= c_left_max;
-      d_level       <= MAG_W'(({1'b0, c_left_max} + {1'b0, c_min}) >> 1);
+      d_point        <= c_point;
+      d_state        <= c_state;
+      d_history      <= c_history;
+      d_history_bad  <= c_history_bad;
+      d_count        <= c_count;
+      d_bad          <= c_bad;
+      d_cross        <= c_cross;
+      d_start        <= c_start;
+      d_second       <= $signed({1'b0, c_outer}) - $signed({1'b0, c_middle});
+      d_noise_keep   <= c_noise_keep;
+      d_noise_update <= c_noise_update;
+      d_noise_seed   <= c_noise_seed;
+      d_armed        <= c_armed;
+      d_decide_old   <= c_decide_old;
+      d_min          <= c_min;
+      d_left_max     <= c_left_max;
+      d_level        <= MAG_W'(({1'b0, c_left_max} + {1'b0, c_min}) >> 1);
     end
   end
+
+  function automatic logic [MAG_W-1:0] second_size(logic signed [MAG_W+1:0] second);
+    logic [MAG_W+1:0] size;
+    size = second[MAG_W+1] ? -second : second;
+    return (size[MAG_W+1:MAG_W] != '0) ? '1 : size[MAG_W-1:0];
+  endfunction
 
   // STAGE E LEFT EDGE SEARCH
   // The newest history entry at or above the level marks the left edge. The
@@ -335,6 +360,10 @@ module lr_dip_detect
   logic                                     e_cross;
   logic                                     e_start;
   logic                                     e_armed;
+  logic         [     MAG_W-1:0]            e_second;  // |m[n] - 2 m[n-1] + m[n-2]|, saturated
+  logic         [   NOISE_W-1:0]            e_noise_keep;
+  logic                                     e_noise_update;
+  logic                                     e_noise_seed;
   logic                                     e_decide_old;
   logic         [     MAG_W-1:0]            e_min;
   logic         [     MAG_W-1:0]            e_left_max;
@@ -352,21 +381,25 @@ module lr_dip_detect
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      e_point       <= d_point;
-      e_state       <= d_state;
-      e_history     <= d_history;
-      e_history_bad <= d_history_bad;
-      e_count       <= d_count;
-      e_bad         <= d_bad;
-      e_cross       <= d_cross;
-      e_start       <= d_start;
-      e_armed       <= d_armed;
-      e_decide_old  <= d_decide_old;
-      e_min         <= d_min;
-      e_left_max    <= d_left_max;
-      e_level       <= d_level;
-      e_edge_index  <= d_edge_index;
-      e_edge_onehot <= d_edge_onehot;
+      e_point        <= d_point;
+      e_state        <= d_state;
+      e_history      <= d_history;
+      e_history_bad  <= d_history_bad;
+      e_count        <= d_count;
+      e_bad          <= d_bad;
+      e_cross        <= d_cross;
+      e_start        <= d_start;
+      e_second       <= second_size(d_second);
+      e_noise_keep   <= d_noise_keep;
+      e_noise_update <= d_noise_update;
+      e_noise_seed   <= d_noise_seed;
+      e_armed        <= d_armed;
+      e_decide_old   <= d_decide_old;
+      e_min          <= d_min;
+      e_left_max     <= d_left_max;
+      e_level        <= d_level;
+      e_edge_index   <= d_edge_index;
+      e_edge_onehot  <= d_edge_onehot;
     end
   end
 
@@ -436,6 +469,7 @@ module lr_dip_detect
     decision.edge_candidate = window.short_left;
     decision.unreliable     = window.unreliable;
     decision.stitched       = stitched;
+    decision.noise          = MAG_W'(window.noise_total >> NOISE_SHIFT);
     return decision;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -502,16 +536,26 @@ module lr_dip_detect
     end
     next_state.armed      = e_armed && !e_point.last;
     next_state.deriv_prev = e_point.deriv;
+
+    // Noise level, from the slot's third point on
+    if (e_noise_seed) begin
+      next_state.noise_total = {e_second, NOISE_SHIFT'(0)};
+    end else if (e_noise_update) begin
+      next_state.noise_total = e_noise_keep + NOISE_W'(e_second);
+    end
+
     if (e_point.last) begin
-      next_state.open = 1'b0;
+      next_state.open        = 1'b0;
+      next_state.noise_total = '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || job.start) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        state[slot].armed <= 1'b0;
-        state[slot].open  <= 1'b0;
+        state[slot].armed       <= 1'b0;
+        state[slot].open        <= 1'b0;
+        state[slot].noise_total <= '0;
       end
       history_count <= '0;
     end else if (advance && e_valid) begin

@@ -6,6 +6,8 @@ package lr_dip_pkg;
   localparam int unsigned EDGE_FRAC_W = 4;  // width edges in sixteenths of a step
   localparam int unsigned HEAD_POINTS = 64;  // head window of a comb sub-band
   localparam int unsigned SUPPRESS_POINTS = 32;  // head points left to the sub-band below
+  localparam int unsigned NOISE_SHIFT = 4;  // the noise average weighs each point by 1/16
+  localparam int unsigned NOISE_W = MAG_W + NOISE_SHIFT;
 
   // A point as the derivative filter takes it, from the input or a stitch pass
   typedef struct packed {
@@ -39,6 +41,7 @@ package lr_dip_pkg;
     logic                    edge_candidate;
     logic                    unreliable;
     logic                    stitched;
+    logic [MAG_W-1:0]        noise;
   } decision_t;
 
   typedef struct packed {
@@ -52,6 +55,7 @@ package lr_dip_pkg;
     logic                    edge_candidate;
     logic                    unreliable;
     logic                    stitched;
+    logic [MAG_W-1:0]        noise;
   } body_t;
 
   typedef struct packed {

@@ -272,6 +272,7 @@ package lr_pkg;
     logic [STEP_W-1:0] step;
     logic [SLOT_W-1:0] slot;
     cand_flags_t       flags;
+    logic [MAG_W-1:0]  noise;       // slot's mean |m[n] - 2m[n-1] + m[n-2]| at the decision
   } cand_t;
 
   // RECORDS

@@ -20,6 +20,7 @@ FRAC_BITS = 16
 EDGE_FRAC_BITS = 4
 HEAD_POINTS = 64
 SUPPRESS_POINTS = 32
+NOISE_SHIFT = 4  # the noise average weighs each new point by 1/16
 
 # point_flags_t, MSB first
 FLAG_ADC_OVER = 0x80
@@ -76,6 +77,7 @@ class Candidate:
     prominence: float
     width: float  # sixteenths of a step in integer mode, steps in float mode
     flags: int
+    noise: float = 0
 
     def position(self, integer):
         """Crossing position in steps from step 0 of the slot."""
@@ -248,6 +250,7 @@ class _Window:
     unreliable: bool
     edge: bool
     start: bool = False
+    noise: float = 0  # magnitude noise level when the window was decided
 
 
 @dataclass
@@ -256,6 +259,7 @@ class _Slot:
     window: _Window = None
     deriv_prev: float = 0
     history: list = field(default_factory=list)  # (mag, bad), newest first
+    noise_mag: float = 0  # sixteen times the mean |second difference| of the magnitude
 
 
 class DipDetector:
@@ -276,6 +280,18 @@ class DipDetector:
     def _half(self, value):
         return value >> 1 if self.integer else value / 2
 
+    def _average(self, total, value, seed):
+        """One step of a running mean kept as sixteen times its value."""
+        if seed:
+            return value << NOISE_SHIFT if self.integer else value * (1 << NOISE_SHIFT)
+        if self.integer:
+            return total + value - (total >> NOISE_SHIFT)
+        return total + value - total / (1 << NOISE_SHIFT)
+
+    def _level(self, total):
+        return total >> NOISE_SHIFT if self.integer else total / (1 << NOISE_SHIFT)
+
+
     def run(self, stream):
         for point in stream:
             self.push(point)
@@ -291,6 +307,7 @@ class DipDetector:
         cross = slot.armed and have_prev and slot.deriv_prev < 0 and deriv >= 0
         start = not have_prev and not point.last
         armed_next = (not cross) and (slot.armed or deriv < -self.hysteresis)
+        noise = self._level(slot.noise_mag)
         decided = []
 
         # Open window takes this point
@@ -312,6 +329,7 @@ class DipDetector:
             if point.last and not cross and lag != DECISION_LAG:
                 window.edge = True
             if lag == DECISION_LAG or cross or point.last:
+                window.noise = noise
                 decided.append(window)
                 slot.window = None
 
@@ -347,6 +365,7 @@ class DipDetector:
                 edge=len(valid) != HISTORY or point.last,
             )
             if point.last:
+                opened.noise = noise
                 decided.append(opened)
             else:
                 slot.window = opened
@@ -375,6 +394,14 @@ class DipDetector:
                 start=True,
             )
 
+        # Noise level: the mean of the magnitude's |second difference| from the
+        # slot's third point on, seeded by its first value.
+        if len(slot.history) >= 2:
+            second = abs(mag - 2 * slot.history[0][0] + slot.history[1][0])
+            if self.integer:
+                second = min(second, MAG_MASK)
+            slot.noise_mag = self._average(slot.noise_mag, second, len(slot.history) == 2)
+
         slot.armed = armed_next and not point.last
         slot.deriv_prev = deriv
         slot.history.insert(0, (mag, bad))
@@ -382,6 +409,7 @@ class DipDetector:
         if point.last:
             slot.history = []
             slot.window = None
+            slot.noise_mag = 0
 
         before = len(self.candidates)
         for window in decided:
@@ -430,6 +458,7 @@ class DipDetector:
                 prominence=prominence,
                 width=width,
                 flags=flags,
+                noise=window.noise,
             )
         )
 
@@ -439,5 +468,5 @@ def dip_record(candidate, tag):
     header = (candidate.step << 48) | (candidate.slot << 24) | (tag << 16) | (4 << 8) | 0x02
     word1 = (candidate.width << 48) | (candidate.frac << 32) | candidate.freq
     word2 = (candidate.prominence << 32) | candidate.depth
-    word3 = (candidate.flags << 24) | (candidate.slot << 16) | candidate.step
+    word3 = (candidate.noise << 32) | (candidate.flags << 24) | (candidate.slot << 16) | candidate.step
     return [header, word1, word2, word3]

@@ -112,6 +112,7 @@ CAND = Layout(
         ("step", 10),
         ("slot", 4),
         ("flags", 8),
+        ("noise", 32),
     ]
 )
 
@@ -397,6 +398,7 @@ def check_exact(dut, points, settings, result):
             "step": want.step,
             "slot": want.slot,
             "flags": want.flags,
+            "noise": want.noise,
         }
         assert got == expected, f"candidate {number}: got {got}, model {expected}"
 
