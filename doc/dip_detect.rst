@@ -155,13 +155,16 @@ beforehand. From the slot's third point on, each point gives
 
    ``a = min(|m[i] - 2 m[i-1] + m[i-2]|, 2^32 - 1)``
 
-and the slot keeps ``T``, sixteen times a running mean of ``a``. The third
-point sets ``T = 16 a``, and every later point sets
-``T = T - floor(T / 16) + a``. ``T`` is cleared at ``job.start`` and after the
-slot's last point. A candidate carries ``noise = floor(T / 16)`` as it stood
-before the deciding point. The second difference ignores a straight baseline,
-and for white noise of rms ``s`` on every point its mean is about
-``1.95 s``.
+and the slot keeps ``T``, 64 times a running mean of ``a``. The third point
+sets ``T = 64 a``. Every later point sets ``T = T - floor(T / 64) + a``,
+where from the slot's 17th point on ``a`` is first limited to
+``floor(T / 16)``, about four times the level, so that the few large values
+at a dip hardly move it. ``T`` is cleared at ``job.start`` and after the
+slot's last point. A candidate carries ``noise = floor(T / 64)`` as it stood
+before the deciding point. The second difference ignores a straight
+baseline, and for white noise of rms ``s`` on every point its mean is about
+``1.95 s``. A level seeded on a dip at the very start of the data takes
+about 64 points to settle.
 
 The level is reported only. The thresholds ``H`` and ``cfg.prominence`` stay
 as set by the host, which can compare each candidate's prominence with the
@@ -397,6 +400,11 @@ checks the derivative and ``find_peaks`` (same prominence) the dip positions.
      - 309 of 309
      - met
 
+The reported noise level was also compared with the known noise of each
+sweep. Over all candidates of the seeded run, its median was 1.14 (16 slots)
+and 1.13 (8 slots) times the expected ``1.95 s``, with 80 % of the
+candidates between 0.94 and 1.39. The dips themselves raise it a little.
+
 Directed cases, each checked bit for bit as above:
 
 - two resonances less than one step apart give exactly one candidate,
@@ -483,18 +491,34 @@ Candidates beyond the 64 of a job are dropped by the limit and do not count.
      - Result
    * - dips found
      - >= 98 %
-     - 95 of 616
-     - 124 of 608
+     - 79 of 616
+     - 123 of 608
      - missed
    * - false detections
      - <= 1 %
-     - 1,027 of 1,122
-     - 1,275 of 1,399
+     - 1,150 of 1,229
+     - 1,563 of 1,686
      - missed
 
-Both builds miss both targets by far, so the test fails. Both simulators
-gave the same counts. At this noise a single point can be as deep as the
-dip, and the largest of 32 history points lies well above the mean level,
-so noise crossings pass the same prominence test as real dips. In the
-16-slot build 13 of the 20 jobs reached the 64-candidate limit, which drops
-the later dips of the sweep (1 of 40 jobs in the 8-slot build).
+Both builds miss both targets by far, so the test fails. At this noise a
+single point can be as deep as the dip, and the largest of 32 history points
+lies well above the mean level, so noise crossings pass the same prominence
+test as real dips, while the hysteresis of twice the derivative noise keeps
+most real dips from arming the slot. In the 16-slot build 14 of the 20 jobs
+reached the 64-candidate limit, which drops the later dips of the sweep (5
+of 40 jobs in the 8-slot build). Before the start window was added the same
+run found 95 of 616 and 124 of 608 dips, with 1,027 of 1,122 and 1,275 of
+1,399 candidates false. At this prominence setting the start window of
+nearly every slot passes on noise alone, and its candidate comes first, so
+it takes a place under the limit from a later dip.
+
+We do not expect a change of the detection rules to reach the target. A
+dip 3 dB above the noise of one point is 1.41 times that noise deep. A
+filter matched to the dip's own shape and placed on its centre sums the
+points of the dip, which for 2.5 to 8 points per linewidth gives a
+signal-to-noise ratio of only about 1.9 to 3.3 (a calculation on the notch
+model, not a measurement). Finding 98 % of such dips puts the threshold at
+or below 1.2 times the filter's noise, which a noise-only stretch of the
+sweep exceeds at 11 % to 58 % of its independent positions. A sweep has
+many more such positions than dips, so the false detections stay far above
+1 %.

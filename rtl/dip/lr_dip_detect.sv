@@ -58,7 +58,7 @@ module lr_dip_detect
     logic                      unreliable;
     logic                      short_left;
     logic                      start;        // window opened at the first point of the data
-    logic [NOISE_W-1:0]        noise_total;  // sixteen times the noise level
+    logic [NOISE_W-1:0]        noise_total;  // 64 times the noise level
   } slot_state_t;
 
 
@@ -212,9 +212,11 @@ module lr_dip_detect
   logic                                  c_armed;
   logic         [    MAG_W:0]            c_outer;  // m[n] + m[n-2]
   logic         [    MAG_W:0]            c_middle;  // 2 m[n-1]
-  logic         [NOISE_W-1:0]            c_noise_keep;  // the average less its 1/16 share
+  logic         [NOISE_W-1:0]            c_noise_keep;  // the average less its 1/64 share
+  logic         [  MAG_W-1:0]            c_noise_limit;
   logic                                  c_noise_update;
   logic                                  c_noise_seed;
+  logic                                  c_noise_clip;
   logic                                  c_decide_old;
   logic         [  MAG_W-1:0]            c_min;
   logic         [        3:0][MAG_W-1:0] c_group_max;
@@ -241,6 +243,9 @@ module lr_dip_detect
       c_noise_keep <= b_state.noise_total - (b_state.noise_total >> NOISE_SHIFT);
       c_noise_update <= b_count >= COUNT_W'(2);
       c_noise_seed <= b_count == COUNT_W'(2);
+      c_noise_limit <= (b_state.noise_total[NOISE_W-1:MAG_W+NOISE_CLIP_SHIFT] != '0) ? '1 :
+          b_state.noise_total[MAG_W+NOISE_CLIP_SHIFT-1:NOISE_CLIP_SHIFT];
+      c_noise_clip <= b_count >= COUNT_W'(NOISE_WARMUP);
       c_armed <= !b_cross && (b_state.armed || b_below_arm);
       c_decide_old  <= b_state.open && ((b_lag == COUNT_W'(DECISION_LAG)) || b_cross || b_point.last);
       c_min <= (b_count != '0 && b_prev_mag < b_mag) ? b_prev_mag : b_mag;
@@ -284,9 +289,12 @@ module lr_dip_detect
   logic                                  d_start;
   logic                                  d_armed;
   logic signed  [  MAG_W+1:0]            d_second;  // m[n] - 2 m[n-1] + m[n-2]
+  logic signed  [  MAG_W+1:0]            d_second_negated;
   logic         [NOISE_W-1:0]            d_noise_keep;
+  logic         [  MAG_W-1:0]            d_noise_limit;
   logic                                  d_noise_update;
   logic                                  d_noise_seed;
+  logic                                  d_noise_clip;
   logic                                  d_decide_old;
   logic         [  MAG_W-1:0]            d_min;
   logic         [  MAG_W-1:0]            d_left_max;
@@ -302,30 +310,39 @@ module lr_dip_detect
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      d_point        <= c_point;
-      d_state        <= c_state;
-      d_history      <= c_history;
-      d_history_bad  <= c_history_bad;
-      d_count        <= c_count;
-      d_bad          <= c_bad;
-      d_cross        <= c_cross;
-      d_start        <= c_start;
-      d_second       <= $signed({1'b0, c_outer}) - $signed({1'b0, c_middle});
-      d_noise_keep   <= c_noise_keep;
-      d_noise_update <= c_noise_update;
-      d_noise_seed   <= c_noise_seed;
-      d_armed        <= c_armed;
-      d_decide_old   <= c_decide_old;
-      d_min          <= c_min;
-      d_left_max     <= c_left_max;
-      d_level        <= MAG_W'(({1'b0, c_left_max} + {1'b0, c_min}) >> 1);
+      d_point          <= c_point;
+      d_state          <= c_state;
+      d_history        <= c_history;
+      d_history_bad    <= c_history_bad;
+      d_count          <= c_count;
+      d_bad            <= c_bad;
+      d_cross          <= c_cross;
+      d_start          <= c_start;
+      d_second         <= $signed({1'b0, c_outer}) - $signed({1'b0, c_middle});
+      d_second_negated <= $signed({1'b0, c_middle}) - $signed({1'b0, c_outer});
+      d_noise_keep     <= c_noise_keep;
+      d_noise_limit    <= c_noise_limit;
+      d_noise_update   <= c_noise_update;
+      d_noise_seed     <= c_noise_seed;
+      d_noise_clip     <= c_noise_clip;
+      d_armed          <= c_armed;
+      d_decide_old     <= c_decide_old;
+      d_min            <= c_min;
+      d_left_max       <= c_left_max;
+      d_level          <= MAG_W'(({1'b0, c_left_max} + {1'b0, c_min}) >> 1);
     end
   end
 
-  function automatic logic [MAG_W-1:0] second_size(logic signed [MAG_W+1:0] second);
+  // Both signs of the second difference are formed in stage D, so stage E
+  // only selects, saturates and applies the limit, with one comparator.
+  function automatic logic [MAG_W-1:0] second_size(logic signed [MAG_W+1:0] second,
+                                                   logic signed [MAG_W+1:0] negated,
+                                                   logic [MAG_W-1:0] limit, logic clip);
     logic [MAG_W+1:0] size;
-    size = second[MAG_W+1] ? -second : second;
-    return (size[MAG_W+1:MAG_W] != '0) ? '1 : size[MAG_W-1:0];
+    logic [MAG_W-1:0] saturated;
+    size = second[MAG_W+1] ? negated : second;
+    saturated = (size[MAG_W+1:MAG_W] != '0) ? '1 : size[MAG_W-1:0];
+    return (clip && saturated > limit) ? limit : saturated;
   endfunction
 
   // STAGE E LEFT EDGE SEARCH
@@ -360,7 +377,7 @@ module lr_dip_detect
   logic                                     e_cross;
   logic                                     e_start;
   logic                                     e_armed;
-  logic         [     MAG_W-1:0]            e_second;  // |m[n] - 2 m[n-1] + m[n-2]|, saturated
+  logic         [     MAG_W-1:0]            e_second;  // |m[n] - 2 m[n-1] + m[n-2]|, limited
   logic         [   NOISE_W-1:0]            e_noise_keep;
   logic                                     e_noise_update;
   logic                                     e_noise_seed;
@@ -389,7 +406,7 @@ module lr_dip_detect
       e_bad          <= d_bad;
       e_cross        <= d_cross;
       e_start        <= d_start;
-      e_second       <= second_size(d_second);
+      e_second       <= second_size(d_second, d_second_negated, d_noise_limit, d_noise_clip);
       e_noise_keep   <= d_noise_keep;
       e_noise_update <= d_noise_update;
       e_noise_seed   <= d_noise_seed;

@@ -6,7 +6,9 @@ package lr_dip_pkg;
   localparam int unsigned EDGE_FRAC_W = 4;  // width edges in sixteenths of a step
   localparam int unsigned HEAD_POINTS = 64;  // head window of a comb sub-band
   localparam int unsigned SUPPRESS_POINTS = 32;  // head points left to the sub-band below
-  localparam int unsigned NOISE_SHIFT = 4;  // the noise average weighs each point by 1/16
+  localparam int unsigned NOISE_SHIFT = 6;  // the noise average weighs each point by 1/64
+  localparam int unsigned NOISE_CLIP_SHIFT = 4;  // later values limited to four times the average
+  localparam int unsigned NOISE_WARMUP = 16;  // points before the limit applies
   localparam int unsigned NOISE_W = MAG_W + NOISE_SHIFT;
 
   // A point as the derivative filter takes it, from the input or a stitch pass

@@ -20,7 +20,9 @@ FRAC_BITS = 16
 EDGE_FRAC_BITS = 4
 HEAD_POINTS = 64
 SUPPRESS_POINTS = 32
-NOISE_SHIFT = 4  # the noise average weighs each new point by 1/16
+NOISE_SHIFT = 6  # the noise average weighs each new point by 1/64
+NOISE_CLIP_SHIFT = 4  # later values are limited to four times the average
+NOISE_WARMUP = 16  # points before the limit applies
 
 # point_flags_t, MSB first
 FLAG_ADC_OVER = 0x80
@@ -259,7 +261,7 @@ class _Slot:
     window: _Window = None
     deriv_prev: float = 0
     history: list = field(default_factory=list)  # (mag, bad), newest first
-    noise_mag: float = 0  # sixteen times the mean |second difference| of the magnitude
+    noise_mag: float = 0  # 64 times the mean |second difference| of the magnitude
 
 
 class DipDetector:
@@ -280,12 +282,16 @@ class DipDetector:
     def _half(self, value):
         return value >> 1 if self.integer else value / 2
 
-    def _average(self, total, value, seed):
-        """One step of a running mean kept as sixteen times its value."""
+    def _average(self, total, value, seed, clip):
+        """One step of a running mean kept as 64 times its value."""
         if seed:
             return value << NOISE_SHIFT if self.integer else value * (1 << NOISE_SHIFT)
         if self.integer:
+            if clip:
+                value = min(value, total >> NOISE_CLIP_SHIFT)
             return total + value - (total >> NOISE_SHIFT)
+        if clip:
+            value = min(value, total / (1 << NOISE_CLIP_SHIFT))
         return total + value - total / (1 << NOISE_SHIFT)
 
     def _level(self, total):
@@ -395,12 +401,15 @@ class DipDetector:
             )
 
         # Noise level: the mean of the magnitude's |second difference| from the
-        # slot's third point on, seeded by its first value.
+        # slot's third point on, seeded by its first value, with each value
+        # after the first 16 points limited so that a dip hardly moves it.
         if len(slot.history) >= 2:
             second = abs(mag - 2 * slot.history[0][0] + slot.history[1][0])
             if self.integer:
                 second = min(second, MAG_MASK)
-            slot.noise_mag = self._average(slot.noise_mag, second, len(slot.history) == 2)
+            slot.noise_mag = self._average(
+                slot.noise_mag, second, len(slot.history) == 2, len(slot.history) >= NOISE_WARMUP
+            )
 
         slot.armed = armed_next and not point.last
         slot.deriv_prev = deriv

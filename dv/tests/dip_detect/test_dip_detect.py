@@ -46,6 +46,8 @@ PROMINENCE = int(0.2 * FULL_SCALE)
 NOISE_RANGE = (0.003, 0.03)
 NEAR_NOISE_RATIO = 2**0.5  # dip depth over rms magnitude noise, 3 dB
 NEAR_NOISE_HYSTERESIS = 2.0  # in rms derivative noise
+NOISE_LEVEL_PER_RMS = 6**0.5 * (2 / np.pi) ** 0.5  # mean |second difference| of white noise, in rms
+NOISE_RATIO_RANGE = (0.8, 1.5)  # median reported level over the expected one, dips included
 JOB_SEARCH = 0
 JOB_TRACK = 1
 START_WORD = 0x1234_5678
@@ -533,6 +535,7 @@ async def seeded_notches(dut):
     jobs = 160 // bench.num_slots
     derivs_checked = 0
     worst = 0.0
+    noise_ratios = []
     for job in range(jobs):
         points_per_slot = int(rng.integers(128, 513))
         slots = list(range(bench.num_slots))
@@ -545,8 +548,14 @@ async def seeded_notches(dut):
         worst = max(worst, deviation)
         float_cands = settings.float_model(points).candidates
         score.add(sweeps, points_per_slot, settings, result.cands, float_cands)
+        for sweep in sweeps:
+            rms = sweep.gain * magnitude_noise(sweep.noise) * FULL_SCALE
+            noise_ratios += [c["noise"] / (NOISE_LEVEL_PER_RMS * rms) for c in result.cands if c["slot"] == sweep.slot]
         dut._log.info("job %d: %d points per slot, %d candidates, %d cycles", job, points_per_slot, len(result.cands), result.cycles)
     dut._log.info("derivative points against savgol_filter: %d, largest deviation %.2f", derivs_checked, worst)
+    low, middle, high = np.percentile(noise_ratios, [10, 50, 90])
+    dut._log.info("reported noise level over %.2f times the rms magnitude noise: median %.2f, 10 %% %.2f, 90 %% %.2f", NOISE_LEVEL_PER_RMS, middle, low, high)
+    assert NOISE_RATIO_RANGE[0] <= middle <= NOISE_RATIO_RANGE[1], "reported noise level off the sweep's noise"
     within, found, false, agree = score.report(dut._log)
     assert within >= FREQ_CASES_MIN, "frequency accuracy target missed"
     assert found >= FOUND_MIN, "detection target missed"
@@ -1177,6 +1186,10 @@ def test_dip_detection_near_noise(small_build):
     except (BuildFailure, WallClockTimeout):
         raise
     except SimulationFailure as failure:
-        if "detection_near_noise failed" not in str(failure) or "simulator exited" in str(failure):
+        # A mismatch against the integer model fails with its own message.
+        text = str(failure)
+        if "detection_near_noise failed" not in text or "simulator exited" in text:
+            raise
+        if "target missed near the noise" not in text:
             raise
         raise TargetMissed(str(failure)) from failure

@@ -89,8 +89,8 @@ named with it. The targets are the requirements' figures.
 | Measure | Target | Result | Target run |
 | --- | --- | --- | --- |
 | Dip frequency within 0.1 step of the floating-point model | 95% of cases | 100% (48 of 48 dips at the top per build, 313 and 309 in the dip detector's own test) | `make test` (`test_targets`, `tests/dip_detect`) |
-| Dips found, 3 dB above the noise | 98% | missed: 15.4% (large) and 20.4% (small) of dips whose depth is 3 dB above the RMS magnitude noise of one point; 100% on dips far above the noise | `make test` (`tests/dip_detect`, detection_near_noise and the other dip tests) |
-| False detections | 1% or fewer | 0 far above the noise, 91% of candidates 3 dB above the noise (missed) | `make test` |
+| Dips found, 3 dB above the noise | 98% | missed: 12.8% (large) and 20.2% (small) of dips whose depth is 3 dB above the RMS magnitude noise of one point; 100% on dips far above the noise | `make test` (`tests/dip_detect`, detection_near_noise and the other dip tests) |
+| False detections | 1% or fewer | 0 far above the noise, 93.6% (large) and 92.7% (small) of candidates 3 dB above the noise (missed) | `make test` (`tests/dip_detect`) |
 | Dip on a comb sub-band boundary reported exactly once | every dip | 81 of 81 (large) and 45 of 45 (small) dips at -4 to +4 steps around the split of every inner boundary, each within 0.1 step of the float model | `make test` (`tests/dip_detect`, comb_split_offsets) |
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
@@ -127,11 +127,18 @@ reason.
   gate-level test are not set up.
 - The block is large: about 1.1 million cells in the large build, mostly
   the dip detector's history flops, the multipliers and pipeline registers.
-- The detection target is missed on dips 3 dB above the noise (15.4% and
-  20.4% found, about 91% of candidates false, measured by the dip
-  detector's test `detection_near_noise`, which stays in the suite as an
-  expected failure). The detector's rules and the 64-candidate limit were
-  set for dips well above the noise.
+- The detection target is missed on dips 3 dB above the noise (12.8% and
+  20.2% found, 93.6% and 92.7% of candidates false, measured by the dip
+  detector's test `detection_near_noise` under `make test`, which stays in
+  the suite as an expected failure). The best figures so far, 15.4% and
+  20.4% found with about 91% false, came before the start window, whose
+  noise candidates now take places under the 64-candidate limit. A dip 1.41
+  times the noise of one point deep, with 2.5 to 8 points per linewidth,
+  gives even a filter matched to its shape a signal-to-noise ratio of only
+  about 1.9 to 3.3 (calculated, not measured), so no threshold finds 98% of
+  the dips with 1% false (see *Dip detector*, section *Dips 3 dB above the
+  noise*). Each DIP record now carries the slot's measured noise level, so
+  the host can judge candidates against it.
 - A dip whose minimum lies in the first `h` points of a slot's data is
   reported only as a start candidate at step `h-1`, with no fraction or
   width, because the derivative filter gives no output there. It is lost
