@@ -326,6 +326,18 @@ area.
      - 0.22
      - detector level after the maximum tree
 
+The table was taken before the start window and the noise level were
+added. After them, the same synthesis of the testbench top gave 236,969
+cells with 0.22 ns to spare (16 slots) and 164,719 cells with 0.30 ns
+(8 slots), the latest path still lying in the detector's history read and
+maximum tree. A
+run of the version before them in the same way gave 228,269 cells and
+0.03 ns for 16 slots, so the layout estimate moves more from run to run
+than these changes move it. The testbench-top synthesis has no make target.
+Static timing before placement misses the clock in both versions (by
+1.56 ns after and 2.14 ns before, 16 slots), as the README states for the
+whole design.
+
 Errors and flush
 ----------------
 
