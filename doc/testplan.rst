@@ -122,9 +122,12 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_corners`` TraceRingFullSingleTone, TraceRingFullComb
      - Sweep stalls, raw points unchanged after the ring is freed
    * - Dip on a comb sub-band boundary
-     - ``test_corners`` CombBoundaryDip
+     - ``test_corners`` CombBoundaryDip, and the dip detector's own
+       comb_split_offsets
      - One dip, stitched by the lower sub-band (fails until the stitch pass
-       is built)
+       is built). In the unit test, one dip at every offset from -4 to +4
+       steps around the 32-point split of every inner boundary, each
+       reported once and within 0.1 step of the float model
    * - Readout job while the pulse side is not built
      - ``test_corners`` PulseJobRefused
      - Descriptor error on the readout ring, ``PULSE_RUN``, interrupt,
