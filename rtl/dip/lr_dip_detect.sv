@@ -35,33 +35,6 @@ module lr_dip_detect
       reserved: 1'b0
   };
 
-  typedef struct packed {
-    logic                      armed;
-    logic                      open;
-    logic signed [DERIV_W-1:0] deriv_prev;
-    logic [FREQ_W-1:0]         cross_freq;   // point left of the crossing
-    logic [STEP_W-1:0]         cross_step;
-    logic signed [DERIV_W-1:0] deriv_left;
-    logic signed [DERIV_W-1:0] deriv_right;
-    logic [MAG_W-1:0]          min_mag;
-    logic [MAG_W-1:0]          left_max;
-    logic [MAG_W-1:0]          right_max;
-    logic [MAG_W-1:0]          level;        // half-depth level
-    logic [COUNT_W-1:0]        left_k;       // left edge lies between points c-k and c-k+1
-    logic [MAG_W-1:0]          left_num;
-    logic [MAG_W-1:0]          left_den;
-    logic                      right_found;
-    logic [COUNT_W-1:0]        right_r;      // right edge lies between points c+r-1 and c+r
-    logic [MAG_W-1:0]          right_num;
-    logic [MAG_W-1:0]          right_den;
-    logic [COUNT_W-1:0]        lag;          // window points from the crossing on
-    logic                      unreliable;
-    logic                      short_left;
-    logic                      start;        // window opened at the first point of the data
-    logic [NOISE_W-1:0]        noise_total;  // 64 times the noise level
-  } slot_state_t;
-
-
   logic flush;
   assign flush = job.halt;
 
@@ -333,17 +306,6 @@ module lr_dip_detect
     end
   end
 
-  // Both signs of the second difference are formed in stage D, so stage E
-  // only selects, saturates and applies the limit, with one comparator.
-  function automatic logic [MAG_W-1:0] second_size(logic signed [MAG_W+1:0] second,
-                                                   logic signed [MAG_W+1:0] negated,
-                                                   logic [MAG_W-1:0] limit, logic clip);
-    logic [MAG_W+1:0] size;
-    logic [MAG_W-1:0] saturated;
-    size = second[MAG_W+1] ? negated : second;
-    saturated = (size[MAG_W+1:MAG_W] != '0) ? '1 : size[MAG_W-1:0];
-    return (clip && saturated > limit) ? limit : saturated;
-  endfunction
 
   // STAGE E LEFT EDGE SEARCH
   // The newest history entry at or above the level marks the left edge. The
@@ -464,31 +426,6 @@ module lr_dip_detect
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the window fields of the slot state make a decision
-  function automatic decision_t make_decision(slot_state_t window, logic [SLOT_W-1:0] slot,
-                                              logic stitched);
-    decision_t decision;
-    decision.freq           = window.cross_freq;
-    decision.step           = window.cross_step;
-    decision.slot           = slot;
-    decision.min_mag        = window.min_mag;
-    decision.left_max       = window.start ? window.right_max : window.left_max;
-    decision.right_max      = window.right_max;
-    decision.frac_num       = -window.deriv_left;
-    decision.frac_den       = window.deriv_right - window.deriv_left;
-    decision.left_k         = window.left_k;
-    decision.left_num       = window.left_num;
-    decision.left_den       = window.left_den;
-    decision.right_r        = window.right_r;
-    decision.right_num      = window.right_num;
-    decision.right_den      = window.right_den;
-    decision.edge_candidate = window.short_left;
-    decision.unreliable     = window.unreliable;
-    decision.stitched       = stitched;
-    decision.noise          = MAG_W'(window.noise_total >> NOISE_SHIFT);
-    return decision;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
