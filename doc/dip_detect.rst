@@ -233,7 +233,8 @@ to. A window's candidates carry no ``stitched`` flag.
 so no point of the sweep or of its stitch pass is still in the detector when
 the rule changes. The derivative filter's checker asserts that it never
 rises during a stitch pass. Every window ends with ``sweep_last`` and so
-gives its own ``chain_done``.
+gives its own ``chain_done``. Window candidates count towards the job's
+candidate limit like those of the sweep.
 
 Candidate limit
 ---------------
