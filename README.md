@@ -139,6 +139,12 @@ reason.
   the dips with 1% false (see *Dip detector*, section *Dips 3 dB above the
   noise*). Each DIP record now carries the slot's measured noise level, so
   the host can judge candidates against it.
+- Hysteresis and prominence are still set by the host. Thresholds taken
+  from the measured noise level were tried in the integer model only, not
+  built: on ordinary sweeps they let extra crossings beside deep dips
+  through as false candidates, and near the noise they still found few
+  dips. An unattended search after a cooldown therefore still needs
+  settings chosen for the expected noise.
 - A dip whose minimum lies in the first `h` points of a slot's data is
   reported only as a start candidate at step `h-1`, with no fraction or
   width, because the derivative filter gives no output there. It is lost
