@@ -32,9 +32,10 @@ module lr_norm_fixed #(
   logic                        zero_held;
 
   lr_norm_mul #(
-      .A_W     (IN_W + 1),
-      .B_W     (GAIN_W),
-      .B_SIGNED(1'b0)
+      .A_W       (IN_W + 1),
+      .B_W       (GAIN_W),
+      .B_SIGNED  (1'b0),
+      .SUM_STAGES(2)
   ) u_gain (
       .clk(clk),
       .a  ($signed({1'b0, in_mag})),
@@ -44,7 +45,7 @@ module lr_norm_fixed #(
 
   lr_norm_delay #(
       .WIDTH (EXP_W + 1),
-      .STAGES(2)
+      .STAGES(3)
   ) u_exp_delay (
       .clk(clk),
       .in ({in_zero, in_exp}),
@@ -80,33 +81,31 @@ module lr_norm_fixed #(
   end
 
   // ROUND AND SATURATE
-  // The half-up rounding adds the term's low bit to the 32 bits above it,
-  // byte by byte with carries from byte-wide AND terms. The term bits above
-  // those only flag an overflow, so they stay off the carry chain.
-  localparam int unsigned BYTES = MAG_W / 8;
+  // The half-up rounding adds the term's low bit to the 32 bits above it in
+  // two cycles, the lower half first with its carry registered, because one
+  // 32-bit increment after the shifter does not fit the clock. The term bits
+  // above those only flag an overflow.
+  localparam int unsigned HALF_W = MAG_W / 2;
 
-  logic [MAG_W-1:0] upper;
-  logic [BYTES-1:0] byte_full;
-  logic [  BYTES:0] carry;
-  logic [MAG_W-1:0] rounded;
-  logic             overflow;
-
-  assign upper    = term[MAG_W:1];
-  assign carry[0] = term[0];
-
-  for (genvar index = 0; index < BYTES; index++) begin : g_byte
-    assign byte_full[index] = &upper[8*index+:8];
-    assign carry[index+1] = carry[index] && byte_full[index];
-    assign rounded[8*index+:8] = upper[8*index+:8] + 8'(carry[index]);
-  end
-
-  assign overflow = (term[TERM_W-1:MAG_W+1] != '0) || carry[BYTES];
+  logic [HALF_W-1:0] low_rounded;
+  logic [HALF_W-1:0] high_held;
+  logic              middle_carry;
+  logic              out_of_range;
+  logic [  HALF_W:0] high_rounded;
 
   always_ff @(posedge clk) begin
-    if (saturate || overflow) begin
+    {middle_carry, low_rounded} <= (HALF_W + 1)'(term[HALF_W:1]) + (HALF_W + 1)'(term[0]);
+    high_held                   <= term[MAG_W:HALF_W+1];
+    out_of_range                <= saturate || (term[TERM_W-1:MAG_W+1] != '0);
+  end
+
+  assign high_rounded = (HALF_W + 1)'(high_held) + (HALF_W + 1)'(middle_carry);
+
+  always_ff @(posedge clk) begin
+    if (out_of_range || high_rounded[HALF_W]) begin
       mag <= '1;
     end else begin
-      mag <= rounded;
+      mag <= {high_rounded[HALF_W-1:0], low_rounded};
     end
   end
 

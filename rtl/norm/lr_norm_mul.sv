@@ -1,10 +1,11 @@
-// Two-stage multiplier that registers four partial products and then their sum.
+// Pipelined multiplier that registers four partial products and then their sum.
 module lr_norm_mul #(
-    parameter  int unsigned A_W      = 24,
-    parameter  int unsigned B_W      = 24,
-    parameter  bit          B_SIGNED = 1'b1,
-    parameter  int unsigned LO_W     = B_W / 2,
-    localparam int unsigned P_W      = A_W + B_W
+    parameter int unsigned A_W = 24,
+    parameter int unsigned B_W = 24,
+    parameter bit B_SIGNED = 1'b1,
+    parameter int unsigned LO_W = B_W / 2,
+    parameter int unsigned SUM_STAGES = 1,  // 2 adds a carry-save stage before the final sum
+    localparam int unsigned P_W = A_W + B_W
 ) (
     input  logic                  clk,
     input  logic signed [A_W-1:0] a,
@@ -53,11 +54,31 @@ module lr_norm_mul #(
   // The low-low product is unsigned and ends where the high-high product
   // starts, so the two are joined without an adder and the sum has three terms.
   logic signed [P_W-1:0] corners;
+  logic signed [P_W-1:0] middle_low;
+  logic signed [P_W-1:0] middle_high;
 
-  assign corners = {part_hh, part_ll};
+  assign corners     = {part_hh, part_ll};
+  assign middle_low  = P_W'(part_lh) <<< LO_W;
+  assign middle_high = P_W'(part_hl) <<< A_LO_W;
 
-  always_ff @(posedge clk) begin
-    p <= corners + (P_W'(part_lh) <<< LO_W) + (P_W'(part_hl) <<< A_LO_W);
+  if (SUM_STAGES == 1) begin : g_one_stage
+    always_ff @(posedge clk) begin
+      p <= corners + middle_low + middle_high;
+    end
+  end else begin : g_two_stages
+    // The three terms are first reduced to a sum and a carry word without
+    // carry propagation, so the final stage holds one carry chain only.
+    logic [P_W-1:0] saved_sum;
+    logic [P_W-1:0] saved_carry;
+
+    always_ff @(posedge clk) begin
+      saved_sum <= corners ^ middle_low ^ middle_high;
+      saved_carry <= ((corners & middle_low) | (corners & middle_high) | (middle_low & middle_high)) << 1;
+    end
+
+    always_ff @(posedge clk) begin
+      p <= $signed(saved_sum + saved_carry);
+    end
   end
 
 endmodule

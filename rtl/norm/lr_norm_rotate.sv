@@ -14,7 +14,6 @@ module lr_norm_rotate #(
 );
 
   localparam int unsigned ITERATIONS = 14;
-  localparam int unsigned STAGES = ITERATIONS / 2;
 
   // atan(2^-n) in turns times 2^32
   localparam logic [31:0] ATAN[ITERATIONS] = '{
@@ -55,7 +54,7 @@ module lr_norm_rotate #(
   endfunction
 
   logic        [       1:0] quadrant;
-  vector_t                  pipe     [STAGES+1];
+  vector_t                  pipe     [ITERATIONS+1];
   logic signed [DATA_W-1:0] wide_i;
   logic signed [DATA_W-1:0] wide_q;
 
@@ -89,13 +88,15 @@ module lr_norm_rotate #(
   end
 
   // CORDIC STAGES
-  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+  // One iteration per stage, because two shift-and-add iterations in a row
+  // do not fit the clock at the slow corner.
+  for (genvar stage = 0; stage < ITERATIONS; stage++) begin : g_stage
     always_ff @(posedge clk) begin
-      pipe[stage+1] <= micro_rotate(micro_rotate(pipe[stage], 2 * stage), 2 * stage + 1);
+      pipe[stage+1] <= micro_rotate(pipe[stage], stage);
     end
   end
 
-  assign out_i = OUT_W'(pipe[STAGES].x >>> GUARD);
-  assign out_q = OUT_W'(pipe[STAGES].y >>> GUARD);
+  assign out_i = OUT_W'(pipe[ITERATIONS].x >>> GUARD);
+  assign out_q = OUT_W'(pipe[ITERATIONS].y >>> GUARD);
 
 endmodule

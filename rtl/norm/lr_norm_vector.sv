@@ -12,7 +12,6 @@ module lr_norm_vector #(
 );
 
   localparam int unsigned ITERATIONS = 12;
-  localparam int unsigned STAGES = ITERATIONS / 2;
 
   typedef struct packed {
     logic signed [DATA_W-1:0] x;
@@ -31,18 +30,19 @@ module lr_norm_vector #(
     return result;
   endfunction
 
-  vector_t pipe[STAGES+1];
+  vector_t pipe[ITERATIONS+1];
 
   assign pipe[0].x = $signed({{(DATA_W - IN_W - GUARD) {1'b0}}, in_x, {GUARD{1'b0}}});
   assign pipe[0].y = $signed({{(DATA_W - IN_W - GUARD) {1'b0}}, in_y, {GUARD{1'b0}}});
 
   // CORDIC STAGES
-  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+  // One iteration per stage, as in the rotation.
+  for (genvar stage = 0; stage < ITERATIONS; stage++) begin : g_stage
     always_ff @(posedge clk) begin
-      pipe[stage+1] <= micro_vector(micro_vector(pipe[stage], 2 * stage), 2 * stage + 1);
+      pipe[stage+1] <= micro_vector(pipe[stage], stage);
     end
   end
 
-  assign magnitude = OUT_W'(pipe[STAGES].x);
+  assign magnitude = OUT_W'(pipe[ITERATIONS].x);
 
 endmodule

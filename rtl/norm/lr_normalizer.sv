@@ -16,7 +16,7 @@ module lr_normalizer
 );
 
   localparam int unsigned BUFFER_DEPTH = 64;
-  localparam int unsigned LATENCY = 27;  // input register to result register
+  localparam int unsigned LATENCY = 43;  // input register to result register
   localparam int unsigned ALIGN_EXP_W = 10;
   localparam int unsigned WIDE_EXP_W = 12;
   localparam int unsigned ROTATED_W = MANT_W + 2;
@@ -138,8 +138,15 @@ module lr_normalizer
       .out_exp(ref_exp)
   );
 
-  // The delay register has 8 fraction bits, so the angle is bits 39:8 of the
-  // product, and only those bits are used.
+  // The cable delay is held here for the job, so the ramp multiplier does not
+  // start at the register file. It has 8 fraction bits, so the angle is bits
+  // 39:8 of the product, and only those bits are used.
+  logic [23:0] cable_delay;
+
+  always_ff @(posedge clk) begin
+    cable_delay <= job.cfg.delay;
+  end
+
   lr_norm_mul #(
       .A_W     (FREQ_W),
       .B_W     (24),
@@ -147,7 +154,7 @@ module lr_normalizer
   ) u_ramp (
       .clk(clk),
       .a  ($signed(in_freq)),
-      .b  (job.cfg.delay),
+      .b  (cable_delay),
       .p  (ramp)
   );
 
@@ -178,9 +185,10 @@ module lr_normalizer
   logic signed [ MANT_W-1:0] conj_q;
 
   lr_norm_mul #(
-      .A_W     (MANT_W),
-      .B_W     (23),
-      .B_SIGNED(1'b0)
+      .A_W       (MANT_W),
+      .B_W       (23),
+      .B_SIGNED  (1'b0),
+      .SUM_STAGES(2)
   ) u_ref_gain_i (
       .clk(clk),
       .a  (ref_i),
@@ -189,9 +197,10 @@ module lr_normalizer
   );
 
   lr_norm_mul #(
-      .A_W     (MANT_W),
-      .B_W     (23),
-      .B_SIGNED(1'b0)
+      .A_W       (MANT_W),
+      .B_W       (23),
+      .B_SIGNED  (1'b0),
+      .SUM_STAGES(2)
   ) u_ref_gain_q (
       .clk(clk),
       .a  (ref_q),
@@ -201,7 +210,7 @@ module lr_normalizer
 
   lr_norm_delay #(
       .WIDTH (2 * MANT_W),
-      .STAGES(6)
+      .STAGES(12)
   ) u_ref_delay (
       .clk(clk),
       .in ({MANT_W'(ref_scaled_i >>> 23), MANT_W'(ref_scaled_q >>> 23)}),
@@ -213,6 +222,8 @@ module lr_normalizer
   logic signed [ALIGN_EXP_W-1:0] denom_exp;
   logic                          clamp;
   logic        [    RECIP_W-1:0] recip;
+  logic        [    RECIP_W-1:0] recip_early;
+  logic        [    RECIP_W-1:0] recip_used;
 
   lr_norm_divisor #(
       .MANT_W(MANT_W),
@@ -234,6 +245,20 @@ module lr_normalizer
       .clk       (clk),
       .in_mant   (denom_mant),
       .recip_mant(recip)
+  );
+
+  // The reciprocal waits for the seven stages that the rotation gained. The
+  // divide bit selects it before the wait, to keep the job register off the
+  // scaling multipliers.
+  assign recip_early = divide ? recip : RECIP_ONE;
+
+  lr_norm_delay #(
+      .WIDTH (RECIP_W),
+      .STAGES(7)
+  ) u_recip_delay (
+      .clk(clk),
+      .in (recip_early),
+      .out(recip_used)
   );
 
   // EXPONENT
@@ -258,7 +283,7 @@ module lr_normalizer
 
   lr_norm_delay #(
       .WIDTH (WIDE_EXP_W),
-      .STAGES(7)
+      .STAGES(15)
   ) u_ratio_exp_delay (
       .clk(clk),
       .in (ratio_exp),
@@ -270,7 +295,6 @@ module lr_normalizer
   logic signed [      PRODUCT_W-1:0] product_q;
   logic signed [        RATIO_W-1:0] ratio_i;
   logic signed [        RATIO_W-1:0] ratio_q;
-  logic        [        RECIP_W-1:0] recip_used;
   logic signed [RATIO_W+RECIP_W-1:0] scaled_full_i;
   logic signed [RATIO_W+RECIP_W-1:0] scaled_full_q;
 
@@ -287,14 +311,14 @@ module lr_normalizer
       .out_q  (product_q)
   );
 
-  assign ratio_i    = RATIO_W'(product_i >>> 20);
-  assign ratio_q    = RATIO_W'(product_q >>> 20);
-  assign recip_used = divide ? recip : RECIP_ONE;
+  assign ratio_i = RATIO_W'(product_i >>> 20);
+  assign ratio_q = RATIO_W'(product_q >>> 20);
 
   lr_norm_mul #(
-      .A_W     (RATIO_W),
-      .B_W     (RECIP_W),
-      .B_SIGNED(1'b0)
+      .A_W       (RATIO_W),
+      .B_W       (RECIP_W),
+      .B_SIGNED  (1'b0),
+      .SUM_STAGES(2)
   ) u_scale_i (
       .clk(clk),
       .a  (ratio_i),
@@ -303,9 +327,10 @@ module lr_normalizer
   );
 
   lr_norm_mul #(
-      .A_W     (RATIO_W),
-      .B_W     (RECIP_W),
-      .B_SIGNED(1'b0)
+      .A_W       (RATIO_W),
+      .B_W       (RECIP_W),
+      .B_SIGNED  (1'b0),
+      .SUM_STAGES(2)
   ) u_scale_q (
       .clk(clk),
       .a  (ratio_q),
@@ -357,7 +382,7 @@ module lr_normalizer
 
   lr_norm_delay #(
       .WIDTH (WIDE_EXP_W + 1),
-      .STAGES(6)
+      .STAGES(12)
   ) u_vector_exp_delay (
       .clk(clk),
       .in ({norm_zero, norm_exp}),
@@ -385,7 +410,7 @@ module lr_normalizer
 
   lr_norm_delay #(
       .WIDTH (2 * MANT_W + EXP_W),
-      .STAGES(9)
+      .STAGES(17)
   ) u_word_delay (
       .clk(clk),
       .in ({norm_i, norm_q, norm_word_exp}),
@@ -394,7 +419,7 @@ module lr_normalizer
 
   lr_norm_delay #(
       .WIDTH (1),
-      .STAGES(20)
+      .STAGES(36)
   ) u_clamp_delay (
       .clk(clk),
       .in (clamp),

@@ -29,6 +29,7 @@ TARGET_DEG = 0.2
 SETTLE_CYCLES = 6  # clamp threshold settling after a job starts
 MAG_TOLERANCE = 10 ** (TARGET_DB / 20) - 1
 HALT_DRAIN_CYCLES = 16
+RESULT_CYCLES = 47  # point taken to result on out, from the specification
 
 
 # STIMULUS
@@ -372,7 +373,7 @@ async def full_rate(dut):
     dut._log.info(f"full_rate: {received} points in {cycles} cycles, {stalls} input stall cycles")
     assert not total.errors, total.errors[0]
     assert stalls == 0, f"input stalled {stalls} cycles at full rate"
-    assert cycles <= len(points) + 40, f"{cycles} cycles for {len(points)} points"
+    assert cycles <= len(points) + RESULT_CYCLES + 9, f"{cycles} cycles for {len(points)} points"
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
@@ -404,7 +405,7 @@ async def credit_fill(dut):
         await RisingEdge(dut.clk)
     dut._log.info(f"credit_fill: {taken} points taken, first result valid {first_out} cycles after the first point")
     assert taken == 64, f"{taken} points taken with the output held off"
-    assert first_out == 31, f"first result after {first_out} cycles"
+    assert first_out == RESULT_CYCLES, f"first result after {first_out} cycles"
 
     # DRAIN
     # The waiting point stays offered until taken, then the rest follow.
