@@ -98,7 +98,7 @@ named with it. The targets are the requirements' figures.
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | missed: large build -1.16 ns, small build -0.30 ns by static timing of the unplaced netlist, with synthesis aimed at 70% of the period; the synthesis tool's own layout estimate meets the clock with 1.45 ns (large) and 1.81 ns (small) to spare | `make synth` |
 | Cells after synthesis | none given | 1,144,178 (large), 502,486 (small) | `make synth` |
 | Formal proofs | every proof decided | 12 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork and record merge proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*) | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 26 rows drawn so far (the rest wait for the units not built): 20 killed, 4 proved equivalent with eqy, 2 waived with reasons. `make mutants` was not run in one piece on the last RTL: its script ran 17 rows (14 killed, m026 proved equivalent, m012 and m024 waived), the proofs of m003 and m017 passed alone, and m004's proof and the rows m018 to m021, m023 and m025 were not run again | `make mutants` (its script `scripts/mutants/run.py` and `formal/mutants/prove.py`, row by row) |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 26 rows drawn so far (the rest wait for the units not built): 20 killed, 4 proved equivalent with eqy, 2 waived with reasons. `make mutants` was not run in one piece on the last RTL: its script ran 23 rows in four parts (20 killed, m026 proved equivalent, m012 and m024 waived), the proofs of m003 and m017 passed alone, and m004's proof was not finished | `make mutants` (its script `scripts/mutants/run.py` and `formal/mutants/prove.py`, row by row) |
 
 `make test` runs about 110 pytest items (both builds) in about seven
 minutes on eight cores under the team's simulator.
