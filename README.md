@@ -96,15 +96,17 @@ listed in `tools/README.rst`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test formal
+make lint elab test formal mutants
 ```
 
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
 synthesis reads the design with no latch, loop, undriven or multiply driven
-net, `make test` runs the unit and top-level tests under pytest, and
-`make formal` runs the proofs. Python packages are listed in
-`dv/requirements.txt`. Other targets: `make mutants`, `make coverage` and
-`make synth`.
+net, `make test` runs the unit and top-level tests under pytest,
+`make formal` runs the proofs, and `make mutants` applies each deliberate
+test bug of `dv/mutants/mutants.tsv` to a copy of the tree and runs only the
+test named in its row, then proves the listed survivors equal with eqy.
+Python packages are listed in `dv/requirements.txt`. Other targets:
+`make coverage` and `make synth`.
 
 ## Measured results
 
@@ -204,8 +206,13 @@ reason.
 - Line and branch coverage (`make coverage`) has not been measured on the
   whole suite. Coverage of the test plan's cover points is sampled but not
   yet checked against a goal.
-- Two mutants are not accepted, so `make mutants` fails and is not yet part
-  of CI. m017 (a padding bit of the register file's ring busy vector) is
-  proved equal by a Yosys induction script, not by eqy. m022 (the sweep
-  sequencer's segment record unit no longer flushed) has no killing test
-  yet: a halt between the two beats of a segment record should expose it.
+- `make mutants` now runs in CI, but it is far over the ten-minute budget.
+  Each row runs one test node, and the eqy proofs of the surviving mutants
+  are run again every time: on the shared machine m003 took 71 minutes (30
+  of them to partition the flattened normalizer) and m017 14 minutes at four
+  slots. m004's proof was still running when this was written.
+- m022 (the segment record unit no longer flushed) is killed by
+  `test_corners` HaltWithSegmentRecordWaiting through the sequencer
+  checker's idle rule after a halt. The test holds the record back with a
+  full report ring, so the halt comes before the record's first beat, not
+  between its two beats.
