@@ -20,7 +20,7 @@ endif
 # Simulator, synthesis and layout tools are named only in tools/
 include tools/flow.mk
 
-.PHONY: all lint elab test coverage formal mutants clean
+.PHONY: all lint elab test coverage formal mutants mutant-proofs clean
 
 PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 
@@ -78,8 +78,15 @@ formal:
 	    ../$(BUILD_DIR)/formal/$${proof%.sby}.log; \
 	done; exit $$status
 
+# CI takes the recorded result of each survivor's equivalence proof, and
+# mutant-proofs runs every recorded proof again.
 mutants:
-	$(PYTHON) scripts/mutants/run.py --jobs $(JOBS)
+	$(PYTHON) scripts/mutants/run.py --jobs $(JOBS) --recorded-proofs
+
+mutant-proofs:
+	status=0; for id in $$(awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1}' formal/mutants/proofs.tsv); do \
+	  $(PYTHON) formal/mutants/prove.py $$id || status=1; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

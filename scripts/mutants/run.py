@@ -109,6 +109,11 @@ def main():
     parser = argparse.ArgumentParser(description="Apply each mutant to a copy of the tree and run its test.")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--table", type=Path, default=TABLE, help="mutant table, with waivers.tsv beside it")
+    parser.add_argument(
+        "--recorded-proofs",
+        action="store_true",
+        help="take a survivor's recorded proof result instead of proving it again",
+    )
     parser.add_argument("ids", nargs="*", help="rows to run (all by default)")
     args = parser.parse_args()
 
@@ -133,21 +138,28 @@ def main():
     with ThreadPoolExecutor(args.jobs) as pool:
         results = dict(pool.map(run_row, rows))
 
-    # A survivor with an equivalence proof is accepted only when the proof
-    # passes again now.
+    # A survivor with an equivalence proof is accepted when the proof passes
+    # again now, or, with --recorded-proofs, when its recorded result is a
+    # pass. Some proofs take over an hour, so CI takes the record and
+    # make mutant-proofs runs them again.
     proofs = {row["id"]: row for row in read_table(PROOFS, ["id", "script", "method", "result"])}
     for row in rows:
         proof_row = proofs.get(row["id"])
-        if results[row["id"]] == "survived" and proof_row and proof_row["method"].startswith("eqy"):
-            proof = subprocess.run([sys.executable, str(PROVE), row["id"]], cwd=ROOT)
-            results[row["id"]] = "equivalent" if proof.returncode == 0 else "survived"
+        if results[row["id"]] != "survived" or not proof_row:
+            continue
+        if args.recorded_proofs:
+            if proof_row["result"] == "pass":
+                results[row["id"]] = "equivalent (recorded)"
+            continue
+        proof = subprocess.run([sys.executable, str(PROVE), row["id"]], cwd=ROOT)
+        results[row["id"]] = "equivalent" if proof.returncode == 0 else "survived"
 
     failures = 0
     report = ["id\tunit\tstatus\twaiver"]
     for row in rows:
         status = results[row["id"]]
         waiver = waivers.get(row["id"], "")
-        ok = status in ("killed", "equivalent") or (status == "survived" and waiver)
+        ok = status in ("killed", "equivalent", "equivalent (recorded)") or (status == "survived" and waiver)
         failures += not ok
         report.append(f"{row['id']}\t{row['unit']}\t{status}\t{waiver}")
         print(f"{row['id']:6} {row['unit']:16} {status:12} {'waived: ' + waiver if waiver else ''}")
