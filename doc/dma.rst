@@ -326,12 +326,13 @@ timeout) was caught by these tests.
 
 The testbench does not cover a header of length 0.
 
-Not built yet
--------------
+Limits
+------
 
 - A header of length 0 is treated as one word. The checker flags it.
 - A record longer than the ring minus one word never fits and stalls its
   ring for good. The ring must be larger than its longest record.
 - The tail written by the host is not checked for alignment or range.
-- Pulse-side producers do not exist yet, so the readout ring is exercised
-  only by this testbench and by the error monitor's records.
+- The readout ring's shot records come from the readout engine, whose own
+  two-record queue also drops records. Those drops are counted in the next
+  shot record and not in ``SHOT_DROPS`` (*Readout engine*).

@@ -223,10 +223,12 @@ set while the job is still running, like the causes themselves. The AXI
 address and response are those of the first AXI error of the job. FIFO
 overflow and candidate overflow are recorded but do not stop the job.
 
-Not built yet
--------------
+Limits
+------
 
-- The recovery policy of tracking (retune, hold and lost) and the window
-  re-search of a missing resonance.
+- The recovery policy of tracking (retune, hold and lost) lives in the
+  tracking unit and the window re-search of a missing resonance in the bin
+  assigner (*Tracking decisions*, *Bin assigner*). The monitor ends a sweep
+  job on their end of chain.
 - A record field for an LO unlock seen during the job. Unlocked points are
   counted, and a segment measured while unlocked is re-measured.

@@ -293,7 +293,8 @@ What is not proved
   checked only by the longer proof above, outside ``make formal``.
 - The tone generator's sine tables, amplitude scaling and DAC sum are not
   part of the phase proof.
-- The pulse side is not built and has no proofs.
+- The readout engine and the feedback sequencer have no proofs. Their
+  properties run as concurrent assertions in simulation only.
 - The sweep proof uses a demodulator model rather than ``lr_demod``.
 - The sweep proof never requests a re-search window (the request's
   ``valid`` is tied low), so the window mode is checked only in simulation,

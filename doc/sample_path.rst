@@ -329,12 +329,13 @@ amplitude register once for every slot and lane. The worst paths still start
 at these copies, but they now run mostly through the partial product arrays
 (8 x 16 bits), so the arrays rather than the fan-out set the limit.
 
-Not built yet
--------------
+Limits
+------
 
 - The two units have no unit testbench of their own. They are tested at the
   top level.
 - ``phasor.valid`` and ``phasor.sweep_owned`` are driven but not used inside
   the demodulator.
-- The readout engine that drives ``lr_acq_if`` is not built, so the weighted
-  path is tied off at the top.
+- The weighted path is driven by the readout engine. Its multipliers were
+  tied off when the timing above was measured, so that measurement does not
+  cover them (*Readout engine*, section *Timing*).

@@ -467,9 +467,3 @@ The synthesis trades spare time for area, so the small margins reflect small
 adders rather than long paths. These figures predate the window mode and were not
 measured again after it was added. By its own guess a build for speed would
 leave about 4 ns.
-
-Not built
----------
-
-- The bin assigner, which sends the re-search windows of a search job, is
-  not built, so in a search the sequencer never gets a request.

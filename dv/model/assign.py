@@ -107,10 +107,13 @@ class Window:
     repeats_log2: int
     last: bool = False
     design_index: int = None
+    carry: bool = True  # search windows walk into the next grid position
 
     def walk(self, points_per_slot, measured=None):
         """(position, step) of every measured point."""
         count = self.points if measured is None else measured
+        if not self.carry:
+            return [(0, n) for n in range(count)]
         origin = self.first_pos * points_per_slot + self.first_step
         return [divmod(origin + n, points_per_slot) for n in range(count)]
 

@@ -74,8 +74,9 @@ class Tracker:
             start, points = f0 - (self.points // 2) * self.step, self.points
         else:
             start, points = f0 - self.points * self.step, 2 * self.points
+        # Track windows have no recorded grid, so their steps never carry into a next position
         return Window(slot=state.slot, start=start & PHASE_MASK, points=points, first_pos=0, first_step=0,
-                      repeats_log2=self.descriptor.repeats_log2, last=last)
+                      repeats_log2=self.descriptor.repeats_log2, last=last, carry=False)
 
     def first_pass(self):
         windows = [self.window(state) for state in self.slots.values()]

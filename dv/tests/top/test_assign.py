@@ -194,11 +194,6 @@ class CombResearchRaw(CombResearchAcrossBoundary):
     divide = False
 
 
-COMB_WINDOW_HANG = (
-    "a comb search's re-search window is packed into rows of K points (trace pack checker fires), "
-    "the job hangs and its watchdog does not end it"
-)
-
 CASES = [
     "AssignAllFound",
     "AssignResearchFinds",
@@ -207,8 +202,8 @@ CASES = [
     "AssignMergedPair",
     "AssignSpacingViolation",
     "AssignExpectedCount",
-    pytest.param("CombResearchAcrossBoundary", marks=pytest.mark.xfail(strict=False, reason=COMB_WINDOW_HANG)),
-    pytest.param("CombResearchRaw", marks=pytest.mark.xfail(strict=False, reason=COMB_WINDOW_HANG)),
+    "CombResearchAcrossBoundary",
+    "CombResearchRaw",
 ]
 
 

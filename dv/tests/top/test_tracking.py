@@ -236,20 +236,12 @@ class TrackBehindSearch(LurioTest):
         return trace, report
 
 
-WIDE_WINDOW_CHECKER = "the trace pack checker fires on every point of the second half of a wide track window"
-WINDOW_GLITCH = "a later window's slot sounds for two beats at the previous window's word before its own"
-
-
-def expected_failure(name, reason):
-    return pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=reason))
-
-
 CASES = [
     "TrackHold",
-    expected_failure("TrackWindowTones", WINDOW_GLITCH),
+    "TrackWindowTones",
     "TrackRetune",
-    expected_failure("TrackLostWide", WIDE_WINDOW_CHECKER),
-    expected_failure("TrackLostOutOfRange", WIDE_WINDOW_CHECKER),
+    "TrackLostWide",
+    "TrackLostOutOfRange",
     "TrackLoUnlock",
     "TrackBehindSearch",
 ]
