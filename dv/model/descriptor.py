@@ -92,7 +92,9 @@ class Descriptor:
     def error(self, build: Build):
         """Reason for a descriptor error, or None when the job runs."""
         if self.job_type in (JOB_READOUT, JOB_SEQUENCE):
-            return "pulse side not built"
+            from .readout import PulseDescriptor
+
+            return PulseDescriptor.from_words(self.words()).error(build)
         if self.points == 0 or self.points > MAX_POINTS:
             return "points"
         if self.dwell == 0 or self.dwell > MAX_DWELL or self.dwell % build.lanes:

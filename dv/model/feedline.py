@@ -1,5 +1,5 @@
 import math
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -12,6 +12,7 @@ class Resonator:
     loaded_q: float
     coupling_q: float
     mismatch: float = 0.0  # phi, radians
+    dispersive_shift: float = 0.0  # chi, Hz, added to the frequency while the qubit is in state 1
 
     def depth_db(self):
         return -20 * math.log10(abs(1 - self.loaded_q / self.coupling_q))
@@ -35,6 +36,7 @@ class Feedline:
     noise_rms: float = 0.0  # ADC counts per quadrature
     lo_frequency: float = 6.0e9
     seed: int = 1
+    qubit_states: tuple = ()  # state per resonator, 0 when missing
 
     def __post_init__(self):
         self.rng = np.random.default_rng(self.seed)
@@ -51,7 +53,9 @@ class Feedline:
     def response(self, frequency):
         frequency = np.asarray(frequency, dtype=float)
         value = self.gain * np.exp(-2j * math.pi * frequency * self.cable_delay) * np.ones_like(frequency, dtype=complex)
-        for resonator in self.resonators:
+        for index, resonator in enumerate(self.resonators):
+            if index < len(self.qubit_states) and self.qubit_states[index]:
+                resonator = replace(resonator, frequency=resonator.frequency + resonator.dispersive_shift)
             value = value * resonator.s21(frequency, self.lo_frequency)
         return value
 

@@ -45,6 +45,7 @@ MIN_SPACING = 0x12C
 RETUNE_THRESHOLD = 0x130
 CAPTURE_RANGE = 0x134
 BUS_TIMEOUT = 0x138
+RINGDOWN = 0x13C
 
 # RINGS
 RING_TRACE = 0
@@ -122,6 +123,7 @@ def register_map(build: Build):
         Register("RETUNE_THRESHOLD", RETUNE_THRESHOLD, "RW"),
         Register("CAPTURE_RANGE", CAPTURE_RANGE, "RW"),
         Register("BUS_TIMEOUT", BUS_TIMEOUT, "RW", 0x1000, 0xFFFF),
+        Register("RINGDOWN", RINGDOWN, "RW", 0x100, 0xFFFF),
     ]
     for ring, name in enumerate(("TRACE", "REPORT", "READOUT")):
         base = ring_base(ring)
@@ -163,7 +165,7 @@ def slot_register_out_of_build(offset, build: Build):
 def unmapped_offsets(build: Build):
     """A sample of word offsets that hold no register."""
     mapped = {reg.offset for reg in register_map(build)}
-    candidates = [0x018, 0x01C, 0x044, 0x04C, 0x05C, 0x06C, 0x070, 0x0FC, 0x13C, 0x1FC, 0x264, 0x3FC,
+    candidates = [0x018, 0x01C, 0x044, 0x04C, 0x05C, 0x06C, 0x070, 0x0FC, 0x1FC, 0x264, 0x3FC,
                   0x508, 0x5FC, 0x700, 0x7FC, 0x80C, 0xFFC]
     unmapped = [offset for offset in candidates if offset not in mapped and not slot_register_out_of_build(offset, build)]
     unaligned = [ID + 1, DELAY + 2, ring_base(RING_TRACE) + 3, TONE_STAGE + 1]
