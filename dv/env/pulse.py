@@ -70,10 +70,12 @@ class PulseTracker:
         self.build = build
         self.loop = loop
         self.lanes = build.lanes
-        self.envelope = [[0] * build.num_slots for _ in range(ROWS)]
-        self.weights = [[0] * build.num_slots for _ in range(ROWS)]
+        # rows the host has not loaded are unknown after power-up, and the model refuses to use them
+        self.envelope = [[None] * build.num_slots for _ in range(ROWS)]
+        self.weights = [[None] * build.num_slots for _ in range(ROWS)]
         self.table = ToneTable(build)
-        self.tones = PulseTones(build, self.envelope, self.table)
+        # the first beat of a new word may or may not have advanced by it, so both are followed until one fails
+        self.hypotheses = [PulseTones(build, self.envelope, self.table), PulseTones(build, self.envelope, self.table, early_advance=True)]
         self.queue = []
         self.jobs = []
         self.trigger_in_high = set()
@@ -101,6 +103,10 @@ class PulseTracker:
     def expect(self, job):
         self.queue.append(job)
         return job
+
+    @property
+    def tones(self):
+        return self.hypotheses[0]
 
     @property
     def current(self):
@@ -131,7 +137,8 @@ class PulseTracker:
         for job in self.jobs:
             if job.halted is None:
                 job.halted = cycle
-        self.tones.reset()
+        for tones in self.hypotheses:
+            tones.reset()
         self.table.__init__(self.build)
         self.fb_mask = 0
         self.last_integral = {}
@@ -165,8 +172,15 @@ class PulseTracker:
             self._replay(anchored.start, cycle)
         self.table.step(cycle, self.busy(cycle))
 
-        amp, phases = self.tones.beat(cycle, self.busy, [c for c in self.all_commands() if c.kind == "play" and c.accepted and not self._cut(c)])
-        out_i, out_q, clip, contributions = self._predict(amp, phases)
+        plays = [c for c in self.all_commands() if c.kind == "play" and c.accepted and not self._cut(c)]
+        predictions = []
+        for tones in self.hypotheses:
+            amp, phases = tones.beat(cycle, self.busy, plays)
+            predictions.append((tones, amp) + self._predict(tones, amp, phases))
+        matching = [entry for entry in predictions if np.array_equal(entry[2], dac_i) and np.array_equal(entry[3], dac_q)]
+        if matching and len(matching) < len(predictions):
+            self.hypotheses = [entry[0] for entry in matching]
+        _, amp, out_i, out_q, clip, contributions = (matching or predictions)[0]
         self._contributions = contributions
         if not (np.array_equal(out_i, dac_i) and np.array_equal(out_q, dac_q)):
             if self.sweep_word is not None and not amp.any() and self.quiet(cycle - TONE_LATENCY):
@@ -220,12 +234,13 @@ class PulseTracker:
         first = max(first, min(self.tones.history, default=cycle))
         if first not in self.tones.history:
             return
-        base, inc = self.tones.history[first]
-        self.tones.base = base.copy()
-        self.tones.inc = inc.copy()
         plays = [c for c in self.all_commands() if c.kind == "play" and c.accepted]
-        for replayed in range(first, cycle):
-            self.tones.beat(replayed, self.busy, plays)
+        for tones in self.hypotheses:
+            base, inc = tones.history[first]
+            tones.base = base.copy()
+            tones.inc = inc.copy()
+            for replayed in range(first, cycle):
+                tones.beat(replayed, self.busy, plays)
 
     def _schedule_states(self, job, cycle):
         if self.qubit_states is None:
@@ -247,7 +262,7 @@ class PulseTracker:
         adc_i, adc_q, _, valid, _, _ = self.loop.stream(first, last)
         return adc_i, adc_q, valid
 
-    def _predict(self, amp, phases):
+    def _predict(self, tones, amp, phases):
         totals_i = [0] * self.lanes
         totals_q = [0] * self.lanes
         contributions = []
@@ -259,7 +274,7 @@ class PulseTracker:
                 totals_i[lane] += scale * cosine
                 totals_q[lane] += scale * sine
                 values.append(complex(scale * cosine, scale * sine) / 2**18)
-            contributions.append((int(self.tones.inc[slot]), values))
+            contributions.append((int(tones.inc[slot]), values))
         out_i = [(value + (1 << 17)) >> 18 for value in totals_i]
         out_q = [(value + (1 << 17)) >> 18 for value in totals_q]
         clip = any(value > SAMPLE_MAX or value < SAMPLE_MIN for value in out_i + out_q)

@@ -57,8 +57,9 @@ class ToneTable:
 class PulseTones:
     """Oscillators, ownership and play amplitudes of the pulse side, one DAC beat at a time."""
 
-    def __init__(self, build: Build, envelope, table: ToneTable):
+    def __init__(self, build: Build, envelope, table: ToneTable, early_advance=False):
         self.build = build
+        self.early_advance = early_advance
         self.lanes = build.lanes
         self.slots = build.num_slots
         self.envelope = envelope  # envelope[row][slot]
@@ -79,7 +80,11 @@ class PulseTones:
         amp = np.zeros(self.slots, dtype=np.int64)
         for slot in range(self.slots):
             if (owner_mask >> slot) & 1:
-                self.inc[slot] = self.table.entry(slot, cycle - BUSY_TO_OWNER).freq & PHASE_MASK
+                word = self.table.entry(slot, cycle - BUSY_TO_OWNER).freq & PHASE_MASK
+                if self.early_advance and word != self.inc[slot]:
+                    # the beat where the word changes has already advanced by the new word
+                    self.base[slot] = (self.base[slot] + self.lanes * (word - self.inc[slot])) & PHASE_MASK
+                self.inc[slot] = word
         for command in plays:
             row_index = cycle - command.issue - 12
             if not 0 <= row_index < command.length:

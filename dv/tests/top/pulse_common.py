@@ -100,12 +100,10 @@ class PulseTest(LurioTest):
         return entries
 
     async def load_tables(self, envelope_rows, weight_rows):
-        """Per-slot columns of the first rows, the rest of both memories zero."""
+        """The same column on every slot from row 0. Rows not loaded stay unknown to the model."""
         slots = self.build.num_slots
-        envelope = [[envelope_rows[row] if row < len(envelope_rows) else 0] * slots for row in range(ROWS)]
-        weights = [[weight_rows[row] if row < len(weight_rows) else 0] * slots for row in range(ROWS)]
-        await load_envelope(self, envelope)
-        await load_weights(self, weights)
+        await load_envelope(self, [[value] * slots for value in envelope_rows])
+        await load_weights(self, [[value] * slots for value in weight_rows])
 
     def random_states(self, count):
         table = self.rng.integers(0, 2, size=(4096, count))
@@ -113,7 +111,8 @@ class PulseTest(LurioTest):
 
     # JOBS
     async def run_job(self, descriptor, program=None, ringdown=0, anchor="dac", name="job", timeout=200_000):
-        await self.apb.write(regs.RINGDOWN, ringdown)
+        _, error = await self.apb.access(True, regs.RINGDOWN, ringdown)
+        self.scoreboard.check(not error, f"{name}: RINGDOWN write refused")
         job = self.pulse.expect(PulseJob(descriptor, program or [], ringdown, anchor, name))
         await self.host.push(descriptor)
         return job

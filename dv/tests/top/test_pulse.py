@@ -1,0 +1,396 @@
+import dataclasses
+
+import numpy as np
+import pytest
+from cocotb.triggers import ClockCycles
+from pyuvm import test
+
+from env.apb import raw_access
+from env.pulse import load_program, read_active, set_entries, stage_entry, timed_write
+from model import registers as regs
+from model.pulse_side import acquisition_result
+from model.readout import (
+    CAUSE_ILLEGAL,
+    FEEDBACK_LIMIT,
+    STATUS_PROGRAM,
+    TYPE_SHOT,
+    ToneEntry,
+    acquire,
+    angle_after_retune,
+    branch,
+    end,
+    loop,
+    next_,
+    play,
+    ring_capacity,
+    trigger,
+    wait,
+    WAIT_RESULT,
+)
+from tests.top.pulse_common import (
+    MATCHED_DELAY,
+    PulseTest,
+    flat_top,
+    hz_to_word,
+    readout_descriptor,
+    sequence_descriptor,
+)
+from tests.top.top_runner import run_top
+
+LENGTH = 48
+WEIGHT = 6000
+
+
+def known_state_agreement(test, job, states, name):
+    """Fraction of model states that equal the qubit states the feedline was given."""
+    agree = 0
+    total = 0
+    for command in job.sequencer.acquisitions_ended():
+        if id(command) not in job.results:
+            continue
+        mask = job.results[id(command)][0]
+        truth = states(command.index)
+        for position, slot in enumerate(test.slots()):
+            if (command.slots >> slot) & 1:
+                total += 1
+                agree += int(((mask >> slot) & 1) == truth[position])
+    test.logger.info(f"{name}: model states equal the qubit states on {agree} of {total} slot-shots")
+    return agree, total
+
+
+class ReadoutBase(PulseTest):
+    async def prepare(self, length=LENGTH, weights=None):
+        await self.host.setup_rings()
+        envelope = flat_top(length)
+        weights = weights if weights is not None else [WEIGHT] * length
+        await self.load_tables(envelope, weights)
+        probes = self.place_resonators(self.slots())
+        self.entries = self.entries_for(probes, envelope, weights)
+        await set_entries(self, self.entries)
+        self.states = self.random_states(len(self.slots()))
+        self.pulse.qubit_states = self.states
+
+    async def finish(self, job, name, status=0, causes=0):
+        await self.wait_pulse_idle(400_000)
+        await ClockCycles(self.dut.clk, 100)
+        records = await self.host.collect(regs.RING_READOUT)
+        self.check_shot_records(job, records, name)
+        self.check_end(records, job.descriptor.tag, status, len(job.sequencer.acquisitions_ended()), name, causes)
+        return records
+
+
+# READOUT JOB ON EVERY SLOT
+@test(timeout_time=20, timeout_unit="ms")
+class ReadoutAllSlots(ReadoutBase):
+    async def body(self):
+        await self.prepare()
+        descriptor = readout_descriptor(self.build, 31, self.slots(), length=LENGTH, shots=12, period=120, integrals=True)
+        job = await self.run_job(descriptor, name="readout")
+        await self.finish(job, "readout")
+        agree, total = known_state_agreement(self, job, self.states, "readout")
+        self.scoreboard.check(total == 12 * len(self.slots()) and agree == total, f"readout: model states equal the qubit states on {agree} of {total}")
+        feedback = [mask for _, mask in job.feedback_seen]
+        self.scoreboard.check(len(feedback) == 12, f"readout: {len(feedback)} fb_valid pulses, expected 12")
+
+
+# FEEDBACK LATENCY
+@test(timeout_time=20, timeout_unit="ms")
+class FeedbackLatency(ReadoutBase):
+    slots_used = [0, 3]
+
+    async def body(self):
+        board = self.scoreboard
+        weights = [int(value) for value in self.rng.integers(-30000, 30000, size=LENGTH)]
+        await self.prepare(weights=weights)
+        # this test measures the latency itself instead of checking the specification's figure
+        self.pulse.feedback_errors = []
+        descriptor = readout_descriptor(self.build, 32, self.slots(), length=LENGTH, shots=6, period=150, integrals=True)
+        job = await self.run_job(descriptor, name="latency")
+        await self.wait_pulse_idle(200_000)
+        await ClockCycles(self.dut.clk, 100)
+        self.pulse.feedback_errors = []
+        records = [record for record in await self.host.collect(regs.RING_READOUT) if record.kind == TYPE_SHOT]
+        feedback = [cycle for cycle, _ in job.feedback_seen]
+        commands = job.sequencer.acquisitions_ended()
+        board.check(len(records) == len(commands) == len(feedback), f"latency: {len(records)} records, {len(commands)} acquisitions, {len(feedback)} fb_valid pulses")
+        figures = []
+        for command, record, fb_cycle in zip(commands, records, feedback):
+            values = [(record.body[k] & 0xFFFFFFFF, record.body[k] >> 32) for k in range(1, len(record.body))]
+            found = []
+            for shift in range(-4, 5):
+                moved = dataclasses.replace(command, issue=command.issue + shift)
+                _, _, model = acquisition_result(self.build, moved, self.pulse.tones, self.pulse.table, self.pulse.weights, self.pulse._stream, 32, True, {})
+                if [(v_re & 0xFFFFFFFF, v_im & 0xFFFFFFFF) for v_re, v_im in model.values] == values:
+                    found.append(moved.last_beat)
+            if not board.check(len(found) == 1, f"latency: shot {command.index} integrals match {len(found)} window positions"):
+                continue
+            figures.append(fb_cycle - found[0])
+        self.logger.info(f"TARGET FeedbackLatency: fb_valid {figures} cycles after the last window beat (limit {FEEDBACK_LIMIT})")
+        board.check(figures and max(figures) <= FEEDBACK_LIMIT, f"latency: {figures} cycles, limit {FEEDBACK_LIMIT}")
+
+
+# SEQUENCE WITH MID-CIRCUIT MEASUREMENT
+@test(timeout_time=20, timeout_unit="ms")
+class SequenceBranch(ReadoutBase):
+    slots_used = [1, 2]
+
+    async def body(self):
+        board = self.scoreboard
+        target, other = self.slots()
+        envelope = flat_top(LENGTH) + [0] * (64 - LENGTH) + flat_top(16)
+        await self.host.setup_rings()
+        await self.load_tables(envelope, [WEIGHT] * LENGTH)
+        probes = self.place_resonators(self.slots())
+        self.entries = self.entries_for(probes, flat_top(LENGTH), [WEIGHT] * LENGTH)
+        await set_entries(self, self.entries)
+        self.states = self.random_states(2)
+        self.pulse.qubit_states = self.states
+        both = (1 << target) | (1 << other)
+        program = [
+            loop(8),
+            play(both, 0, LENGTH),
+            acquire(both, 0, LENGTH, MATCHED_DELAY - 1),
+            wait(1, WAIT_RESULT),
+            branch(1 << target, 0, 7),
+            play(1 << other, 64, 16),
+            trigger(3),
+            wait(20),
+            next_(),
+            trigger(1),
+            end(),
+        ]
+        await load_program(self, program)
+        descriptor = sequence_descriptor(33, self.slots(), integrals=True)
+        job = await self.run_job(descriptor, program, ringdown=16, name="sequence")
+        await self.finish(job, "sequence")
+        taken = [address for _, address in job.sequencer.executed].count(5)
+        self.logger.info(f"sequence: conditional pulse played {taken} times of 8")
+        board.check(0 < taken < 8, f"sequence: conditional branch went the same way in all 8 rounds ({taken})")
+        agree, total = known_state_agreement(self, job, self.states, "sequence")
+        board.check(agree == total == 16, f"sequence: model states equal the qubit states on {agree} of {total}")
+
+
+# ILLEGAL INSTRUCTION
+@test(timeout_time=20, timeout_unit="ms")
+class IllegalInstruction(ReadoutBase):
+    slots_used = [0]
+
+    async def body(self):
+        await self.prepare()
+        program = [play(1, 0, LENGTH), wait(80), 0x9 << 60, play(1, 0, LENGTH), end()]
+        await load_program(self, program)
+        descriptor = sequence_descriptor(34, [0])
+        job = await self.run_job(descriptor, program, ringdown=8, name="illegal")
+        await self.finish(job, "illegal", STATUS_PROGRAM, CAUSE_ILLEGAL << 7)
+        run = await self.apb.read(regs.PULSE_RUN)
+        abort = await self.apb.read(regs.PULSE_ABORT)
+        self.scoreboard.check((run >> 16) & 0xFF == 34 and (run >> 24) & 0xF == STATUS_PROGRAM, f"PULSE_RUN {run:#x}")
+        self.scoreboard.check(abort & 0xF == STATUS_PROGRAM and (abort >> 8) & 0xFF == 34 and abort >> 16 & 1, f"PULSE_ABORT {abort:#x}")
+
+
+# PLAY WITHOUT AN ACQUISITION
+@test(timeout_time=20, timeout_unit="ms")
+class PlayWithoutAcquisition(ReadoutBase):
+    slots_used = [2]
+
+    async def body(self):
+        board = self.scoreboard
+        length = 600
+        await self.prepare(length=length, weights=[WEIGHT] * LENGTH)
+        program = [play(1 << 2, 0, length), end()]
+        await load_program(self, program)
+        descriptor = sequence_descriptor(35, [2])
+        job = await self.run_job(descriptor, program, ringdown=4, name="long play")
+        while not self.pulse.jobs:
+            await ClockCycles(self.dut.clk, 10)
+        await ClockCycles(self.dut.clk, 200)
+        new = dataclasses.replace(self.entries[2], amp=1500, threshold=77)
+        await stage_entry(self.apb, 2, new)
+        cycle, error = await timed_write(self, regs.TONE_COMMIT, 1 << 2)
+        self.pulse.table.commit(2, new, cycle)
+        pending = await self.apb.read(regs.TONE_PENDING)
+        board.check(not error and pending == 1 << 2, f"TONE_PENDING {pending:#x} during the play, expected {1 << 2:#x}")
+        await self.finish(job, "long play")
+        play_command = job.sequencer.commands[0]
+        activated = [first for first, entry in self.pulse.table.history[2] if entry == new]
+        self.logger.info(f"long play: play issued in {play_command.issue}, commit in {cycle}, entry active from {activated}")
+        active = await read_active(self.apb, 2)
+        board.check(active == new, f"active entry {active} after the play, expected {new}")
+        pending = await self.apb.read(regs.TONE_PENDING)
+        board.check(pending == 0, f"TONE_PENDING {pending:#x} after the play")
+
+        # the next play takes the new amplitude
+        job = await self.run_job(sequence_descriptor(36, [2]), program, ringdown=4, name="second play")
+        await self.finish(job, "second play")
+
+
+# FULL READOUT RING
+@test(timeout_time=20, timeout_unit="ms")
+class ReadoutRingFull(ReadoutBase):
+    slots_used = [0, 1]
+
+    async def body(self):
+        board = self.scoreboard
+        await self.prepare()
+        size = 0x100
+        await self.host.setup_ring(regs.RING_READOUT, 0x30000, size)
+        shots = 30
+        descriptor = readout_descriptor(self.build, 37, self.slots(), length=LENGTH, shots=shots, period=100)
+        job = await self.run_job(descriptor, name="full ring")
+        while not self.pulse.jobs or not job.sequencer.finished:
+            await ClockCycles(self.dut.clk, 100)
+        await ClockCycles(self.dut.clk, 400)
+        kept = ring_capacity(size, 2)
+        drops = await self.apb.read(regs.SHOT_DROPS)
+        board.check(drops == shots - kept, f"SHOT_DROPS {drops}, model {shots - kept}")
+        first = await self.host.collect(regs.RING_READOUT)
+        await self.wait_pulse_idle(100_000)
+        await ClockCycles(self.dut.clk, 100)
+        records = first + await self.host.collect(regs.RING_READOUT)
+        shots_seen = [record.header.info for record in records if record.kind == TYPE_SHOT]
+        board.check(shots_seen == list(range(kept)), f"shot records {shots_seen}, model shots 0 to {kept - 1}")
+        expected = {job.results[id(c)][2].index: job.results[id(c)][2] for c in job.sequencer.acquisitions_ended()}
+        for record in records:
+            if record.kind == TYPE_SHOT:
+                board.check(record.body[0] & 0xFFFF == expected[record.header.info].mask, f"full ring: shot {record.header.info} mask")
+        self.check_end(records, 37, 0, shots, "full ring")
+        board.check(len(job.feedback_seen) == shots, f"full ring: {len(job.feedback_seen)} fb_valid pulses, expected {shots}")
+
+
+# HOST COMMIT WHILE ANOTHER SLOT PLAYS
+@test(timeout_time=20, timeout_unit="ms")
+class CommitWhilePlaying(ReadoutBase):
+    slots_used = [3, 5]
+
+    async def body(self):
+        board = self.scoreboard
+        playing, other = self.slots()
+        await self.prepare(length=300, weights=[WEIGHT] * LENGTH)
+        program = [play(1 << playing, 0, 300), wait(120), play(1 << other, 0, 100), wait(400), play(1 << playing, 0, 100), end()]
+        await load_program(self, program)
+        job = await self.run_job(sequence_descriptor(38, self.slots()), program, ringdown=4, name="commit while playing")
+        while not self.pulse.jobs:
+            await ClockCycles(self.dut.clk, 5)
+        await ClockCycles(self.dut.clk, 20)
+        moved = {
+            playing: dataclasses.replace(self.entries[playing], amp=1700),
+            other: dataclasses.replace(self.entries[other], freq=(self.entries[other].freq + hz_to_word(self.build, 250e3)) & 0xFFFFFFFF, amp=2200),
+        }
+        for slot, entry in moved.items():
+            await stage_entry(self.apb, slot, entry)
+        cycle, error = await timed_write(self, regs.TONE_COMMIT, (1 << playing) | (1 << other))
+        for slot, entry in moved.items():
+            self.pulse.table.commit(slot, entry, cycle)
+        await self.finish(job, "commit while playing")
+        for slot, entry in moved.items():
+            active = await read_active(self.apb, slot)
+            board.check(active == entry, f"slot {slot} active entry {active}, expected {entry}")
+
+
+# COMMITS AT EVERY PHASE OF A SHOT
+@test(timeout_time=30, timeout_unit="ms")
+class CommitEveryPhase(ReadoutBase):
+    slots_used = [1]
+
+    async def body(self):
+        board = self.scoreboard
+        await self.prepare()
+        period = 96
+        shots = 24
+        descriptor = readout_descriptor(self.build, 39, [1], length=LENGTH, shots=shots, period=period, integrals=True)
+        job = await self.run_job(descriptor, name="commit phases")
+        while not self.pulse.jobs:
+            await ClockCycles(self.dut.clk, 2)
+        base = self.entries[1]
+        offsets = []
+        for shot in range(1, shots - 2):
+            issue = job.start + job.ringdown + 2 + shot * period
+            target = issue + (shot * 7) % period - 40
+            entry = dataclasses.replace(base, amp=base.amp - 10 * shot, threshold=(base.threshold + 500 * ((-1) ** shot) * shot) & 0xFFFFFFFF, angle=(base.angle + shot) & 0xFFFF)
+            await stage_entry(self.apb, 1, entry)
+            while self.loop.cycle < target - 4:
+                await ClockCycles(self.dut.clk, 1)
+            cycle, _ = await timed_write(self, regs.TONE_COMMIT, 1 << 1)
+            self.pulse.table.commit(1, entry, cycle)
+            offsets.append((cycle - job.start - job.ringdown - 2) % period)
+        self.logger.info(f"commit phases: access cycles relative to the shot issue {sorted(offsets)}")
+        board.check(len(set(offsets)) >= 12, f"commit phases: only {len(set(offsets))} different phases reached")
+        await self.finish(job, "commit phases")
+
+
+# DISCRIMINATION AFTER A HOST RETUNE WITH THE ANGLE RULE
+@test(timeout_time=30, timeout_unit="ms")
+class RetuneAngleRule(ReadoutBase):
+    slots_used = [4]
+
+    async def body(self):
+        board = self.scoreboard
+        self.feedline.cable_delay = 500e-9
+        await self.prepare()
+        delay = int(round((self.loop.loop_delay * self.build.lanes + self.feedline.cable_delay * self.build.sample_rate) * 256))
+        await self.apb.write(regs.DELAY, delay)
+        descriptor = readout_descriptor(self.build, 40, [4], length=LENGTH, shots=10, period=120, integrals=True)
+        job = await self.run_job(descriptor, name="before retune")
+        await self.finish(job, "before retune")
+        agree, total = known_state_agreement(self, job, self.states, "before retune")
+        board.check(agree == total == 10, f"before retune: {agree} of {total} states right")
+
+        drift = 500e3
+        delta = hz_to_word(self.build, drift)
+        self.feedline.resonators = [dataclasses.replace(r, frequency=r.frequency + drift) for r in self.feedline.resonators]
+        old = self.entries[4]
+        new = dataclasses.replace(old, freq=(old.freq + delta) & 0xFFFFFFFF, angle=angle_after_retune(old.angle, delta, delay))
+        self.logger.info(f"retune: angle {old.angle:#06x} to {new.angle:#06x} for a change of {delta} with DELAY {delay}")
+        await set_entries(self, {4: new})
+        job = await self.run_job(dataclasses.replace(descriptor, tag=41), name="after retune")
+        await self.finish(job, "after retune")
+        agree, total = known_state_agreement(self, job, self.states, "after retune")
+        board.check(agree == total == 10, f"after retune: {agree} of {total} states right")
+
+
+# RESET IN MID-SHOT
+@test(timeout_time=30, timeout_unit="ms")
+class ResetMidShot(ReadoutBase):
+    slots_used = [0, 2]
+
+    async def body(self):
+        board = self.scoreboard
+        await self.prepare()
+        descriptor = readout_descriptor(self.build, 42, self.slots(), length=LENGTH, shots=20, period=120)
+        job = await self.run_job(descriptor, name="cut job")
+        while not self.pulse.jobs:
+            await ClockCycles(self.dut.clk, 2)
+        middle = job.start + job.ringdown + 2 + 3 * 120 + 30
+        while self.loop.cycle < middle:
+            await ClockCycles(self.dut.clk, 1)
+        await self.reset(6)
+        prdata, error, waits = await raw_access(self.dut, False, regs.ID)
+        board.check(prdata == regs.ID_VALUE and not error and waits == 0, f"first access after reset: ID {prdata:#x}, pslverr {error}, {waits} wait states")
+        self.apb.restart()
+        board.check(int(self.dut.fb_mask.value) == 0 and int(self.dut.fb_valid.value) == 0, "feedback output not cleared by reset")
+
+        # the memories keep their contents, the tone table and rings start again
+        await self.host.setup_rings()
+        await set_entries(self, self.entries)
+        job = await self.run_job(dataclasses.replace(descriptor, tag=43, shots=4, integrals=True), name="after reset")
+        await self.finish(job, "after reset")
+
+
+CASES = [
+    "ReadoutAllSlots",
+    "FeedbackLatency",
+    "SequenceBranch",
+    "IllegalInstruction",
+    "PlayWithoutAcquisition",
+    "ReadoutRingFull",
+    "CommitWhilePlaying",
+    "CommitEveryPhase",
+    "RetuneAngleRule",
+    "ResetMidShot",
+]
+
+
+@pytest.mark.parametrize("case", CASES)
+@pytest.mark.parametrize("small", [0, 1])
+def test_pulse(small, case):
+    run_top("test_pulse", small, testcase=case)
