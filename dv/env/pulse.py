@@ -211,6 +211,8 @@ class PulseTracker:
     def _job_over(self, job, cycle):
         if job.halted is not None:
             return True
+        if job.sequencer.error is not None:
+            return cycle > max([job.sequencer.error[1]] + [c.end for c in job.sequencer.commands if c.accepted])
         end = job.sequencer.normal_end()
         return end is not None and cycle > end
 
@@ -293,8 +295,8 @@ class PulseTracker:
                 if command.kind == "acquire" and command.accepted and command.feedback == cycle:
                     expected_fb = self.result(job, command)[0]
             expected_trigger |= int(cycle in sequencer.trigger_high)
-            if fb_valid:
-                job.feedback_seen.append((cycle, fb_mask))
+        if fb_valid and self.jobs:
+            self.jobs[-1].feedback_seen.append((cycle, fb_mask))
         if expected_fb is not None:
             self.fb_mask = expected_fb
         if fb_valid != int(expected_fb is not None) or fb_mask != self.fb_mask:
@@ -345,7 +347,7 @@ async def set_entries(test, entries):
     await test.apb.write(regs.TONE_COMMIT, mask)
     await ClockCycles(test.dut.clk, 4)
     for slot, entry in entries.items():
-        test.pulse.table.set_active(slot, entry)
+        test.pulse.table.set_active(slot, entry, test.loop.cycle - 1)
 
 
 async def read_active(apb, slot):

@@ -25,7 +25,9 @@ class ToneTable:
         self.pending = [None] * build.num_slots  # (entry, first cycle it may activate)
 
     def set_active(self, slot, entry, cycle=-math.inf):
+        """An entry known to be active from a cycle on, with no pulse job running."""
         self.history[slot] = [(cycle, entry)] if cycle == -math.inf else self.history[slot] + [(cycle, entry)]
+        self.pending[slot] = None
 
     def commit(self, slot, entry, write_cycle):
         """A host commit whose APB access phase is in write_cycle."""

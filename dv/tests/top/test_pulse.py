@@ -8,10 +8,13 @@ from pyuvm import test
 from env.apb import raw_access
 from env.pulse import load_program, read_active, set_entries, stage_entry, timed_write
 from model import registers as regs
+from model.descriptor import JOB_TRACK, Descriptor
+from model.records import TYPE_DONE, TYPE_ERROR
 from model.pulse_side import acquisition_result
 from model.readout import (
     CAUSE_ILLEGAL,
     FEEDBACK_LIMIT,
+    TONE_LATENCY,
     STATUS_PROGRAM,
     TYPE_SHOT,
     ToneEntry,
@@ -74,6 +77,9 @@ class ReadoutBase(PulseTest):
         await self.wait_pulse_idle(400_000)
         await ClockCycles(self.dut.clk, 100)
         records = await self.host.collect(regs.RING_READOUT)
+        if job.sequencer is None:
+            done = records[-1].done() if records and records[-1].kind == TYPE_DONE else None
+            raise AssertionError(f"{name}: the job never reached the ports (done record {done})")
         self.check_shot_records(job, records, name)
         self.check_end(records, job.descriptor.tag, status, len(job.sequencer.acquisitions_ended()), name, causes)
         return records
@@ -376,6 +382,56 @@ class ResetMidShot(ReadoutBase):
         await self.finish(job, "after reset")
 
 
+# TRACKING BESIDE A SEQUENCE
+@test(timeout_time=40, timeout_unit="ms")
+class TrackBesideSequence(ReadoutBase):
+    slots_used = [1, 6]
+
+    async def body(self):
+        board = self.scoreboard
+        pulse_slot, track_slot = self.slots()
+        await self.prepare()
+        ringdown = 64
+        program = [
+            trigger(1),
+            loop(4),
+            play(1 << pulse_slot, 0, LENGTH),
+            acquire(1 << pulse_slot, 0, LENGTH, MATCHED_DELAY - 1),
+            wait(1, WAIT_RESULT),
+            wait(3000, free=True),
+            next_(),
+            end(),
+        ]
+        await load_program(self, program)
+        self.pulse.sweep_word = self.entries[track_slot].freq
+        sequence = await self.run_job(sequence_descriptor(44, [pulse_slot], integrals=True), program, ringdown=ringdown, anchor="trigger", name="sequence")
+        track = Descriptor(
+            job_type=JOB_TRACK,
+            tag=45,
+            slot_mask=1 << track_slot,
+            points=16,
+            start=0,
+            step=hz_to_word(self.build, 200e3),
+            settle=24,
+            dwell=16,
+            trace=False,
+        )
+        await self.host.push(track)
+        await self.wait_pulse_idle(200_000)
+        await self.host.wait_sweep_idle(400_000)
+        await ClockCycles(self.dut.clk, 100)
+        records = await self.host.collect(regs.RING_READOUT)
+        self.check_shot_records(sequence, records, "sequence")
+        self.check_end(records, 44, 0, 4, "sequence")
+        report = await self.host.collect(regs.RING_REPORT)
+        kinds = [record.kind for record in report]
+        board.check(kinds[-2:] == [TYPE_ERROR, TYPE_DONE] and report[-1].done()["status"] == 0, f"track job ends with {kinds[-4:]}")
+        intervals = sequence.sequencer.intervals
+        inside = [cycle for cycle in self.pulse.sweep_beats if any(i.first <= cycle - TONE_LATENCY <= i.quiet_last for i in intervals)]
+        self.logger.info(f"track beside sequence: {len(self.pulse.sweep_beats)} sweep beats, {len(inside)} of them in the sequence's free intervals")
+        board.check(inside, "no sweep tone sounded in the sequence's free intervals")
+
+
 CASES = [
     "ReadoutAllSlots",
     "FeedbackLatency",
@@ -387,6 +443,7 @@ CASES = [
     "CommitEveryPhase",
     "RetuneAngleRule",
     "ResetMidShot",
+    "TrackBesideSequence",
 ]
 
 
