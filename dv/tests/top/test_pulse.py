@@ -272,7 +272,9 @@ class CommitWhilePlaying(ReadoutBase):
         board = self.scoreboard
         playing, other = self.slots()
         await self.prepare(length=300, weights=[WEIGHT] * LENGTH)
-        program = [play(1 << playing, 0, 300), wait(120), play(1 << other, 0, 100), wait(400), play(1 << playing, 0, 100), end()]
+        # one play at a time, so the other slot is committed while idle and joins the second play
+        both = (1 << playing) | (1 << other)
+        program = [play(1 << playing, 0, 300), wait(320), play(both, 0, 100), wait(110), end()]
         await load_program(self, program)
         job = await self.run_job(sequence_descriptor(38, self.slots()), program, ringdown=4, name="commit while playing")
         while not self.pulse.jobs:
@@ -302,25 +304,26 @@ class CommitEveryPhase(ReadoutBase):
         board = self.scoreboard
         await self.prepare()
         period = 96
-        shots = 24
+        shots = period + 2
         descriptor = readout_descriptor(self.build, 39, [1], length=LENGTH, shots=shots, period=period, integrals=True)
         job = await self.run_job(descriptor, name="commit phases")
         while not self.pulse.jobs:
             await ClockCycles(self.dut.clk, 2)
         base = self.entries[1]
         offsets = []
-        for shot in range(1, shots - 2):
+        # one commit per shot, each at the next phase from half a period before the issue
+        for shot in range(1, period + 1):
             issue = job.start + job.ringdown + 2 + shot * period
-            target = issue + (shot * 7) % period - 40
-            entry = dataclasses.replace(base, amp=base.amp - 10 * shot, threshold=(base.threshold + 500 * ((-1) ** shot) * shot) & 0xFFFFFFFF, angle=(base.angle + shot) & 0xFFFF)
+            target = issue + shot - 1 - period // 2
+            entry = dataclasses.replace(base, amp=base.amp - 3 * shot, threshold=(base.threshold + 500 * ((-1) ** shot) * shot) & 0xFFFFFFFF, angle=(base.angle + shot) & 0xFFFF)
             await stage_entry(self.apb, 1, entry)
-            while self.loop.cycle < target - 4:
+            while self.loop.cycle < target - 3:
                 await ClockCycles(self.dut.clk, 1)
             cycle, _ = await timed_write(self, regs.TONE_COMMIT, 1 << 1)
             self.pulse.table.commit(1, entry, cycle)
             offsets.append((cycle - job.start - job.ringdown - 2) % period)
         self.logger.info(f"commit phases: access cycles relative to the shot issue {sorted(offsets)}")
-        board.check(len(set(offsets)) >= 12, f"commit phases: only {len(set(offsets))} different phases reached")
+        board.check(len(set(offsets)) == period, f"commit phases: {len(set(offsets))} of {period} phases reached")
         await self.finish(job, "commit phases")
 
 
