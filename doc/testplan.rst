@@ -54,10 +54,49 @@ formulas, the tracker against a reference tone generator (single tone with
 an unknown amplitude, comb with a retry), the loop's log against absolute
 cycles, descriptor rules, block floating point, ring walking, the
 Savitzky-Golay coefficients against SciPy and the float dip detector against
-``find_peaks``. One chain test starts the loop in cycles 0, 1 and 7 and
+``find_peaks``. For the pulse side they check the instruction and memory
+layouts, the descriptor rules, the play amplitude, the angle rule, an
+integral and its rotation against floating point, the shot record, the
+ring capacity, the instruction timing of every opcode and program error,
+quiet intervals, the tone table's activation, ownership and the dispersive
+shift. One chain test starts the loop in cycles 0, 1 and 7 and
 expects the same points, because a log read one cycle off adds a phase of
 ``LANES`` times the tone's phase increment to every point. The self-tests
 run with the rest of the suite.
+
+Pulse side
+~~~~~~~~~~
+
+For pulse jobs the tone tracker is replaced by a lockstep model of the pulse
+side (``dv/env/pulse.py`` over ``dv/model/readout.py``, ``sequencer.py`` and
+``pulse_side.py``). It runs the sequencer's instruction timing, the busy and
+ownership rules, the tone table with its pulse-boundary activation, the
+oscillators and the play amplitudes, and predicts every DAC beat exactly.
+Acquisitions are computed from the logged ADC stream with the rounded lane
+sum, the weights, the 50-bit integral, the rotation and the threshold, so
+``fb_valid`` and ``fb_mask`` are checked in every cycle, and so is
+``trigger_out``. A branch takes the model's own mask of the latest ended
+acquisition.
+
+The cycle from a push to the job's start is not specified, so the model
+fixes the start cycle from the job's first port event (the first play beat,
+``trigger_out`` or ``fb_valid``) and checks every later event against it.
+Where the specification leaves open whether the first beat of a new
+frequency word has advanced by the old or the new word, the model follows
+both and keeps the one that explains the port.
+
+Each resonator of the feedline can carry a qubit. While its state is 1 the
+resonance moves up by a dispersive shift (1 MHz in the tests). The states
+are drawn per acquisition from the test's seed and set when the acquisition
+is issued. Each slot probes between the two resonances, and its angle and
+threshold are computed from the feedline response, so the model's states
+are checked against the drawn states as well as the design's against the
+model's.
+
+Beside a pulse job the model accepts a sweep tone only on a beat whose cycle
+minus the tone latency (8) is quiet by the model's rules. Such beats reach
+the feedline at the sweep slot's frequency. Every other beat must equal the
+pulse prediction, so a sweep tone outside quiet time is a DAC mismatch.
 
 Features and tests
 ------------------
@@ -157,6 +196,62 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
    * - Random jobs with backpressure and random initial state
      - ``test_random`` RandomSeedA, RandomSeedB on two fixed seeds
      - Single tones, combs and refused combs against the model
+   * - Readout job on every slot with discrimination
+     - ``test_pulse`` ReadoutAllSlots
+     - 12 shots with random qubit states on every slot. DAC beats, feedback
+       in every cycle, shot records with integrals, end records, and the
+       model's states against the drawn states
+   * - Feedback latency
+     - ``test_pulse`` FeedbackLatency
+     - The window is located from the integrals (random weights), and
+       ``fb_valid`` is counted from its last ADC beat. Target in *Targets*
+   * - Mid-circuit measurement with a branch and ``trigger_out``
+     - ``test_pulse`` SequenceBranch
+     - A loop of 8 measurements of two slots, each followed by a branch on
+       one slot's state to a conditional play and trigger. Both ways taken
+   * - Trigger waits
+     - ``test_pulse`` TriggerWaits
+     - An edge inside a timed wait is forgotten, an edge in a trigger
+       wait's first cycle counts, and a free trigger wait adds the
+       ring-down, seen on the DAC port cycle by cycle
+   * - Illegal instruction
+     - ``test_pulse`` IllegalInstruction
+     - Status 7 and the illegal cause, nothing played after it,
+       ``PULSE_RUN`` and ``PULSE_ABORT``
+   * - Refused acquisition
+     - ``test_pulse`` AcquisitionOverlap
+     - Overlap cause and status 7, no result and no shot record of the cut
+       acquisition, silent DAC port
+   * - Play without an acquisition
+     - ``test_pulse`` PlayWithoutAcquisition
+     - A 600-cycle play with a commit during it: ``TONE_PENDING`` set, the
+       entry active when the play ends, the next play with the new entry
+   * - Host commit while another slot plays
+     - ``test_pulse`` CommitWhilePlaying
+     - The idle slot's entry is active at once and the playing slot's at
+       its pulse boundary, and the playing tone is unchanged
+   * - Commits at every phase of a shot
+     - ``test_pulse`` CommitEveryPhase
+     - One commit per shot at each of the 96 cycles of the period. Plays,
+       records and feedback follow the entry that each shot started with
+   * - Discrimination after a retune with the angle rule
+     - ``test_pulse`` RetuneAngleRule
+     - 500 ns of cable delay and a 500 kHz drift. The host commits the new
+       frequency with the angle from the rule and ``DELAY``, and the states
+       stay right
+   * - Full readout ring
+     - ``test_pulse`` ReadoutRingFull
+     - Shot records dropped and counted in ``SHOT_DROPS``, feedback timing
+       unchanged, end records after the host frees the ring
+   * - Reset in mid-shot
+     - ``test_pulse`` ResetMidShot
+     - APB access in the first cycle after reset, feedback cleared, no
+       further output of the cut job, memories kept for the next job
+   * - Tracking beside a sequence or a readout job
+     - ``test_pulse`` TrackBesideSequence, TrackBesideReadout
+     - No sweep tone outside the model's quiet time, sweep tones inside the
+       free waits or shot gaps, readout integrals as the model, both jobs
+       end normally
    * - Dip accuracy and detection (long)
      - ``test_targets`` DipTargetsFirstHalf, DipTargetsSecondHalf
      - 12 sweeps of 512 points with 4 seeded resonators each, six sweeps
@@ -192,6 +287,8 @@ of 48 would not.
      - At least 98% found, at most 1% false
    * - Normalization
      - At most 0.05 dB and 0.2 degrees against double precision over 60 dB
+   * - Feedback latency
+     - ``fb_valid`` at most 24 cycles after the last ADC beat of the window
 
 Cover points
 ------------

@@ -104,6 +104,13 @@ class PulseTracker:
         self.queue.append(job)
         return job
 
+    def drive_trigger(self, cycles):
+        """Drive trigger_in high in these cycles, and give the running job the edges."""
+        self.trigger_in_high |= set(cycles)
+        edges = trigger_edges(self.trigger_in_high)
+        for job in self.jobs:
+            job.sequencer.add_edges(edges)
+
     @property
     def tones(self):
         return self.hypotheses[0]

@@ -119,7 +119,7 @@ class Sequencer:
         self.acquisitions = 0
         self.shot = 0
         self.executed = []  # (cycle, address)
-        self._trigger_end = None
+        self.waiting = None  # (cycle, free) of a trigger wait whose edge has not been seen
 
     @property
     def finished(self):
@@ -166,6 +166,8 @@ class Sequencer:
     # EXECUTION
     def run_to(self, cycle):
         while not self.finished and self.cycle <= cycle:
+            if self.waiting is not None and not self._trigger_arrived(cycle):
+                return
             if self.descriptor.job_type == JOB_READOUT:
                 self._readout_step()
             else:
@@ -215,7 +217,12 @@ class Sequencer:
                 if free and count > 1:
                     self.intervals.append(Interval(e + 1, e + count - 1, e + count - 1 - self.ringdown))
             elif mode == WAIT_TRIGGER:
-                edge = next((c for c in self.edges if c >= e), NEVER)
+                self.waiting = (e, free)
+                self.executed.pop()
+                if not self._trigger_arrived(math.inf):
+                    return
+                self.waiting = None
+                edge = next(c for c in self.edges if c >= e)
                 following = edge + 1 + (self.ringdown if free else 0)
                 if free:
                     self.intervals.append(Interval(e + 1, edge, edge))
@@ -266,6 +273,14 @@ class Sequencer:
         else:
             self.pc = address + 1
         self.cycle = following
+
+    def _trigger_arrived(self, cycle):
+        """The edge that ends a pending trigger wait is known by this cycle."""
+        first, _ = self.waiting
+        return any(first <= edge <= cycle for edge in self.edges)
+
+    def add_edges(self, edges):
+        self.edges = sorted(set(self.edges) | set(edges))
 
     # JOB END
     def normal_end(self, records_idle=lambda cycle: True):

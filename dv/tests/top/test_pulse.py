@@ -13,6 +13,7 @@ from model.records import TYPE_DONE, TYPE_ERROR
 from model.pulse_side import acquisition_result
 from model.readout import (
     CAUSE_ILLEGAL,
+    CAUSE_OVERLAP,
     FEEDBACK_LIMIT,
     TONE_LATENCY,
     STATUS_PROGRAM,
@@ -29,6 +30,7 @@ from model.readout import (
     trigger,
     wait,
     WAIT_RESULT,
+    WAIT_TRIGGER,
 )
 from tests.top.pulse_common import (
     MATCHED_DELAY,
@@ -73,7 +75,7 @@ class ReadoutBase(PulseTest):
         self.states = self.random_states(len(self.slots()))
         self.pulse.qubit_states = self.states
 
-    async def finish(self, job, name, status=0, causes=0):
+    async def finish(self, job, name, status=0, causes=0, acquisitions=None):
         await self.wait_pulse_idle(400_000)
         await ClockCycles(self.dut.clk, 100)
         records = await self.host.collect(regs.RING_READOUT)
@@ -81,7 +83,9 @@ class ReadoutBase(PulseTest):
             done = records[-1].done() if records and records[-1].kind == TYPE_DONE else None
             raise AssertionError(f"{name}: the job never reached the ports (done record {done})")
         self.check_shot_records(job, records, name)
-        self.check_end(records, job.descriptor.tag, status, len(job.sequencer.acquisitions_ended()), name, causes)
+        if acquisitions is None:
+            acquisitions = len(job.sequencer.acquisitions_ended())
+        self.check_end(records, job.descriptor.tag, status, acquisitions, name, causes)
         return records
 
 
@@ -435,6 +439,169 @@ class TrackBesideSequence(ReadoutBase):
         board.check(inside, "no sweep tone sounded in the sequence's free intervals")
 
 
+# TRIGGER WAITS
+@test(timeout_time=20, timeout_unit="ms")
+class TriggerWaits(ReadoutBase):
+    slots_used = [5]
+
+    async def body(self):
+        await self.prepare()
+        slot = 1 << 5
+        ringdown = 40
+        program = [
+            trigger(2),
+            wait(200),
+            wait(1, WAIT_TRIGGER),
+            play(slot, 0, LENGTH),
+            wait(1, WAIT_TRIGGER, free=True),
+            play(slot, 0, LENGTH),
+            acquire(slot, 0, LENGTH, MATCHED_DELAY - 1),
+            wait(1, WAIT_RESULT),
+            trigger(5),
+            end(),
+        ]
+        await load_program(self, program)
+        job = await self.run_job(sequence_descriptor(46, [5], integrals=True), program, ringdown=ringdown, anchor="trigger", name="trigger waits")
+        while not self.pulse.jobs:
+            await ClockCycles(self.dut.clk, 1)
+        first = job.start + ringdown + 1
+        # an edge inside the timed wait is forgotten, and one in the trigger wait's first cycle counts
+        self.pulse.drive_trigger(range(first + 48, first + 51))
+        self.pulse.drive_trigger([first + 199])
+        self.pulse.drive_trigger(range(first + 301, first + 305))
+        await self.finish(job, "trigger waits")
+        plays = [command.issue for command in job.sequencer.commands if command.kind == "play"]
+        self.logger.info(f"trigger waits: first instruction in {first}, plays issued in {plays}")
+        self.scoreboard.check(plays == [first + 203, first + 303 + 1 + ringdown + 1], f"trigger waits: model plays in {plays}")
+
+
+# READOUT WITH FREE SHOT GAPS BESIDE TRACKING
+@test(timeout_time=40, timeout_unit="ms")
+class TrackBesideReadout(ReadoutBase):
+    slots_used = [2, 7]
+
+    async def body(self):
+        board = self.scoreboard
+        pulse_slot, track_slot = self.slots()
+        await self.prepare()
+        self.pulse.sweep_word = self.entries[track_slot].freq
+        descriptor = readout_descriptor(self.build, 47, [pulse_slot], length=LENGTH, shots=8, period=900, integrals=True, free_gaps=True)
+        job = await self.run_job(descriptor, ringdown=64, name="readout with free gaps")
+        track = Descriptor(job_type=JOB_TRACK, tag=48, slot_mask=1 << track_slot, points=16, step=hz_to_word(self.build, 200e3), settle=24, dwell=16, trace=False)
+        await self.host.push(track)
+        await self.finish(job, "readout with free gaps")
+        await self.host.wait_sweep_idle(400_000)
+        await ClockCycles(self.dut.clk, 100)
+        report = await self.host.collect(regs.RING_REPORT)
+        kinds = [record.kind for record in report]
+        board.check(kinds[-2:] == [TYPE_ERROR, TYPE_DONE] and report[-1].done()["status"] == 0, f"track job ends with {kinds[-4:]}")
+        intervals = job.sequencer.intervals
+        inside = [cycle for cycle in self.pulse.sweep_beats if any(i.first <= cycle - TONE_LATENCY <= i.quiet_last for i in intervals)]
+        self.logger.info(f"track beside readout: {len(self.pulse.sweep_beats)} sweep beats, {len(inside)} of them in the shot gaps")
+        board.check(inside, "no sweep tone sounded in the readout job's free shot gaps")
+
+
+# LONG PLAY WITH AN EARLIER ACQUISITION BESIDE TRACKING
+@test(timeout_time=40, timeout_unit="ms")
+class LongPlayBesideTracking(ReadoutBase):
+    slots_used = [3, 4]
+
+    async def body(self):
+        board = self.scoreboard
+        pulse_slot, track_slot = self.slots()
+        length = 600
+        await self.prepare(length=length, weights=[WEIGHT] * LENGTH)
+        ringdown = 64
+        # the acquisition's result comes 440 cycles after the play's issue
+        delay = 440 - 1 - 2 - LENGTH - 13
+        program = [
+            trigger(1),
+            wait(300, free=True),
+            play(1 << pulse_slot, 0, length),
+            acquire(1 << pulse_slot, 0, LENGTH, delay),
+            wait(3000, free=True),
+            play(1 << pulse_slot, 0, LENGTH),
+            end(),
+        ]
+        await load_program(self, program)
+        self.pulse.sweep_word = self.entries[track_slot].freq
+        job = await self.run_job(sequence_descriptor(50, [pulse_slot], integrals=True), program, ringdown=ringdown, anchor="trigger", name="long play")
+        track = Descriptor(job_type=JOB_TRACK, tag=51, slot_mask=1 << track_slot, points=32, step=hz_to_word(self.build, 200e3), settle=24, dwell=64, trace=False)
+        await self.host.push(track)
+        while not self.pulse.jobs or not [c for c in job.sequencer.commands if c.kind == "play"]:
+            await ClockCycles(self.dut.clk, 5)
+        long_play = [c for c in job.sequencer.commands if c.kind == "play"][0]
+        while self.loop.cycle < long_play.issue + 200:
+            await ClockCycles(self.dut.clk, 5)
+        new = dataclasses.replace(self.entries[pulse_slot], amp=1500)
+        await stage_entry(self.apb, pulse_slot, new)
+        cycle, _ = await timed_write(self, regs.TONE_COMMIT, 1 << pulse_slot)
+        self.pulse.table.commit(pulse_slot, new, cycle)
+        pending = await self.apb.read(regs.TONE_PENDING)
+        board.check(pending == 1 << pulse_slot, f"long play: TONE_PENDING {pending:#x} during the play")
+        await self.finish(job, "long play")
+        await self.host.wait_sweep_idle(400_000)
+        acquisition = [c for c in job.sequencer.commands if c.kind == "acquire"][0]
+        board.check(acquisition.result == long_play.issue + 440, f"long play: model result {acquisition.result - long_play.issue} cycles after the play")
+        quiet_from = long_play.end + 1
+        after = [beat for beat in self.pulse.sweep_beats if beat > long_play.issue]
+        board.check(after and after[0] >= quiet_from + TONE_LATENCY, f"long play: sweep beats after the play from {after[:1]}, quiet from {quiet_from}")
+        if after:
+            self.logger.info(f"long play: play ends in {long_play.end}, first sweep beat after it in {after[0]} ({after[0] - quiet_from} cycles after quiet returns)")
+        activated = [first for first, entry in self.pulse.table.history[pulse_slot] if entry == new]
+        board.check(activated == [long_play.end + 2], f"long play: model activates the commit in {activated}, play ends in {long_play.end}")
+
+
+# HOST ABORT DURING AN ACQUISITION
+@test(timeout_time=20, timeout_unit="ms")
+class AbortMidAcquisition(ReadoutBase):
+    slots_used = [0, 6]
+
+    async def body(self):
+        board = self.scoreboard
+        await self.prepare(weights=[WEIGHT] * 300)
+        descriptor = readout_descriptor(self.build, 52, self.slots(), length=LENGTH, shots=5, period=400, integrals=True)
+        descriptor.acq_length = 300
+        job = await self.run_job(descriptor, name="abort")
+        while not self.pulse.jobs:
+            await ClockCycles(self.dut.clk, 2)
+        issue = job.start + job.ringdown + 2 + 2 * 400
+        while self.loop.cycle < issue + 150:
+            await ClockCycles(self.dut.clk, 1)
+        cycle, _ = await timed_write(self, regs.CMD, regs.CMD_PULSE_ABORT)
+        # the abort pulses in the next cycle and the monitor halts in the cycle after it sees it
+        job.halted = cycle + 2
+        await self.finish(job, "abort", 1, 1 << 6, acquisitions=2)
+        board.check(len(job.feedback_seen) == 2, f"abort: {len(job.feedback_seen)} fb_valid pulses, expected 2")
+
+
+# OVERLAP
+@test(timeout_time=20, timeout_unit="ms")
+class AcquisitionOverlap(ReadoutBase):
+    slots_used = [0, 1]
+
+    async def body(self):
+        await self.prepare()
+        program = [
+            acquire(0b01, 0, 8, delay=0),
+            wait(4),
+            acquire(0b10, 0, 8, delay=0),
+            play(0b11, 0, LENGTH),
+            end(),
+        ]
+        await load_program(self, program)
+        # no port event belongs to this job: the first acquisition is cut before its result and the
+        # sequencer stops before the play, so the model expects a silent DAC port and no fb_valid
+        await self.apb.write(regs.RINGDOWN, 4)
+        await self.host.push(sequence_descriptor(49, self.slots()))
+        await self.wait_pulse_idle(50_000)
+        await ClockCycles(self.dut.clk, 100)
+        records = await self.host.collect(regs.RING_READOUT)
+        self.check_end(records, 49, STATUS_PROGRAM, 0, "overlap", CAUSE_OVERLAP << 7)
+        kinds = [record.kind for record in records]
+        self.scoreboard.check(TYPE_SHOT not in kinds, f"overlap: records {kinds}, expected no shot record")
+
+
 CASES = [
     "ReadoutAllSlots",
     "FeedbackLatency",
@@ -447,6 +614,11 @@ CASES = [
     "RetuneAngleRule",
     "ResetMidShot",
     "TrackBesideSequence",
+    "TriggerWaits",
+    "TrackBesideReadout",
+    "AcquisitionOverlap",
+    "LongPlayBesideTracking",
+    "AbortMidAcquisition",
 ]
 
 
