@@ -49,7 +49,9 @@ known-issues list of the README.
      - high
      - The pulse side has priority in time and the sweep side measures in
        quiet time on any slot.
-     - Not yet covered (pulse side not built)
+     - Top ``test_pulse`` TrackBesideSequence and TrackBesideReadout: a
+       track job ends normally in the free waits and shot gaps of a running
+       pulse job. The pulse job there uses one slot, not every slot
    * - Track windows laid out as a comb and stitched across unrelated
        windows give one slot a phantom dip and declare the next lost.
      - high
@@ -65,8 +67,10 @@ known-issues list of the README.
        sample stream.
      - Top ``test_corners`` CombBoundaryDip, through a model that
        demodulates the sample stream, and the descriptor checks of
-       *Sweep sequencer*. A sweep beside a pulse job waits for the pulse
-       side
+       *Sweep sequencer*. Beside a pulse job, top ``test_pulse``
+       TrackBesideSequence, TrackBesideReadout and LongPlayBesideTracking
+       compare every DAC beat with the pulse model, which allows a sweep
+       tone only in quiet time
    * - Dips in the last 32 points are never decided, and a 16 by 32 comb
        suppresses every dip.
      - high
@@ -90,7 +94,9 @@ known-issues list of the README.
      - A slot is busy until its last acquisition ends, an acquisition
        captures its angle and threshold when it starts, and pending entries
        become active only after an explicit commit.
-     - Not yet covered (pulse side not built)
+     - Top ``test_pulse`` CommitEveryPhase (a commit at each cycle of the
+       shot period, with plays, records and feedback from the entry each
+       shot started with) and CommitWhilePlaying
    * - Shifting a small per-tone amplitude for a retry gives a gain error of
        -0.06 dB.
      - medium
@@ -116,7 +122,8 @@ known-issues list of the README.
      - high
      - Sweep tones sound only in intervals the pulse job marks free, and
        stop a ring-down time before the interval ends.
-     - Not yet covered (pulse side not built)
+     - Top ``test_pulse`` TrackBesideSequence (free waits),
+       TrackBesideReadout (free shot gaps) and LongPlayBesideTracking
    * - A sweep-side commit waiting for a pulse boundary activates a
        half-written host entry.
      - high
@@ -142,4 +149,6 @@ known-issues list of the README.
        no acquisition is busy forever.
      - medium
      - Busy is an active play or an issued acquisition that has not ended.
-     - Not yet covered (pulse side not built)
+     - Top ``test_pulse`` PlayWithoutAcquisition and
+       LongPlayBesideTracking (commits wait for the end of the play, sweep
+       tones return with it, and the job ends)

@@ -218,10 +218,6 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_pulse`` IllegalInstruction
      - Status 7 and the illegal cause, nothing played after it,
        ``PULSE_RUN`` and ``PULSE_ABORT``
-   * - Refused acquisition
-     - ``test_pulse`` AcquisitionOverlap
-     - Overlap cause and status 7, no result and no shot record of the cut
-       acquisition, silent DAC port
    * - Play without an acquisition
      - ``test_pulse`` PlayWithoutAcquisition
      - A 600-cycle play with a commit during it: ``TONE_PENDING`` set, the
@@ -252,6 +248,11 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - No sweep tone outside the model's quiet time, sweep tones inside the
        free waits or shot gaps, readout integrals as the model, both jobs
        end normally
+   * - Long play with an earlier acquisition, beside tracking
+     - ``test_pulse`` LongPlayBesideTracking
+     - A 600-cycle play whose acquisition ends 440 cycles after the issue.
+       Sweep tones stay muted until the play ends, a commit waits for the
+       same boundary, and the next play takes the new entry
    * - Dip accuracy and detection (long)
      - ``test_targets`` DipTargetsFirstHalf, DipTargetsSecondHalf
      - 12 sweeps of 512 points with 4 seeded resonators each, six sweeps
@@ -320,9 +321,14 @@ The cover points are written with cocotb-coverage, and each test run leaves
 Not covered yet
 ---------------
 
-- Window re-search, tracking, LO unlock during tracking and the pulse side
-  beyond the refused job have no top test, because those units are not
-  built.
+- Window re-search, tracking decisions and LO unlock during tracking have
+  no top test, because those units are not built.
+- A halt that ends an active acquisition (``test_pulse`` AcquisitionOverlap
+  and AbortMidAcquisition) behaves as specified at the ports, but the
+  readout engine's checker reports an assertion failure, so both tests are
+  expected failures until that is fixed.
+- A pulse job on every slot beside tracking is not run. The tracking tests
+  keep the track slot outside the pulse job's slots.
 
 Planned tests for the parts not built yet
 -----------------------------------------
@@ -334,17 +340,11 @@ becomes a directed top test when its unit is built.
 - Retune with a loop delay of 500 ns and a drift of 500 kHz: after the
   commit, the discriminator angle is corrected by the frequency change
   times the delay, and the state mask of the next shots matches the model.
-- A sequence job that waits 20 us between two measurements: no sweep tone
-  sounds outside the intervals the program marks free, none sounds within
-  the ring-down time before such an interval ends, and the second readout
-  integral matches the model with no sweep leakage.
+  The rule itself is tested through a host commit (``test_pulse``
+  RetuneAngleRule), but not the retune's own commit.
 - A window re-search that starts in sub-band 0 of a comb with K = 4 and
   P = 128 and crosses into sub-band 1: every point is divided by the
   reference entry of its own grid position, and the window is clipped to
   the recorded span.
-- A play of 600 cycles with an acquisition that ends at cycle 440, and a
-  play with no acquisition: the slot stays busy until the play ends, a
-  waiting commit takes effect only then, and sweep tones stay muted until
-  then and no longer.
 - A track job and a host tone commit of the same slot in the same cycle:
   the host's whole entry becomes active.

@@ -92,7 +92,7 @@ named with it. The targets are the requirements' figures.
 | False detections | 1% or fewer | 0 far above the noise, 91% of candidates 3 dB above the noise (missed) | `make test` |
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
-| Feedback latency | 24 cycles | not measured, pulse side not built | none |
+| Feedback latency | 24 cycles | 14 cycles after the last window beat, both builds | `make test` (`test_pulse` FeedbackLatency) |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | large build -2.81 ns, small build -2.44 ns by static timing of the unplaced netlist; the synthesis tool's own placement estimate meets the clock with 0.31 ns to spare (large) and misses it by 0.001 ns (small) | `make synth` |
 | Cells after synthesis | none given | 1,132,617 (large), 496,107 (small) | `make synth` |
 | Formal proofs | every proof decided | 12 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork and record merge proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*) | `make formal` |
@@ -110,6 +110,10 @@ reason.
   memories, discriminator or feedback sequencer. Readout and sequence jobs
   end at once with a descriptor error, `trigger_out`, `fb_mask` and
   `fb_valid` stay low, and the feedback latency target is unmeasured.
+- A halt that ends an active acquisition (host abort or program error)
+  trips the readout engine's own assertion `acquisition_ends_with_result`,
+  although the ports behave as specified. `test_pulse` AcquisitionOverlap
+  and AbortMidAcquisition are expected failures until it is fixed.
 - The bin assigner is not built: no candidate sort, design-list matching,
   slot assignment, tracking decisions, retunes or sweep-side tone table
   commits. Track jobs measure their windows and report dips only. The
