@@ -97,6 +97,9 @@ Beside a pulse job the model accepts a sweep tone only on a beat whose cycle
 minus the tone latency (8) is quiet by the model's rules. Such beats reach
 the feedline at the sweep slot's frequency. Every other beat must equal the
 pulse prediction, so a sweep tone outside quiet time is a DAC mismatch.
+After a job's normal end every cycle counts as quiet, because the end of its
+error and done records is not visible at the ports, so a sweep tone during
+those records would go unnoticed.
 
 Features and tests
 ------------------
