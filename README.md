@@ -52,10 +52,15 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   DECERR, and a bus timeout.
 - One error record and one done record per job, a watchdog, host abort and
   queue flush, per-side status registers and an interrupt.
+- Readout jobs that repeat one play and one acquisition at a fixed shot
+  period, and sequence jobs that run a program of up to 256 instructions:
+  play, acquire, wait on cycles, a trigger or a result, branch on the state
+  mask, trigger out, loops four deep and end, one instruction per cycle.
+- Sweep tones sound beside a pulse job only in waits and shot gaps that it
+  marks free, and stop a programmable ring-down time before they end.
 
-The pulse side (readout engine and feedback sequencer), the bin assigner
-with tracking decisions, and window re-search are not built. See the
-known issues below.
+The bin assigner with tracking decisions and window re-search are not
+built. See the known issues below.
 
 ## Documents
 
@@ -92,7 +97,7 @@ named with it. The targets are the requirements' figures.
 | False detections | 1% or fewer | 0 far above the noise, 91% of candidates 3 dB above the noise (missed) | `make test` |
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
-| Feedback latency | 24 cycles | 14 cycles after the last window beat, both builds | `make test` (`test_pulse` FeedbackLatency) |
+| Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_readout`, `test_pulse` FeedbackLatency) |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | large build -2.81 ns, small build -2.44 ns by static timing of the unplaced netlist; the synthesis tool's own placement estimate meets the clock with 0.31 ns to spare (large) and misses it by 0.001 ns (small) | `make synth` |
 | Cells after synthesis | none given | 1,132,617 (large), 496,107 (small) | `make synth` |
 | Formal proofs | every proof decided | 12 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork and record merge proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*) | `make formal` |
@@ -106,10 +111,16 @@ minutes on eight cores under the team's simulator.
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
 
-- The pulse side is not built: no readout engine, envelope and weight
-  memories, discriminator or feedback sequencer. Readout and sequence jobs
-  end at once with a descriptor error, `trigger_out`, `fb_mask` and
-  `fb_valid` stay low, and the feedback latency target is unmeasured.
+- The feedback sequencer forms the next program address from the program
+  SRAM's output and presents it to the SRAM in the same cycle, so that a
+  taken branch costs no cycle. The full-chip synthesis (`make synth`) has
+  not been run since the pulse side was added, so this path is not timed.
+- Shot records that the readout engine drops because its two-record queue is
+  full are counted only in the auxiliary field of the next shot record, not
+  in `SHOT_DROPS`, because that counter sits in the DMA engine.
+- A readout window without a single valid ADC beat returns the slot's
+  previous integral, because the demodulator clears an integrator only on a
+  beat that it integrates.
 - A halt that ends an active acquisition (host abort or program error)
   trips the readout engine's own assertion `acquisition_ends_with_result`,
   although the ports behave as specified. `test_pulse` AcquisitionOverlap
