@@ -221,6 +221,14 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_pulse`` IllegalInstruction
      - Status 7 and the illegal cause, nothing played after it,
        ``PULSE_RUN`` and ``PULSE_ABORT``
+   * - Refused acquisition
+     - ``test_pulse`` AcquisitionOverlap
+     - Overlap cause and status 7, no result and no shot record of the
+       acquisition cut by the halt, silent DAC port, no checker error
+   * - Host abort during an acquisition
+     - ``test_pulse`` AbortMidAcquisition
+     - Status 1 and the abort cause, records and feedback of the ended
+       shots only, done record counting them, no checker error
    * - Play without an acquisition
      - ``test_pulse`` PlayWithoutAcquisition
      - A 600-cycle play with a commit during it: ``TONE_PENDING`` set, the
@@ -326,10 +334,6 @@ Not covered yet
 
 - Window re-search, tracking decisions and LO unlock during tracking have
   no top test, because those units are not built.
-- A halt that ends an active acquisition (``test_pulse`` AcquisitionOverlap
-  and AbortMidAcquisition) behaves as specified at the ports, but the
-  readout engine's checker reports an assertion failure, so both tests are
-  expected failures until that is fixed.
 - A pulse job on every slot beside tracking is not run. The tracking tests
   keep the track slot outside the pulse job's slots.
 

@@ -6,10 +6,10 @@ from cocotb.triggers import ClockCycles
 from pyuvm import test
 
 from env.apb import raw_access
-from env.pulse import load_program, read_active, set_entries, stage_entry, timed_write
+from env.pulse import load_envelope, load_program, load_weights, read_active, set_entries, stage_entry, timed_write
 from model import registers as regs
 from model.descriptor import JOB_TRACK, Descriptor
-from model.records import TYPE_DONE, TYPE_ERROR
+from model.records import CAUSE_DESCRIPTOR, CAUSE_WATCHDOG, STATUS_DESCRIPTOR, STATUS_WATCHDOG, TYPE_DONE, TYPE_ERROR
 from model.pulse_side import acquisition_result
 from model.readout import (
     CAUSE_ILLEGAL,
@@ -575,6 +575,161 @@ class AbortMidAcquisition(ReadoutBase):
         board.check(len(job.feedback_seen) == 2, f"abort: {len(job.feedback_seen)} fb_valid pulses, expected 2")
 
 
+# REFUSED DESCRIPTORS
+@test(timeout_time=20, timeout_unit="ms")
+class PulseDescriptorRefused(ReadoutBase):
+    slots_used = [0]
+
+    async def body(self):
+        board = self.scoreboard
+        await self.prepare()
+        good = readout_descriptor(self.build, 53, [0], length=LENGTH, shots=2, period=120)
+        cases = [
+            ("play length 0", dataclasses.replace(good, play_length=0)),
+            ("acquisition length 1025", dataclasses.replace(good, acq_length=1025)),
+            ("no shots", dataclasses.replace(good, shots=0)),
+            ("period 0", dataclasses.replace(good, period=0)),
+            ("mask above the build", dataclasses.replace(good, slot_mask=1 << self.build.num_slots) if self.build.small else dataclasses.replace(good, slot_mask=0)),
+            ("sequence without a slot", sequence_descriptor(53, [])),
+        ]
+        for name, descriptor in cases:
+            board.check(descriptor.error(self.build) is not None, f"{name}: the model accepts the descriptor")
+            await self.apb.write(regs.RINGDOWN, 16)
+            await self.host.push(descriptor)
+            await self.wait_pulse_idle(20_000)
+            await ClockCycles(self.dut.clk, 50)
+            records = await self.host.collect(regs.RING_READOUT)
+            self.check_end(records, 53, STATUS_DESCRIPTOR, 0, name, CAUSE_DESCRIPTOR)
+            board.check(len(records) == 2, f"{name}: {len(records)} records, expected the error and done records only")
+        # a good job still runs afterwards
+        job = await self.run_job(good, name="after refusals")
+        await self.finish(job, "after refusals")
+
+
+# WATCHDOG IN A TRIGGER WAIT
+@test(timeout_time=20, timeout_unit="ms")
+class WatchdogInTriggerWait(ReadoutBase):
+    slots_used = [3]
+
+    async def body(self):
+        await self.prepare()
+        program = [trigger(4), wait(1, WAIT_TRIGGER, free=True), play(1 << 3, 0, LENGTH), end()]
+        await load_program(self, program)
+        descriptor = sequence_descriptor(54, [3], watchdog=3000)
+        job = await self.run_job(descriptor, program, ringdown=32, anchor="trigger", name="watchdog")
+        await self.finish(job, "watchdog", STATUS_WATCHDOG, CAUSE_WATCHDOG)
+        self.scoreboard.check(job.sequencer.waiting is not None and not job.sequencer.commands, "watchdog: the model left the trigger wait")
+
+
+# MEMORY LOADS DURING A PULSE JOB
+@test(timeout_time=20, timeout_unit="ms")
+class MemoryLoadDuringJob(ReadoutBase):
+    slots_used = [2]
+
+    async def body(self):
+        board = self.scoreboard
+        await self.prepare()
+        program = [play(1 << 2, 0, LENGTH), wait(2000), play(1 << 2, 0, LENGTH), end()]
+        await load_program(self, program)
+        job = await self.run_job(sequence_descriptor(55, [2]), program, ringdown=8, name="loads refused")
+        while not self.pulse.jobs:
+            await ClockCycles(self.dut.clk, 2)
+        # every pulse-side memory refuses the load, and a refused write leaves the address alone
+        for select in (0, 1, 2):
+            await self.apb.write(regs.MEM_SELECT, select)
+            await self.apb.write(regs.MEM_ADDR, 0x10)
+            _, error = await self.apb.access(True, regs.MEM_DATA, 0x7FFF7FFF)
+            address = await self.apb.read(regs.MEM_ADDR)
+            board.check(error and address == 0x10, f"MEM_SELECT {select}: load during a pulse job gave pslverr {error}, MEM_ADDR {address:#x}")
+        await self.finish(job, "loads refused")
+        # the second play of the program shows the envelope and the program unchanged
+
+
+# RANDOM PROGRAMS
+def random_program(rng, rows, depth_limit=2, blocks=14):
+    """A legal program from self-contained blocks: each leaves no play or acquisition active."""
+    program = [trigger(1)]
+
+    def slots():
+        return int(rng.integers(1, 1 << 16))
+
+    def block(depth):
+        kind = rng.choice(["measure", "acquire", "play", "trigger", "wait", "branch", "loop"] if depth < depth_limit else ["measure", "acquire", "play", "trigger", "wait"])
+        if kind == "measure":
+            length = int(rng.integers(4, 49))
+            program.extend([
+                play(slots(), int(rng.integers(0, rows - length)), length),
+                acquire(slots(), int(rng.integers(0, rows - length)), length, MATCHED_DELAY - 1, bool(rng.random() < 0.8)),
+                wait(1, WAIT_RESULT),
+            ])
+        elif kind == "acquire":
+            length = int(rng.integers(1, 33))
+            program.extend([acquire(slots(), int(rng.integers(0, rows - length)), length, int(rng.integers(0, 24)), bool(rng.random() < 0.8)), wait(1, WAIT_RESULT)])
+        elif kind == "play":
+            length = int(rng.integers(1, 65))
+            program.extend([play(slots(), int(rng.integers(0, rows - length)), length), wait(length + 4)])
+        elif kind == "trigger":
+            program.append(trigger(int(rng.integers(0, 7))))
+        elif kind == "wait":
+            program.append(wait(int(rng.integers(0, 40)), free=bool(rng.random() < 0.5)))
+        elif kind == "branch":
+            at = len(program)
+            program.append(0)
+            block(depth + 1)
+            program[at] = branch(slots(), int(rng.integers(0, 4)) << int(rng.integers(0, 8)), len(program))
+        else:
+            program.append(loop(int(rng.integers(0, 4))))
+            for _ in range(int(rng.integers(1, 3))):
+                block(depth + 1)
+            program.append(next_())
+
+    for _ in range(blocks):
+        block(0)
+    program.append(end())
+    return program
+
+
+class RandomPrograms(ReadoutBase):
+    rows = 128
+    programs = 3
+    seed_offset = 0
+
+    async def body(self):
+        rng = np.random.default_rng(self.seed + self.seed_offset)
+        self.slots_used = sorted(int(slot) for slot in rng.choice(self.build.num_slots, size=4, replace=False))
+        await self.host.setup_rings()
+        slots = self.build.num_slots
+        envelope = [[int(value) for value in rng.integers(0, 0x10000, size=slots)] for _ in range(self.rows)]
+        weights = [[int(value) for value in rng.integers(-0x8000, 0x8000, size=slots)] for _ in range(self.rows)]
+        await load_envelope(self, envelope)
+        await load_weights(self, weights)
+        probes = self.place_resonators(self.slots())
+        self.entries = self.entries_for(probes, [0xFFFF] * 32, [WEIGHT] * 32)
+        await set_entries(self, self.entries)
+        self.states = self.random_states(len(self.slots()))
+        self.pulse.qubit_states = self.states
+        for index in range(self.programs):
+            program = random_program(rng, self.rows)
+            start = int(rng.integers(0, 256 - len(program) + 1))
+            await load_program(self, program, start)
+            padded = [0] * start + program + [0] * (256 - start - len(program))
+            descriptor = sequence_descriptor(60 + index, self.slots(), start=start, integrals=bool(index % 2))
+            job = await self.run_job(descriptor, padded, ringdown=int(rng.integers(0, 24)), anchor="trigger", name=f"program {index}")
+            await self.finish(job, f"program {index}")
+            executed = len(job.sequencer.executed)
+            self.logger.info(f"program {index}: {len(program)} instructions from {start}, {executed} executed, {len(job.sequencer.acquisitions_ended())} acquisitions")
+
+
+@test(timeout_time=60, timeout_unit="ms")
+class RandomProgramsA(RandomPrograms):
+    seed_offset = 1
+
+
+@test(timeout_time=60, timeout_unit="ms")
+class RandomProgramsB(RandomPrograms):
+    seed_offset = 2
+
+
 # OVERLAP
 @test(timeout_time=20, timeout_unit="ms")
 class AcquisitionOverlap(ReadoutBase):
@@ -619,17 +774,15 @@ CASES = [
     "AcquisitionOverlap",
     "LongPlayBesideTracking",
     "AbortMidAcquisition",
+    "PulseDescriptorRefused",
+    "WatchdogInTriggerWait",
+    "MemoryLoadDuringJob",
+    "RandomProgramsA",
+    "RandomProgramsB",
 ]
 
 
-HALT_CHECKER_FAULT = pytest.mark.xfail(
-    strict=False,
-    reason="the readout checker's acquisition_ends_with_result assertion fails when a halt ends an active acquisition, although the ports behave as specified",
-)
-EXPECTED_FAILURES = {"AcquisitionOverlap": HALT_CHECKER_FAULT, "AbortMidAcquisition": HALT_CHECKER_FAULT}
-
-
-@pytest.mark.parametrize("case", [pytest.param(case, marks=EXPECTED_FAILURES[case]) if case in EXPECTED_FAILURES else case for case in CASES])
+@pytest.mark.parametrize("case", CASES)
 @pytest.mark.parametrize("small", [0, 1])
 def test_pulse(small, case):
     run_top("test_pulse", small, testcase=case)

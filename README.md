@@ -121,10 +121,6 @@ reason.
 - A readout window without a single valid ADC beat returns the slot's
   previous integral, because the demodulator clears an integrator only on a
   beat that it integrates.
-- A halt that ends an active acquisition (host abort or program error)
-  trips the readout engine's own assertion `acquisition_ends_with_result`,
-  although the ports behave as specified. `test_pulse` AcquisitionOverlap
-  and AbortMidAcquisition are expected failures until it is fixed.
 - The bin assigner is not built: no candidate sort, design-list matching,
   slot assignment, tracking decisions, retunes or sweep-side tone table
   commits. Track jobs measure their windows and report dips only. The
