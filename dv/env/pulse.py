@@ -12,7 +12,6 @@ from model.readout import (
     MEM_ENVELOPE,
     MEM_PROGRAM,
     MEM_WEIGHT,
-    PLAY_TO_DAC,
     ROWS,
     TONE_LATENCY,
     ToneEntry,
@@ -91,8 +90,6 @@ class PulseTracker:
         self.fb_mask = 0
         self.log = {}  # cycle -> (fb_valid, fb_mask, trigger_out)
         self.early_beats = []  # non-zero beats while no job was anchored
-        self.tag = 0
-        self.integrals = False
         self._contributions = []
         self._cycle = None
         self._pending_states = {}
@@ -233,8 +230,6 @@ class PulseTracker:
         job.start = cycle - offset
         edges = trigger_edges(self.trigger_in_high or ())
         job.sequencer = Sequencer(self.build, job.descriptor, job.program, job.ringdown, job.start, edges, lambda command, job=job: self.result(job, command)[0])
-        self.tag = job.descriptor.tag
-        self.integrals = job.descriptor.integrals
         self.jobs.append(job)
         return job
 

@@ -1,5 +1,5 @@
 import math
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 from .build import Build
 from .descriptor import JOB_READOUT

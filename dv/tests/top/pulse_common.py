@@ -4,12 +4,12 @@ import numpy as np
 from cocotb.triggers import ClockCycles
 
 from env.env import LurioTest
-from env.pulse import PulseJob, PulseTracker, load_envelope, load_program, load_weights, set_entries
+from env.pulse import PulseJob, PulseTracker, load_envelope, load_weights
 from model import registers as regs
 from model.descriptor import JOB_READOUT, JOB_SEQUENCE
 from model.feedline import Resonator
 from model.pulse_side import discriminator_setting
-from model.readout import ROWS, TYPE_SHOT, PulseDescriptor, ShotRecord, ToneEntry, play_amplitude, readout_drop
+from model.readout import TYPE_SHOT, PulseDescriptor, ShotRecord, ToneEntry, play_amplitude, readout_drop
 from model.records import TYPE_DONE, TYPE_ERROR
 
 AMPLITUDE = 2000

@@ -18,7 +18,6 @@ from model.readout import (
     TONE_LATENCY,
     STATUS_PROGRAM,
     TYPE_SHOT,
-    ToneEntry,
     acquire,
     angle_after_retune,
     branch,
@@ -647,7 +646,10 @@ class MemoryLoadDuringJob(ReadoutBase):
 
 # RANDOM PROGRAMS
 def random_program(rng, rows, depth_limit=2, blocks=14):
-    """A legal program from self-contained blocks: each leaves no play or acquisition active."""
+    """A legal program from self-contained blocks: each leaves no play or acquisition active.
+
+    Branch targets count from the program's first instruction.
+    """
     program = [trigger(1)]
 
     def slots():
@@ -711,11 +713,13 @@ class RandomPrograms(ReadoutBase):
         for index in range(self.programs):
             program = random_program(rng, self.rows)
             start = int(rng.integers(0, 256 - len(program) + 1))
+            program = [word + (start << 32) if word >> 60 == 4 else word for word in program]
             await load_program(self, program, start)
             padded = [0] * start + program + [0] * (256 - start - len(program))
             descriptor = sequence_descriptor(60 + index, self.slots(), start=start, integrals=bool(index % 2))
             job = await self.run_job(descriptor, padded, ringdown=int(rng.integers(0, 24)), anchor="trigger", name=f"program {index}")
             await self.finish(job, f"program {index}")
+            self.scoreboard.check(job.sequencer.error is None and job.sequencer.end_cycle is not None, f"program {index}: the model did not reach END ({job.sequencer.error})")
             executed = len(job.sequencer.executed)
             self.logger.info(f"program {index}: {len(program)} instructions from {start}, {executed} executed, {len(job.sequencer.acquisitions_ended())} acquisitions")
 
