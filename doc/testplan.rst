@@ -254,6 +254,25 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_pulse`` ResetMidShot
      - APB access in the first cycle after reset, feedback cleared, no
        further output of the cut job, memories kept for the next job
+   * - Refused pulse descriptors
+     - ``test_pulse`` PulseDescriptorRefused
+     - Lengths 0 and 1,025, no shots, a period of 0, no slot in the build
+       and a sequence without a slot: error and done records only
+       (status 3), then a good job
+   * - Watchdog in a trigger wait
+     - ``test_pulse`` WatchdogInTriggerWait
+     - A free trigger wait that never ends: status 2 and the watchdog
+       cause, nothing played
+   * - Memory loads during a pulse job
+     - ``test_pulse`` MemoryLoadDuringJob
+     - ``pslverr`` and ``MEM_ADDR`` unchanged for the envelope, weight and
+       program memories, and the job's later play unchanged
+   * - Random programs
+     - ``test_pulse`` RandomProgramsA, RandomProgramsB
+     - Five programs each of random blocks (measurements, plays,
+       acquisitions with and without records, triggers, waits, forward
+       branches and nested loops) with random slot fields, rows, start
+       address and ring-down, every port event against the model
    * - Tracking beside a sequence or a readout job
      - ``test_pulse`` TrackBesideSequence, TrackBesideReadout
      - No sweep tone outside the model's quiet time, sweep tones inside the

@@ -693,7 +693,7 @@ def random_program(rng, rows, depth_limit=2, blocks=14):
 
 class RandomPrograms(ReadoutBase):
     rows = 128
-    programs = 3
+    programs = 5
     seed_offset = 0
 
     async def body(self):
