@@ -48,6 +48,12 @@ set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 
 # DESIGN
 set_design_rules -same_polarity
+# gatesyn trades all slack that its layout estimate shows for area, and that
+# estimate is more hopeful than the static timing of the unplaced netlist that
+# make synth reports (ideal clocks, wires by fan-out, no repair). Aiming at 70%
+# of the period leaves room for the difference. It tightens the target and
+# leaves the clock in the constraints as it is.
+set_layout_estimate -figures {aim 0.7}
 set_thread_count [expr {[info exists ::env(JOBS)] ? $::env(JOBS) : 8}]
 read_rtl -top lr_vna_top -parameter SMALL_BUILD=$small_build {*}$sources
 read_sdc -read_dir [file join $root syn] [file join $root syn synthesis.sdc]
