@@ -28,10 +28,12 @@ module lr_demod
   localparam logic signed [LANE_TOTAL_W-1:0] ROUND_BIAS = LANE_TOTAL_W'(1) <<< (DROP - 1);
   localparam int unsigned SWEEP_DELAY = 4;  // port register to the integrator
   localparam int unsigned PULSE_DELAY = 6;
+  localparam int unsigned GROUP_SLOTS = 2;  // slots served by one copy of the ADC port registers
+  localparam int unsigned GROUPS = NUM_SLOTS / GROUP_SLOTS;
 
   // PORT REGISTERS
-  logic signed [LANES-1:0][SAMPLE_W-1:0] sample_i;
-  logic signed [LANES-1:0][SAMPLE_W-1:0] sample_q;
+  logic signed [GROUPS-1:0][LANES-1:0][SAMPLE_W-1:0] sample_i;
+  logic signed [GROUPS-1:0][LANES-1:0][SAMPLE_W-1:0] sample_q;
   logic [LANES-1:0] over;
   logic sample_valid;
   logic signed [NUM_SLOTS-1:0][LANES-1:0][UNIT_W-1:0] cosine;
@@ -51,9 +53,24 @@ module lr_demod
   logic signed [NUM_SLOTS-1:0][WEIGHT_W-1:0] weight;
   logic [NUM_SLOTS-1:0] pulse_dump;
 
+  // Each sample bit drives the mixers of every slot, too many loads for one
+  // register, so each group of two slots has its own copy. Synthesis keeps the
+  // copies apart.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_port_copy
+    logic signed [LANES-1:0][SAMPLE_W-1:0] copy_i;
+    logic signed [LANES-1:0][SAMPLE_W-1:0] copy_q;
+
+    (* keep = "true" *)
+    always_ff @(posedge clk) begin
+      copy_i <= adc_i;
+      copy_q <= adc_q;
+    end
+
+    assign sample_i[group] = copy_i;
+    assign sample_q[group] = copy_q;
+  end
+
   always_ff @(posedge clk) begin
-    sample_i   <= adc_i;
-    sample_q   <= adc_q;
     cosine     <= phasor.cosine;
     sine       <= phasor.sine;
     exp_adjust <= ctrl.exp_adjust;
@@ -132,8 +149,8 @@ module lr_demod
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       lr_demod_mix u_mix (
           .clk(clk),
-          .x_i(sample_i[lane]),
-          .x_q(sample_q[lane]),
+          .x_i(sample_i[slot/GROUP_SLOTS][lane]),
+          .x_q(sample_q[slot/GROUP_SLOTS][lane]),
           .cosine(cosine[slot][lane]),
           .sine(sine[slot][lane]),
           .y_i(mixed_i[slot][lane]),

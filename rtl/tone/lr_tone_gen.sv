@@ -119,11 +119,11 @@ module lr_tone_gen
   end
 
   // AMPLITUDE ALIGNMENT
-  logic [AMP_DELAY-1:0][NUM_SLOTS-1:0][  AMP_W-1:0] amp_pipe;
+  logic [AMP_DELAY-2:0][NUM_SLOTS-1:0][  AMP_W-1:0] amp_pipe;
   logic [AMP_DELAY-1:0][NUM_SLOTS-1:0][ATTEN_W-1:0] atten_pipe;
 
   always_ff @(posedge clk) begin
-    amp_pipe   <= {amp_pipe[AMP_DELAY-2:0], amp};
+    amp_pipe   <= {amp_pipe[AMP_DELAY-3:0], amp};
     atten_pipe <= {atten_pipe[AMP_DELAY-2:0], atten};
   end
 
@@ -133,9 +133,19 @@ module lr_tone_gen
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_scale
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      // The last amplitude stage is copied per lane, because one register
+      // cannot drive the multipliers of four lanes in time. Synthesis keeps
+      // the copies apart.
+      logic [AMP_W-1:0] amp_copy;
+
+      (* keep = "true" *)
+      always_ff @(posedge clk) begin
+        amp_copy <= amp_pipe[AMP_DELAY-2][slot];
+      end
+
       lr_tone_scale u_scale (
           .clk(clk),
-          .amp(amp_pipe[AMP_DELAY-1][slot]),
+          .amp(amp_copy),
           .atten(atten_pipe[AMP_DELAY-1][slot]),
           .cosine(unit_cosine[slot][lane]),
           .sine(unit_sine[slot][lane]),
