@@ -21,6 +21,7 @@ from model.records import (
     STATUS_DESCRIPTOR,
     STATUS_WATCHDOG,
     TYPE_ERROR,
+    TYPE_SEGMENT,
 )
 from model.sweep import VERDICT_RELEASE
 from tests.top.search_common import (
@@ -492,6 +493,52 @@ class Watchdog(LurioTest):
         await clean_search_after(self, "search after watchdog", 15)
 
 
+# HALT WITH A SEGMENT RECORD WAITING
+@test(timeout_time=40, timeout_unit="ms")
+class HaltWithSegmentRecordWaiting(LurioTest):
+    """A report ring that the host leaves full backs segment records up to the sequencer, then the host aborts."""
+
+    async def body(self):
+        board = self.scoreboard
+        quiet_feedline(self)
+        await self.host.setup_rings(report_size=0x80)
+        descriptor = single_tone(self.build, 24, points=512)
+        await prepare(self, descriptor)
+        self.loop.tracker.plan = SearchPlan(descriptor, self.build, None)
+        await self.host.push(descriptor)
+
+        # Wait until a segment record has been offered and refused for a long time
+        record = self.dut.seg_records
+        waiting = 0
+        for _ in range(100_000):
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            waiting = waiting + 1 if int(record.valid.value) and not int(record.ready.value) else 0
+            if waiting >= 200:
+                break
+        board.check(waiting >= 200, "no segment record was held back by the full report ring")
+        await RisingEdge(self.dut.clk)
+        await self.apb.write(regs.CMD, regs.CMD_SWEEP_ABORT)
+        coverage.sample_event("host_abort")
+
+        # The host empties the report ring until the job has ended
+        records = []
+        for _ in range(400):
+            records += await self.host.collect(regs.RING_REPORT)
+            await self.host.collect(regs.RING_TRACE)
+            status = await self.host.status()
+            if (status & 0x1F) == 0 and not status & regs.STATUS_SWEEP_ACTIVE:
+                break
+            await ClockCycles(self.dut.clk, 100)
+        await ClockCycles(self.dut.clk, 200)
+        records += await self.host.collect(regs.RING_REPORT)
+        check_job_end(board, records, descriptor.tag, STATUS_ABORT, None, "halt with a waiting segment record", descriptor)
+        kinds = [record.kind for record in records]
+        board.check(TYPE_ERROR in kinds and TYPE_SEGMENT not in kinds[kinds.index(TYPE_ERROR):], f"segment record after the abort ({kinds[-6:]})")
+        await self.apb.write(regs.IRQ_STATUS, 0x1F)
+        await clean_search_after(self, "search after a halt with a waiting segment record", 25)
+
+
 # CLIPPED SEGMENT RETRIED THREE TIMES
 @test(timeout_time=40, timeout_unit="ms")
 class ClippedSegmentJoinsNeighbours(LurioTest):
@@ -517,7 +564,7 @@ class ClippedSegmentJoinsNeighbours(LurioTest):
         self.logger.info(f"clipped segment: normalization error {worst}")
 
 
-@pytest.mark.parametrize("case", ["OverrangeMidDwell", "NearZeroReference", "CloseResonances", "ResetDuringBurst", "LoUnlockMidSegment", "AdcGapRemeasured", "AdcGapReleasedFlagged", "BusTimeout", "AxiWriteSlverr", "AxiWriteDecerr", "AxiReferenceReadSlverr", "TraceRingFullSingleTone", "TraceRingFullComb", "CombBoundaryDip", "PulseJobRefused", "HostAbort", "Watchdog", "ClippedSegmentJoinsNeighbours"])
+@pytest.mark.parametrize("case", ["OverrangeMidDwell", "NearZeroReference", "CloseResonances", "ResetDuringBurst", "LoUnlockMidSegment", "AdcGapRemeasured", "AdcGapReleasedFlagged", "BusTimeout", "AxiWriteSlverr", "AxiWriteDecerr", "AxiReferenceReadSlverr", "TraceRingFullSingleTone", "TraceRingFullComb", "CombBoundaryDip", "PulseJobRefused", "HostAbort", "Watchdog", "HaltWithSegmentRecordWaiting", "ClippedSegmentJoinsNeighbours"])
 @pytest.mark.parametrize("small", [0, 1])
 def test_corners(small, case):
     run_top("test_corners", small, testcase=case)
