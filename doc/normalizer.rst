@@ -71,28 +71,32 @@ side.
    * - 2
      - Alignment of the point, ramp multiply
      - Alignment of the reference
-   * - 8
-     - Quarter-turn step and 14 CORDIC iterations, two per stage
+   * - 15
+     - Quarter-turn step and 14 CORDIC iterations, one per stage
      - Squared magnitude, clamp compare, reciprocal seed and Newton-Raphson
        step, reference scaled by the inverse CORDIC gain
    * - 3
      - Complex multiply by the conjugate reference
      -
-   * - 2
+   * - 3
      - Scaling by the reciprocal
      -
    * - 3
      - Block floating-point renormalization
      -
-   * - 9
-     - 12 vectoring CORDIC iterations, gain correction, fixed-point
-       conversion
+   * - 17
+     - 12 vectoring CORDIC iterations (one per stage), gain correction,
+       fixed-point conversion, rounding over two stages
      -
 
 Every multiplier wider than 8 x 8 halves both operands, registers the four
 partial products and then their sum (``lr_norm_mul``), so no wide adder
 follows a product array in the same stage. The low-low and high-high products
 do not overlap and are joined without an adder, so the sum has three terms.
+The scaling multipliers, the reference gain and the magnitude gain
+correction reduce those three terms to a sum and a carry word in a stage of
+their own (``SUM_STAGES = 2``), so their final add is the only carry chain of
+its stage. The others add the three terms in one stage.
 The complex multiply forms the same partial products itself and reduces the
 six terms of each output to a sum and a carry word in its second stage, so
 its only carry chain is the final add in the third stage. The squared
@@ -103,24 +107,30 @@ Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
 
 With an empty buffer and ``out.ready`` high, a point taken in cycle ``c``
-appears on ``out`` in cycle ``c + 31``. With ``out.ready`` held high the unit
+appears on ``out`` in cycle ``c + 47``. With ``out.ready`` held high the unit
 takes and hands out one point every cycle without a stall. When ``out`` is
 held off, 64 points are taken before ``points.ready`` drops.
 
 Timing
 ~~~~~~
 
-A trial synthesis of the unit alone at the slow corner (1.08 V, 125 C), with
-the two RAMs as black boxes, met the 96 MHz clock by the synthesis tool's
-layout estimate with 0.29 ns to spare, in about 52,000 cells, before the
-multipliers were split into four partial products.
+We time the unit in the full-chip synthesis (``make synth``) at the slow
+corner (1.08 V, 125 C) with the 10.42 ns clock, by the static timing of the
+unplaced netlist (ideal clocks, wires by fan-out, no repair), with synthesis
+aimed at 70% of the period. The small build meets the clock in this unit.
+The large build misses it by up to 0.61 ns on these paths:
 
-In the full-chip synthesis after that split, the layout estimate meets the
-clock in the large build, and in the small build a vectoring CORDIC stage is
-the latest path of the chip, 0.001 ns over. The timing report of the same
-netlists with longer wires and no repair still shows up to 2.6 ns of
-negative slack on the magnitude rounding, the two-iteration CORDIC stages and
-the three-term product sums. No layout of the unit has been run.
+- the scaling multipliers' partial products after the reciprocal's delay
+  chain (-0.61 ns),
+- one iteration of the vectoring CORDIC (-0.61 ns) and of the rotation
+  (-0.55 ns),
+- the ramp multiplier's partial products (-0.43 ns),
+- the threshold square's partial products (-0.17 ns).
+
+The magnitude rounding and the three-term product sums now meet the clock.
+Synthesis builds the remaining adders and product arrays small because its
+own layout estimate shows slack there, so they need to be split further.
+No layout of the unit has been run.
 
 Numeric rules
 -------------
@@ -235,10 +245,10 @@ within one step or 0.05 dB of the exact value.
        magnitude error at most 0.0021 dB above 2\ :sup:`10`
    * - ``full_rate``
      - 300 points with no gaps and no backpressure
-     - Pass, 300 points in 331 cycles, no input stall
+     - Pass, 300 points in 347 cycles, no input stall
    * - ``credit_fill``
      - Output held off until the credit runs out, then drained
-     - Pass, 64 points taken, first result 31 cycles after its point
+     - Pass, 64 points taken, first result 47 cycles after its point
    * - ``halt_and_reset_mid_stream``
      - Halt and reset with points in flight, then a new job
      - Pass

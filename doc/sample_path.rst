@@ -111,7 +111,9 @@ one level in the cycle after the multiplier and the rest in the next cycle.
 The phasors are delayed by four registers to stay aligned with the DAC port.
 The lane offsets ``k * inc`` are registered next to the increment in cycle 1,
 from the same selected frequency word, so each lane phase in cycle 2 is the
-base plus one registered offset.
+base plus one registered offset. The last amplitude register before the
+scaling multipliers is copied for every slot and lane, because one register
+per slot would drive the multipliers of four lanes.
 
 ``dac_valid`` and ``phasor.valid`` are low for the first 8 cycles after reset
 and the DAC samples are zero until then, so no value from before reset reaches
@@ -236,11 +238,21 @@ Cycle  Work                                             Adder levels
 A row gives the stage whose registers hold the result in cycle ``c + n`` for
 a beat on the port in cycle ``c``.
 
+The pulse-side result delay is 8 cycles: ``acq.dump`` in port cycle ``c``
+raises ``result_valid`` in cycle ``c + 8``, and the integrators hold the
+window's result in that cycle. This delay is part of the feedback latency,
+whose budget in the specification is 24 cycles from the end of the
+integration window. The register copies of the ADC port and of the tone
+amplitudes added no stage, so the delay is unchanged. Every stage added later
+on the weighted path (mixing, lane sums, weight multiplier or integrator)
+costs the budget one cycle.
+
 The 16 x 16 mixing multipliers and the 24 x 16 weight multipliers both have
 two register stages, and each is followed by one wide adder only. The eight
 mixing partial products are registered before they are paired, because every
-sample register drives the mixers of all slots. The phasors are registered at
-the port together with the ADC beat.
+sample register drives the mixers of many slots. The ADC port registers are
+copied once for every two slots, so each copy drives the mixers of two slots
+only. The phasors are registered at the port together with the ADC beat.
 
 Flush
 ~~~~~
@@ -293,15 +305,29 @@ Assertion                      Rule
 Timing
 ------
 
-A synthesis run of the two units together at the slow corner (1.08 V, 125 C)
-with a 10.42 ns clock estimates the clock met with 0.41 ns to spare in the
-large build and 0.09 ns in the small build, including the layout estimate for
-wires and buffers. The longest path runs from the ADC port registers, which
-drive the mixers of every slot, into the mixing partial products. A
-pessimistic timing of the same netlist with longer wires and no repair shows
-up to 3.0 ns of negative slack on the lane phase adders and the weight
-multipliers. If the layout confirms that, the port registers and the weight
-registers should be duplicated per slot group.
+We time both units in the full-chip synthesis (``make synth``) at the slow
+corner (1.08 V, 125 C) with the 10.42 ns clock. The figures below are the
+static timing of the unplaced netlist (ideal clocks, wires by fan-out, no
+repair), with synthesis aimed at 70% of the period.
+
+=====================================  ===========  ===========
+Worst setup slack                      Large build  Small build
+=====================================  ===========  ===========
+Tone generator, amplitude product      -1.16 ns     met
+Demodulator, mixing partial products   -0.45 ns     met
+=====================================  ===========  ===========
+
+In the large build the tone generator also misses on the phase accumulator
+(-0.70 ns), the table correction of the unit phasor (-0.48 ns) and the lane
+offset adder fed from the sweep setup (-0.37 ns), and the demodulator on the
+pair sums after the mixing partial products (-0.23 ns). These are single
+multipliers and adders that synthesis builds small, because its own layout
+estimate shows slack there. They need to be split further in the RTL.
+
+The ADC port registers are copied once for every two slots and the last
+amplitude register once for every slot and lane. The worst paths still start
+at these copies, but they now run mostly through the partial product arrays
+(8 x 16 bits), so the arrays rather than the fan-out set the limit.
 
 Not built yet
 -------------
