@@ -132,6 +132,12 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
    * - Host abort and watchdog
      - ``test_corners`` HostAbort, Watchdog
      - End status, error cause, next job clean
+   * - Host abort with a segment record held back
+     - ``test_corners`` HaltWithSegmentRecordWaiting
+     - A report ring of 16 words that the host leaves full holds a segment
+       record at the sequencer for 200 cycles, then the host aborts. Abort
+       status, no segment record after the error record, the sequencer
+       checker's idle rule after the halt, next job clean
    * - Clipped segment retried three times
      - ``test_corners`` ClippedSegmentJoinsNeighbours
      - Three retries, normalized points within the target
