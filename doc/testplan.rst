@@ -81,6 +81,9 @@ acquisition.
 The cycle from a push to the job's start is not specified, so the model
 fixes the start cycle from the job's first port event (the first play beat,
 ``trigger_out`` or ``fb_valid``) and checks every later event against it.
+That start must not precede the push, and the random program tests require
+the same push-to-start delay for programs with different ring-down times,
+which checks the lead of ``R`` cycles.
 Where the specification leaves open whether the first beat of a new
 frequency word has advanced by the old or the new word, the model follows
 both and keeps the one that explains the port.
@@ -278,7 +281,8 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - Five programs each of random blocks (measurements, plays,
        acquisitions with and without records, triggers, waits, forward
        branches and nested loops) with random slot fields, rows, start
-       address and ring-down, every port event against the model
+       address and ring-down, every port event against the model, and the
+       same push-to-start delay for every ring-down
    * - Tracking beside a sequence or a readout job
      - ``test_pulse`` TrackBesideSequence, TrackBesideReadout
      - No sweep tone outside the model's quiet time, sweep tones inside the

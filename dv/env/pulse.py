@@ -35,6 +35,7 @@ class PulseJob:
     results: dict = field(default_factory=dict)  # id(command) -> (mask, sums, record)
     feedback_seen: list = field(default_factory=list)  # (cycle, mask)
     halted: int = None  # cycle of a reset or abort that cut the job
+    pushed: int = None  # cycle in which the PUSH write returned
 
 
 def anchor_offset(job, build, envelope, table):

@@ -115,7 +115,18 @@ class PulseTest(LurioTest):
         self.scoreboard.check(not error, f"{name}: RINGDOWN write refused")
         job = self.pulse.expect(PulseJob(descriptor, program or [], ringdown, anchor, name))
         await self.host.push(descriptor)
+        job.pushed = self.loop.cycle
         return job
+
+    def check_start(self, job, name):
+        """The start cycle found from the first port event cannot precede the push.
+
+        The push-to-start delay is not specified, so it is only reported. A lead shorter than
+        RINGDOWN would put the start found this way before the push.
+        """
+        delay = job.start - job.pushed
+        self.logger.info(f"{name}: start cycle {delay} cycles after the PUSH write returned")
+        self.scoreboard.check(delay >= -2, f"{name}: start cycle {job.start} found from the first port event lies before the push in {job.pushed}")
 
     async def wait_pulse_idle(self, timeout_cycles, poll=100):
         waited = 0

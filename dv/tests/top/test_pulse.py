@@ -81,6 +81,7 @@ class ReadoutBase(PulseTest):
         if job.sequencer is None:
             done = records[-1].done() if records and records[-1].kind == TYPE_DONE else None
             raise AssertionError(f"{name}: the job never reached the ports (done record {done})")
+        self.check_start(job, name)
         self.check_shot_records(job, records, name)
         if acquisitions is None:
             acquisitions = len(job.sequencer.acquisitions_ended())
@@ -710,6 +711,7 @@ class RandomPrograms(ReadoutBase):
         await set_entries(self, self.entries)
         self.states = self.random_states(len(self.slots()))
         self.pulse.qubit_states = self.states
+        delays = []
         for index in range(self.programs):
             program = random_program(rng, self.rows)
             start = int(rng.integers(0, 256 - len(program) + 1))
@@ -720,8 +722,11 @@ class RandomPrograms(ReadoutBase):
             job = await self.run_job(descriptor, padded, ringdown=int(rng.integers(0, 24)), anchor="trigger", name=f"program {index}")
             await self.finish(job, f"program {index}")
             self.scoreboard.check(job.sequencer.error is None and job.sequencer.end_cycle is not None, f"program {index}: the model did not reach END ({job.sequencer.error})")
+            delays.append((job.ringdown, job.start - job.pushed))
             executed = len(job.sequencer.executed)
             self.logger.info(f"program {index}: {len(program)} instructions from {start}, {executed} executed, {len(job.sequencer.acquisitions_ended())} acquisitions")
+        # the ring-down differs from program to program, so a lead that is not exactly R shows as a changing delay
+        self.scoreboard.check(len({delay for _, delay in delays}) == 1, f"push-to-start delays (ring-down, delay) {delays} are not all equal")
 
 
 @test(timeout_time=60, timeout_unit="ms")
