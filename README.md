@@ -22,6 +22,11 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   |       v                                                                |
   |  lr_normalizer --> lr_deriv_filter --> lr_dip_detect --> lr_cand_record |
   +------------------------------------------------------------------------+
+  lr_fb_seq: pulse jobs, program memory, triggers, quiet time for the sweep
+     | plays and acquisitions
+     v
+  lr_readout: envelopes to lr_tone_gen, weighted windows in lr_demod,
+              discriminator, fb_mask, shot records to the readout ring
   lr_err_mon: segment verdicts, watchdog, error and done records
   lr_dma: reference prefetch, trace / report / readout rings ----> AXI4
 ```
@@ -113,14 +118,21 @@ reason.
 
 - The feedback sequencer forms the next program address from the program
   SRAM's output and presents it to the SRAM in the same cycle, so that a
-  taken branch costs no cycle. The full-chip synthesis (`make synth`) has
-  not been run since the pulse side was added, so this path is not timed.
+  taken branch costs no cycle. The slack of this path and of the loop stack
+  update beside it has not been read from a `make synth` report yet.
 - Shot records that the readout engine drops because its two-record queue is
   full are counted only in the auxiliary field of the next shot record, not
   in `SHOT_DROPS`, because that counter sits in the DMA engine.
 - A readout window without a single valid ADC beat returns the slot's
   previous integral, because the demodulator clears an integrator only on a
   beat that it integrates.
+- With the readout engine driving the weights, synthesis now builds the
+  demodulator's weight multipliers, which the tied-off weights had removed.
+  In one synthesis of the large build by the `make synth` script they are
+  the worst paths at -5.14 ns in static timing of the unplaced netlist, and
+  the layout estimate misses 96 MHz by 1.61 ns (1,509,270 cells). The table
+  above predates the pulse side. The engine's own worst paths are in
+  *Readout engine*, section *Timing*.
 - The bin assigner is not built: no candidate sort, design-list matching,
   slot assignment, tracking decisions, retunes or sweep-side tone table
   commits. Track jobs measure their windows and report dips only. The
