@@ -79,7 +79,7 @@ formal:
 	done; exit $$status
 
 mutants:
-	$(PYTHON) scripts/mutants/run.py
+	$(PYTHON) scripts/mutants/run.py --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)
