@@ -70,15 +70,17 @@ listed in `tools/README.rst`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test formal
+make lint elab test formal mutants
 ```
 
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
 synthesis reads the design with no latch, loop, undriven or multiply driven
-net, `make test` runs the unit and top-level tests under pytest, and
-`make formal` runs the proofs. Python packages are listed in
-`dv/requirements.txt`. Other targets: `make mutants`, `make coverage` and
-`make synth`.
+net, `make test` runs the unit and top-level tests under pytest,
+`make formal` runs the proofs, and `make mutants` applies each deliberate
+test bug of `dv/mutants/mutants.tsv` to a copy of the tree and runs only the
+test named in its row, then proves the listed survivors equal with eqy.
+Python packages are listed in `dv/requirements.txt`. Other targets:
+`make coverage` and `make synth`.
 
 ## Measured results
 
@@ -93,10 +95,10 @@ named with it. The targets are the requirements' figures.
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
 | Feedback latency | 24 cycles | not measured, pulse side not built | none |
-| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | large build -2.81 ns, small build -2.44 ns by static timing of the unplaced netlist; the synthesis tool's own placement estimate meets the clock with 0.31 ns to spare (large) and misses it by 0.001 ns (small) | `make synth` |
-| Cells after synthesis | none given | 1,132,617 (large), 496,107 (small) | `make synth` |
+| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | missed: large build -1.16 ns, small build -0.30 ns by static timing of the unplaced netlist, with synthesis aimed at 70% of the period; the synthesis tool's own layout estimate meets the clock with 1.45 ns (large) and 1.81 ns (small) to spare | `make synth` |
+| Cells after synthesis | none given | 1,144,178 (large), 502,486 (small) | `make synth` |
 | Formal proofs | every proof decided | 12 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork and record merge proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*) | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 26 rows drawn so far (the rest wait for the units not built): 19 killed, 3 proved equivalent with eqy, 2 waived with reasons, 2 not accepted | `make mutants` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 26 rows drawn so far (the rest wait for the units not built): 20 killed, 4 proved equivalent with eqy, 2 waived with reasons. `make mutants` was not run in one piece on the last RTL: its script ran 17 rows (14 killed, m026 proved equivalent, m012 and m024 waived), the proofs of m003 and m017 passed alone, and m004's proof and the rows m018 to m021, m023 and m025 were not run again | `make mutants` (its script `scripts/mutants/run.py` and `formal/mutants/prove.py`, row by row) |
 
 `make test` runs about 110 pytest items (both builds) in about seven
 minutes on eight cores under the team's simulator.
@@ -116,13 +118,26 @@ reason.
   invariant that no slot is assigned twice has no proof yet.
 - Window re-search is not built. The DMA engine walks a window plan, but
   nothing issues one.
-- Timing is not closed. Static timing of the unplaced netlist misses
-  96 MHz by 2.81 ns (large build) and 2.44 ns (small build), on adders that
-  synthesis sized to its own placement estimate. The estimate itself meets
-  the clock in the large build and misses it by 0.001 ns in the small
-  build, and moves by up to 1 ns with small edits. No layout has been run,
-  so `make pnr`, the equivalence check of a routed netlist and the
-  gate-level test are not set up.
+- Timing is not closed. `make synth` times the unplaced netlist (ideal
+  clocks, wires by fan-out, no repair) and misses 96 MHz by 1.16 ns in the
+  large build, worst on the tone generator's amplitude partial product
+  (`u_tone_gen.g_slot_scale[9].g_lane[3].amp_copy[10]` to
+  `u_scale.cosine_high[23]`). The large build also misses on the tone
+  generator's phase accumulator and table correction, the normalizer's
+  scaling products, CORDIC iterations and ramp product, the demodulator's
+  mixing partial products, the derivative filter's coefficient products,
+  the sweep setup and the DMA ring allocation. The small build misses by
+  0.30 ns, on the dip detector's decision logic only
+  (`u_dip_detect.e_state` to `f_new_decision`). Two attempts were made:
+  pipelining of the normalizer and register copies in the sample path with
+  synthesis aimed at 80% of the period (-2.14 ns, large build), then an aim
+  of 70%. The paths left are single adders and product arrays that
+  synthesis builds small where its own estimate shows slack. No layout has
+  been run, so `make pnr`, the equivalence check of a routed netlist and
+  the gate-level test are not set up.
+- The demodulator's weighted readout path is tied off at the top until the
+  readout engine is built, so synthesis removes it and `make synth` does not
+  time it.
 - The block is large: about 1.1 million cells in the large build, mostly
   the dip detector's history flops, the multipliers and pipeline registers.
 - The detection target is missed on dips 3 dB above the noise (15.4% and
@@ -140,8 +155,13 @@ reason.
 - Line and branch coverage (`make coverage`) has not been measured on the
   whole suite. Coverage of the test plan's cover points is sampled but not
   yet checked against a goal.
-- Two mutants are not accepted, so `make mutants` fails and is not yet part
-  of CI. m017 (a padding bit of the register file's ring busy vector) is
-  proved equal by a Yosys induction script, not by eqy. m022 (the sweep
-  sequencer's segment record unit no longer flushed) has no killing test
-  yet: a halt between the two beats of a segment record should expose it.
+- `make mutants` now runs in CI, but it is far over the ten-minute budget.
+  Each row runs one test node, and the eqy proofs of the surviving mutants
+  are run again every time: on the shared machine m003 took 71 minutes (30
+  of them to partition the flattened normalizer) and m017 14 minutes at four
+  slots. m004's proof was still running when this was written.
+- m022 (the segment record unit no longer flushed) is killed by
+  `test_corners` HaltWithSegmentRecordWaiting through the sequencer
+  checker's idle rule after a halt. The test holds the record back with a
+  full report ring, so the halt comes before the record's first beat, not
+  between its two beats.
