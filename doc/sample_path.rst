@@ -329,6 +329,25 @@ amplitude register once for every slot and lane. The worst paths still start
 at these copies, but they now run mostly through the partial product arrays
 (8 x 16 bits), so the arrays rather than the fan-out set the limit.
 
+=====================================  ===========  ===========
+Worst setup slack                      Large build  Small build
+=====================================  ===========  ===========
+Tone generator, amplitude product      -1.16 ns     met
+Demodulator, mixing partial products   -0.45 ns     met
+=====================================  ===========  ===========
+
+In the large build the tone generator also misses on the phase accumulator
+(-0.70 ns), the table correction of the unit phasor (-0.48 ns) and the lane
+offset adder fed from the sweep setup (-0.37 ns), and the demodulator on the
+pair sums after the mixing partial products (-0.23 ns). These are single
+multipliers and adders that synthesis builds small, because its own layout
+estimate shows slack there. They need to be split further in the RTL.
+
+The ADC port registers are copied once for every two slots and the last
+amplitude register once for every slot and lane. The worst paths still start
+at these copies, but they now run mostly through the partial product arrays
+(8 x 16 bits), so the arrays rather than the fan-out set the limit.
+
 Limits
 ------
 

@@ -59,10 +59,56 @@ checked against independent arithmetic: the angle correction against a
 floating-point phase, the candidate frequency word against exact fractions,
 and the re-search grid index against NumPy rounding. Hand-worked cases cover
 merge, spacing, extra, missing and re-search outcomes, and the tracking
-boundaries of *Tracking decisions*. One chain test starts the loop in cycles 0, 1 and 7 and
+boundaries of *Tracking decisions*.
+For the pulse side they check the instruction and memory
+layouts, the descriptor rules, the play amplitude, the angle rule, an
+integral and its rotation against floating point, the shot record, the
+ring capacity, the instruction timing of every opcode and program error,
+quiet intervals, the tone table's activation, ownership and the dispersive
+shift. One chain test starts the loop in cycles 0, 1 and 7 and
 expects the same points, because a log read one cycle off adds a phase of
 ``LANES`` times the tone's phase increment to every point. The self-tests
 run with the rest of the suite.
+
+Pulse side
+~~~~~~~~~~
+
+For pulse jobs the tone tracker is replaced by a lockstep model of the pulse
+side (``dv/env/pulse.py`` over ``dv/model/readout.py``, ``sequencer.py`` and
+``pulse_side.py``). It runs the sequencer's instruction timing, the busy and
+ownership rules, the tone table with its pulse-boundary activation, the
+oscillators and the play amplitudes, and predicts every DAC beat exactly.
+Acquisitions are computed from the logged ADC stream with the rounded lane
+sum, the weights, the 50-bit integral, the rotation and the threshold, so
+``fb_valid`` and ``fb_mask`` are checked in every cycle, and so is
+``trigger_out``. A branch takes the model's own mask of the latest ended
+acquisition.
+
+The cycle from a push to the job's start is not specified, so the model
+fixes the start cycle from the job's first port event (the first play beat,
+``trigger_out`` or ``fb_valid``) and checks every later event against it.
+That start must not precede the push, and the random program tests require
+the same push-to-start delay for programs with different ring-down times,
+which checks the lead of ``R`` cycles.
+Where the specification leaves open whether the first beat of a new
+frequency word has advanced by the old or the new word, the model follows
+both and keeps the one that explains the port.
+
+Each resonator of the feedline can carry a qubit. While its state is 1 the
+resonance moves up by a dispersive shift (1 MHz in the tests). The states
+are drawn per acquisition from the test's seed and set when the acquisition
+is issued. Each slot probes between the two resonances, and its angle and
+threshold are computed from the feedline response, so the model's states
+are checked against the drawn states as well as the design's against the
+model's.
+
+Beside a pulse job the model accepts a sweep tone only on a beat whose cycle
+minus the tone latency (8) is quiet by the model's rules. Such beats reach
+the feedline at the sweep slot's frequency. Every other beat must equal the
+pulse prediction, so a sweep tone outside quiet time is a DAC mismatch.
+After a job's normal end every cycle counts as quiet, because the end of its
+error and done records is not visible at the ports, so a sweep tone during
+those records would go unnoticed.
 
 Features and tests
 ------------------
@@ -232,6 +278,91 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_tracking`` TrackBehindSearch
      - Both jobs against their models, the window centred on the entry
        taken at the job's start, and the retune replacing the host's entry
+   * - Readout job on every slot with discrimination
+     - ``test_pulse`` ReadoutAllSlots
+     - 12 shots with random qubit states on every slot. DAC beats, feedback
+       in every cycle, shot records with integrals, end records, and the
+       model's states against the drawn states
+   * - Feedback latency
+     - ``test_pulse`` FeedbackLatency
+     - The window is located from the integrals (random weights), and
+       ``fb_valid`` is counted from its last ADC beat. Target in *Targets*
+   * - Mid-circuit measurement with a branch and ``trigger_out``
+     - ``test_pulse`` SequenceBranch
+     - A loop of 8 measurements of two slots, each followed by a branch on
+       one slot's state to a conditional play and trigger. Both ways taken
+   * - Trigger waits
+     - ``test_pulse`` TriggerWaits
+     - An edge inside a timed wait is forgotten, an edge in a trigger
+       wait's first cycle counts, and a free trigger wait adds the
+       ring-down, seen on the DAC port cycle by cycle
+   * - Illegal instruction
+     - ``test_pulse`` IllegalInstruction
+     - Status 7 and the illegal cause, nothing played after it,
+       ``PULSE_RUN`` and ``PULSE_ABORT``
+   * - Refused acquisition
+     - ``test_pulse`` AcquisitionOverlap
+     - Overlap cause and status 7, no result and no shot record of the
+       acquisition cut by the halt, silent DAC port, no checker error
+   * - Host abort during an acquisition
+     - ``test_pulse`` AbortMidAcquisition
+     - Status 1 and the abort cause, records and feedback of the ended
+       shots only, done record counting them, no checker error
+   * - Play without an acquisition
+     - ``test_pulse`` PlayWithoutAcquisition
+     - A 600-cycle play with a commit during it: ``TONE_PENDING`` set, the
+       entry active when the play ends, the next play with the new entry
+   * - Host commit while another slot plays
+     - ``test_pulse`` CommitWhilePlaying
+     - The idle slot's entry is active at once and the playing slot's at
+       its pulse boundary, and the playing tone is unchanged
+   * - Commits at every phase of a shot
+     - ``test_pulse`` CommitEveryPhase
+     - One commit per shot at each of the 96 cycles of the period. Plays,
+       records and feedback follow the entry that each shot started with
+   * - Discrimination after a retune with the angle rule
+     - ``test_pulse`` RetuneAngleRule
+     - 500 ns of cable delay and a 500 kHz drift. The host commits the new
+       frequency with the angle from the rule and ``DELAY``, and the states
+       stay right
+   * - Full readout ring
+     - ``test_pulse`` ReadoutRingFull
+     - Shot records dropped and counted in ``SHOT_DROPS``, feedback timing
+       unchanged, end records after the host frees the ring
+   * - Reset in mid-shot
+     - ``test_pulse`` ResetMidShot
+     - APB access in the first cycle after reset, feedback cleared, no
+       further output of the cut job, memories kept for the next job
+   * - Refused pulse descriptors
+     - ``test_pulse`` PulseDescriptorRefused
+     - Lengths 0 and 1,025, no shots, a period of 0, no slot in the build
+       and a sequence without a slot: error and done records only
+       (status 3), then a good job
+   * - Watchdog in a trigger wait
+     - ``test_pulse`` WatchdogInTriggerWait
+     - A free trigger wait that never ends: status 2 and the watchdog
+       cause, nothing played
+   * - Memory loads during a pulse job
+     - ``test_pulse`` MemoryLoadDuringJob
+     - ``pslverr`` and ``MEM_ADDR`` unchanged for the envelope, weight and
+       program memories, and the job's later play unchanged
+   * - Random programs
+     - ``test_pulse`` RandomProgramsA, RandomProgramsB
+     - Five programs each of random blocks (measurements, plays,
+       acquisitions with and without records, triggers, waits, forward
+       branches and nested loops) with random slot fields, rows, start
+       address and ring-down, every port event against the model, and the
+       same push-to-start delay for every ring-down
+   * - Tracking beside a sequence or a readout job
+     - ``test_pulse`` TrackBesideSequence, TrackBesideReadout
+     - No sweep tone outside the model's quiet time, sweep tones inside the
+       free waits or shot gaps, readout integrals as the model, both jobs
+       end normally
+   * - Long play with an earlier acquisition, beside tracking
+     - ``test_pulse`` LongPlayBesideTracking
+     - A 600-cycle play whose acquisition ends 440 cycles after the issue.
+       Sweep tones stay muted until the play ends, a commit waits for the
+       same boundary, and the next play takes the new entry
    * - Dip accuracy and detection (long)
      - ``test_targets`` DipTargetsFirstHalf, DipTargetsSecondHalf
      - 12 sweeps of 512 points with 4 seeded resonators each, six sweeps
@@ -267,6 +398,8 @@ of 48 would not.
      - At least 98% found, at most 1% false
    * - Normalization
      - At most 0.05 dB and 0.2 degrees against double precision over 60 dB
+   * - Feedback latency
+     - ``fb_valid`` at most 24 cycles after the last ADC beat of the window
 
 Cover points
 ------------
@@ -344,6 +477,10 @@ records of the job with the rules of *Interface specification*, section
 *Tracking decisions*, written out again in the test. The candidates
 themselves are checked by the dip detector's own tests, and the scenario
 checks that each outcome is the one its feedline was built for.
+- Window re-search, tracking decisions and LO unlock during tracking have
+  no top test, because those units are not built.
+- A pulse job on every slot beside tracking is not run. The tracking tests
+  keep the track slot outside the pulse job's slots.
 
 Planned tests for the parts not built yet
 -----------------------------------------
@@ -360,13 +497,13 @@ unit is built.
   sounds outside the intervals the program marks free, none sounds within
   the ring-down time before such an interval ends, and the second readout
   integral matches the model with no sweep leakage.
+  commit, the discriminator angle is corrected by the frequency change
+  times the delay, and the state mask of the next shots matches the model.
+  The rule itself is tested through a host commit (``test_pulse``
+  RetuneAngleRule), but not the retune's own commit.
 - A window re-search that starts in sub-band 0 of a comb with K = 4 and
   P = 128 and crosses into sub-band 1: every point is divided by the
   reference entry of its own grid position, and the window is clipped to
   the recorded span.
-- A play of 600 cycles with an acquisition that ends at cycle 440, and a
-  play with no acquisition: the slot stays busy until the play ends, a
-  waiting commit takes effect only then, and sweep tones stay muted until
-  then and no longer.
 - A track job and a host tone commit of the same slot in the same cycle:
   the host's whole entry becomes active.
