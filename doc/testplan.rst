@@ -431,79 +431,69 @@ The cover points are written with cocotb-coverage, and each test run leaves
 Known failures
 --------------
 
-These tests stay in the suite as expected failures, each for a design fault
-listed in the README's known issues.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 30 36
-
-   * - Case
-     - Test
-     - Fault
-   * - Re-search window across a comb sub-band boundary, divided by the
-       reference entry of each grid position
-     - ``test_assign`` CombResearchAcrossBoundary, and CombResearchRaw
-       without division
-     - The window's points are packed into rows of ``K`` points, the job
-       hangs and its watchdog does not end it
-   * - Lost with a wide re-search that retunes, and lost after it
-     - ``test_tracking`` TrackLostWide, TrackLostOutOfRange
-     - The trace pack checker's assertion fires on the second half of the
-       wide window. Every record agrees with the model
-   * - Tones at a change of track window
-     - ``test_tracking`` TrackWindowTones
-     - The next window's slot sounds for two beats at the previous window's
-       last word
-
-A host commit and a sweep-side commit of one slot in the same cycle has no
-top test, because no port shows the cycle of a sweep-side commit ahead of
-time.
+Every top-level test that earlier ran as an expected failure for a design
+fault now passes: the comb re-search (``test_assign``
+CombResearchAcrossBoundary, CombResearchRaw) after the trace packer learnt
+to pack window points one to a record, and the wide track windows and
+window changes (``test_tracking`` TrackLostWide, TrackLostOutOfRange,
+TrackWindowTones) after the tracking fixes and a model correction, because
+track windows walk no grid. The only expected failure left is the dip
+detector's ``detection_near_noise``, which measures a missed target.
 
 Not covered yet
 ---------------
 
-- The pulse side beyond the refused job has no top test, because it is not
-  built.
-- Bin assignment has no top test of its own yet. Its ASSIGN records and
-  tone table commits are checked by its unit testbench (*Bin assigner*),
-  and the top search tests only pass through it with no design list.
+- A host commit and a sweep-side commit of one slot in the same cycle has
+  no top test, because no port shows the cycle of a sweep-side commit ahead
+  of time.
 - The tracking boundaries (drift equal to ``RETUNE_THRESHOLD`` or
-  ``CAPTURE_RANGE``), the candidate-drop rule and a halt during the TRACK
-  records themselves have no directed test.
+  ``CAPTURE_RANGE``), the candidate-drop rule, a halt during the TRACK
+  records, and an unlock in both a track window and its re-measure have no
+  directed test.
+- The discriminator angle rule is tested through a host commit
+  (``test_pulse`` RetuneAngleRule), not through a retune's own commit
+  followed by shots.
+- A pulse job on every slot beside tracking is not run. The tracking tests
+  beside pulse jobs keep the track slot outside the pulse job's slots, and
+  the sweep tones there are fed to the feedline at a fixed frequency, so
+  those tracking decisions are only checked to end with status 0.
+- After a pulse job's normal end every cycle counts as quiet, so a sweep
+  tone during the job's end records would go unnoticed.
+- Records dropped inside the readout engine are expected by
+  ``test_readout`` only.
 
 The ``test_track`` tests compute every decision from the DIP and SEGMENT
 records of the job with the rules of *Interface specification*, section
 *Tracking decisions*, written out again in the test. The candidates
 themselves are checked by the dip detector's own tests, and the scenario
-checks that each outcome is the one its feedline was built for.
-- Window re-search, tracking decisions and LO unlock during tracking have
-  no top test, because those units are not built.
-- A pulse job on every slot beside tracking is not run. The tracking tests
-  keep the track slot outside the pulse job's slots.
+checks that each outcome is the one its feedline was built for. The
+assignment and tracking models of ``test_assign`` and ``test_tracking``
+likewise take the candidates that the design reported in its DIP records,
+whose positions are checked against the float dip model.
 
-Planned tests for the parts not built yet
------------------------------------------
+Open specification questions
+----------------------------
 
-These cases come from the review of the plan. Each rule is in *Interface
-specification*, in section *Rules for the parts not built yet* or in the
-section of its unit, and each case becomes a directed top test when its
-unit is built.
+The verification found these points where the specification is silent or
+open. The tests take the reading given with each.
 
-- Retune with a loop delay of 500 ns and a drift of 500 kHz: after the
-  commit the state mask of the next shots matches the model. The angle
-  correction itself is checked by ``test_track`` HoldAndRetune.
-- A sequence job that waits 20 us between two measurements: no sweep tone
-  sounds outside the intervals the program marks free, none sounds within
-  the ring-down time before such an interval ends, and the second readout
-  integral matches the model with no sweep leakage.
-  commit, the discriminator angle is corrected by the frequency change
-  times the delay, and the state mask of the next shots matches the model.
-  The rule itself is tested through a host commit (``test_pulse``
-  RetuneAngleRule), but not the retune's own commit.
-- A window re-search that starts in sub-band 0 of a comb with K = 4 and
-  P = 128 and crosses into sub-band 1: every point is divided by the
-  reference entry of its own grid position, and the window is clipped to
-  the recorded span.
-- A track job and a host tone commit of the same slot in the same cycle:
-  the host's whole entry becomes active.
+- The cycle from a ``PUSH`` write to the start of a job is not stated. The
+  pulse tests anchor a job on its first port event (seen: two cycles after
+  the access).
+- The cycle in which a program error's halt cuts an active play, and when
+  quiet time returns after ``END``, are not stated.
+- Whether a shot record dropped on a full ring takes a sequence number (the
+  design gives it none), and whether an acquisition cut by a halt counts in
+  the done record (the design counts results only).
+- Whether the command of the instruction after a refused one is still
+  issued.
+- Whether a lost slot whose unlock re-measure is also unlocked gets the wide
+  re-search (the model gives it one).
+- Whether the owner's ASSIGN record of a merged pair also carries the merged
+  flag (the model and the design both set it).
+- The bin assigner rounds the crossing fraction with a signed step and
+  tracking with an unsigned one. The two differ only for steps of
+  2\ :sup:`31` and above.
+- The trace records of a wide track window repeat no step, but the steps of
+  a 2P window run from 0 to 2P - 1 at position 0, so only the step tells the
+  two halves apart.
