@@ -34,8 +34,8 @@ known-issues list of the README.
        the recording sweep, and extra integration is power-of-two repeats
        taken off the exponent.
      - Top ``test_assign`` AssignResearchFinds for the repeats (window points
-       exactly, at the sweep's scale). The comb walk with reference division
-       has no passing test yet
+       exactly, at the sweep's scale) and CombResearchAcrossBoundary for the
+       comb walk across a sub-band boundary with reference division
    * - A re-search at four times the longest dwell with 16 repeats wraps the
        accumulator into a false minimum, and weighted readout integration
        reaches 2^58.
@@ -44,8 +44,8 @@ known-issues list of the README.
        most 16, track windows at most 512 points, lane sums rounded to 24
        bits before the weight multiply.
      - Top ``test_targets`` MaximumDwellFullScale with the accumulator
-       overflow assertion. The weighted readout window waits for the pulse
-       side
+       overflow assertion. A full-scale weighted window of 1,024 cycles has
+       no test yet
    * - A sequence job on every slot blocks tracking until the experiment
        ends.
      - high
@@ -121,11 +121,11 @@ known-issues list of the README.
      - high
      - A committed retune corrects the angle by the frequency change times
        the delay register in the same entry update.
-     - Top ``test_track`` HoldAndRetune checks the committed angle against
-       the formula of *Interface specification*. Discrimination after a
-       retune waits for the pulse side
-       and top ``test_tracking`` TrackRetune (entry and angle read back over
-       APB). The effect on shot states waits for the pulse side
+     - Top ``test_track`` HoldAndRetune and ``test_tracking`` TrackRetune
+       check the committed entry and angle against the formula of
+       *Interface specification*, and ``test_pulse`` RetuneAngleRule checks
+       the states of shots after an entry with the corrected angle (the
+       entry there comes from a host commit, not from a retune)
    * - Track tones sweep across readout resonators during a circuit's wait
        and ring down into the next readout integral.
      - high

@@ -494,6 +494,3 @@ open. The tests take the reading given with each.
 - The bin assigner rounds the crossing fraction with a signed step and
   tracking with an unsigned one. The two differ only for steps of
   2\ :sup:`31` and above.
-- The trace records of a wide track window repeat no step, but the steps of
-  a 2P window run from 0 to 2P - 1 at position 0, so only the step tells the
-  two halves apart.
