@@ -44,6 +44,7 @@ def pack_cand(cand):
     return pack_fields([
         (cand.freq, 32), (cand.frac, 16), (cand.depth, 32), (cand.prominence, 32),
         (cand.width, 16), (cand.step, 10), (cand.slot, 4), (cand.flags, 8),
+        (getattr(cand, "noise", 0), 32),
     ])
 
 
