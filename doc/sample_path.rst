@@ -230,8 +230,8 @@ Cycle  Work                                             Adder levels
 4      lane pairs                                       one, 35 bits
 5      lane total, and the rounded readout lane sum     one, or 3 inputs
 6      sweep integrators                                one, 50 bits
-6      weight partial products (24 x 8 bits)            none
-7      weighted product                                 one, 40 bits
+6      weight partial products (four of 12 x 8 bits)    none
+7      weighted product from the four partial products  one, 40 bits
 8      readout integrators                              one, 50 bits
 =====  ===============================================  ===============
 
@@ -248,7 +248,10 @@ on the weighted path (mixing, lane sums, weight multiplier or integrator)
 costs the budget one cycle.
 
 The 16 x 16 mixing multipliers and the 24 x 16 weight multipliers both have
-two register stages, and each is followed by one wide adder only. The eight
+two register stages, and each is followed by one wide adder only. The weight
+multiplier splits both operands in halves, because a 24 x 8 partial product
+in one cycle missed the clock by 5 ns once the readout engine drove the
+weights. The eight
 mixing partial products are registered before they are paired, because every
 sample register drives the mixers of many slots. The ADC port registers are
 copied once for every two slots, so each copy drives the mixers of two slots
