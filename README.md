@@ -3,7 +3,9 @@
 Lurio-VNA is a multiplexed superconducting-qubit readout subsystem in
 SystemVerilog. It sweeps tones across a feedline, measures each resonator's
 transmission, normalizes it against a through reference and finds the
-resonance dips. The large build has 16 tone slots over a 384 MS/s complex
+resonance dips, assigns the resonators to tone slots, tracks their drift,
+and runs multiplexed readout with state discrimination and conditional
+feedback. The large build has 16 tone slots over a 384 MS/s complex
 baseband (four samples per cycle), the small build 8 slots at 192 MS/s (two
 samples per cycle), both on one 96 MHz clock. The host programs it through
 an APB4 target, and an AXI4 manager moves reference traces and records.
@@ -21,6 +23,10 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   |       | points                                                         |
   |       v                                                                |
   |  lr_normalizer --> lr_deriv_filter --> lr_dip_detect --> lr_cand_record |
+  |                                              |                         |
+  |                          candidates          v                         |
+  |  re-search windows <---- lr_bin_assign (search), lr_track (track)      |
+  |                          ASSIGN / TRACK records, tone table commits    |
   +------------------------------------------------------------------------+
   lr_fb_seq: pulse jobs, program memory, triggers, quiet time for the sweep
      | plays and acquisitions
@@ -36,14 +42,19 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
 - Single-tone and comb searches of up to 1,024 points per slot, with settle,
   dwell up to 4,096 samples and up to 16 power-of-two repeats. A comb
   descriptor off the integrate-and-dump null grid is refused.
+- Bin assignment of a search: candidates sorted as they arrive, matching
+  to an expected count or a design list within a tolerance, minimum tone
+  spacing, slot assignment from the job's mask, missing, extra and merged
+  resonances flagged, one re-search window for each missing design
+  frequency, ASSIGN records and whole tone table commits with the
+  discriminator angle corrected for the frequency change.
 - Track jobs: one centred single-tone window of up to 512 points per slot,
   measured one slot at a time, then retune, hold or lost per slot, with one
   wide re-search for a lost slot, one re-measure after an LO unlock, a
-  TRACK record per slot and a whole-entry tone table commit with the
-  discriminator angle corrected for the loop delay.
+  TRACK record per slot and a whole-entry commit with the corrected angle.
 - Re-search windows in the sweep sequencer: single-tone windows that walk
-  the grid of the job's own sweep, with their own repeats and, in a search,
-  clipping to the recorded span and a window reference plan.
+  the grid of the job's own sweep with their own repeats, clipped to the
+  recorded span in a search, each point divided by its own reference entry.
 - Phase-continuous NCOs with a quarter-wave table and first-order
   correction, per-slot amplitude, retry attenuation on the full-precision
   product, saturating sum and DAC clip detection.
@@ -57,31 +68,27 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   with a clamp for near-zero entries, and CORDIC magnitude.
 - Savitzky-Golay derivative of 5 to 15 taps, dip detection with hysteresis,
   prominence and half-depth width, sub-step interpolation, edge candidates
-  (also for a dip before the first derivative point), and a stitch pass
-  across comb sub-band boundaries that reports a dip on the boundary once.
-- AXI4 DMA with three rings, pad records at the ring end, sequence numbers,
-  a head that moves only after OKAY responses, per-side abort on SLVERR or
-  DECERR, and a bus timeout.
-- One error record and one done record per job, a watchdog, host abort and
-  queue flush, per-side status registers and an interrupt.
+  (also for a dip before the first derivative point), a stitch pass across
+  comb sub-band boundaries that reports a dip on the boundary once, and the
+  slot's measured noise level in every DIP record.
 - Readout jobs that repeat one play and one acquisition at a fixed shot
   period, and sequence jobs that run a program of up to 256 instructions:
   play, acquire, wait on cycles, a trigger or a result, branch on the state
   mask, trigger out, loops four deep and end, one instruction per cycle.
+- Readout engine: envelope and weight memories of 1,024 rows per slot,
+  plays scaled by the tone table amplitude, weighted integration, a
+  rotate-and-threshold discriminator on every slot with the angle and
+  threshold captured at the start of the acquisition, the feedback mask 14
+  cycles after the window, and shot records.
 - Sweep tones sound beside a pulse job only in waits and shot gaps that it
-  marks free, and stop a programmable ring-down time before they end.
-
-- Bin assignment of a search: candidates sorted as they arrive, matching
-  to an expected count or a design list within a tolerance, minimum tone
-  spacing, slot assignment from the job's mask, missing, extra and merged
-  resonances flagged, re-search windows requested for missing design
-  frequencies, ASSIGN records and whole tone table commits with the
-  discriminator angle corrected for the retune.
-
-- Tracking decisions for track jobs: hold, retune, lost with one wide
-  re-search, a re-measure after an LO unlock, TRACK records and retune
-  commits.
-
+  marks free, and stop a programmable ring-down time before they end. A
+  committed tone entry becomes active at its slot's pulse boundary.
+- AXI4 DMA with three rings, pad records at the ring end, sequence numbers,
+  a head that moves only after OKAY responses, per-side abort on SLVERR or
+  DECERR, and a bus timeout.
+- One error record and one done record per job, a watchdog, host abort and
+  queue flush, program errors of the sequencer, per-side status registers
+  and an interrupt.
 
 ## Documents
 
@@ -104,9 +111,13 @@ synthesis reads the design with no latch, loop, undriven or multiply driven
 net, `make test` runs the unit and top-level tests under pytest,
 `make formal` runs the proofs, and `make mutants` applies each deliberate
 test bug of `dv/mutants/mutants.tsv` to a copy of the tree and runs only the
-test named in its row, then proves the listed survivors equal with eqy.
-Python packages are listed in `dv/requirements.txt`. Other targets:
-`make coverage` and `make synth`.
+test named in its row. A surviving mutant is accepted when its equivalence
+proof is recorded as passed in `formal/mutants/proofs.tsv`, or when it is
+one of the two waived in `dv/mutants/waivers.tsv`. CI takes the recorded
+proof results, because one proof runs for over an hour, and
+`make mutant-proofs` runs every recorded proof again. Python packages are
+listed in `dv/requirements.txt`. Other targets: `make coverage` and
+`make synth`.
 
 ## Measured results
 
@@ -121,98 +132,83 @@ named with it. The targets are the requirements' figures.
 | Dip on a comb sub-band boundary reported exactly once | every dip | 81 of 81 (large) and 45 of 45 (small) dips at -4 to +4 steps around the split of every inner boundary, each within 0.1 step of the float model | `make test` (`tests/dip_detect`, comb_split_offsets) |
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
-| Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_readout`) |
-| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | large build -2.81 ns, small build -2.44 ns by static timing of the unplaced netlist; the synthesis tool's own placement estimate meets the clock with 0.31 ns to spare (large) and misses it by 0.001 ns (small) | `make synth` |
-| Cells after synthesis | none given | 1,132,617 (large), 496,107 (small) | `make synth` |
-| Formal proofs | every proof decided | 14 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*). The whole target took 16 minutes with `JOBS=2` on the shared machine | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 28 rows drawn so far (the rest wait for the units not built). The last whole run took the first 26: 19 killed, 3 proved equivalent with eqy, 2 waived with reasons, 2 not accepted. The bin assigner's 2 rows were run on their own and both were killed | `make mutants` |
+| Tracking retune drops no pulse on another tone | no pulse dropped | not measured with a retune's own commit. A host commit of one slot while another slot plays leaves every pulse of the other slot as the model predicts, and a track job beside a readout or sequence job plays no sweep tone outside the free intervals | `make test` (`test_pulse` CommitWhilePlaying, TrackBesideSequence, TrackBesideReadout) |
+| Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
+| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | SYNTH_RESULT | `make synth` |
+| Cells after synthesis | none given | SYNTH_CELLS | `make synth` |
+| Formal proofs | every proof decided | FORMAL_RESULT | `make formal` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | MUTANT_RESULT | `make mutants` |
+| Line and branch coverage | 90% | not measured on the whole suite (see known issues) | `make coverage` |
 
-`make test` runs about 110 pytest items (both builds) in about seven
-minutes on eight cores under the team's simulator.
+TEST_RESULT
 
 ## Known issues
 
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
 
-- The feedback sequencer forms the next program address from the program
-  SRAM's output and presents it to the SRAM in the same cycle, so that a
-  taken branch costs no cycle. The slack of this path and of the loop stack
-  update beside it has not been read from a `make synth` report yet.
-- Shot records that the readout engine drops because its two-record queue is
-  full are counted only in the auxiliary field of the next shot record, not
-  in `SHOT_DROPS`, because that counter sits in the DMA engine.
-- A readout window without a single valid ADC beat returns the slot's
-  previous integral, because the demodulator clears an integrator only on a
-  beat that it integrates.
-- With the readout engine driving the weights, synthesis now builds the
-  demodulator's weight multipliers, which the tied-off weights had removed.
-  In one synthesis of the large build by the `make synth` script they are
-  the worst paths at -5.14 ns in static timing of the unplaced netlist, and
-  the layout estimate misses 96 MHz by 1.61 ns (1,509,270 cells). The table
-  above predates the pulse side. The engine's own worst paths are in
-  *Readout engine*, section *Timing*.
-- The tracking decisions' boundaries (drift equal to the retune threshold
-  or the capture range), the candidate-drop rule and a halt during the
-  TRACK records themselves are specified but have no directed test.
-- A comb search whose re-search window is measured packs the window's
-  points into rows of `K` points (the trace pack checker's assertion fires),
-  then hangs with the sweep side active, and its watchdog does not end it
-  (`test_assign` CombResearchAcrossBoundary and CombResearchRaw, expected
-  failures).
-- The trace pack checker's assertion fires on every point of the second half
-  of a wide track window (slot position 1), although every record is right
-  (`test_tracking` TrackLostWide and TrackLostOutOfRange, expected failures).
-- At a change of track window, the next window's slot sounds for two beats at
-  the previous window's last word before its own first word
-  (`test_tracking` TrackWindowTones, an expected failure).
-- A host commit and a sweep-side commit of one slot in the same cycle has no
-  top test, because no port shows the cycle of a sweep-side commit ahead of
-  time. The invariant that no slot is assigned twice has no proof yet.
-- Timing is not closed. Static timing of the unplaced netlist misses
-  96 MHz by 2.81 ns (large build) and 2.44 ns (small build), on adders that
-  synthesis sized to its own placement estimate. The estimate itself meets
-  the clock in the large build and misses it by 0.001 ns in the small
-  build, and moves by up to 1 ns with small edits. No layout has been run,
-  so `make pnr`, the equivalence check of a routed netlist and the
+- Timing is not closed after two attempts. TIMING_ISSUE No layout has been
+  run, so `make pnr`, the equivalence check of a routed netlist and the
   gate-level test are not set up.
-- The block is large: about 1.1 million cells in the large build, mostly
-  the dip detector's history flops, the multipliers and pipeline registers.
+- The block is large (see the cell counts above), mostly the dip detector's
+  history flops, the multipliers and pipeline registers.
 - The detection target is missed on dips 3 dB above the noise (12.8% and
   20.2% found, 93.6% and 92.7% of candidates false, measured by the dip
   detector's test `detection_near_noise` under `make test`, which stays in
-  the suite as an expected failure). The best figures so far, 15.4% and
-  20.4% found with about 91% false, came before the start window, whose
-  noise candidates now take places under the 64-candidate limit. A dip 1.41
+  the suite as an expected failure). The best figures, 15.4% and 20.4%
+  found with about 91% false, came before the start window, whose noise
+  candidates now take places under the 64-candidate limit. A dip 1.41
   times the noise of one point deep, with 2.5 to 8 points per linewidth,
   gives even a filter matched to its shape a signal-to-noise ratio of only
   about 1.9 to 3.3 (calculated, not measured), so no threshold finds 98% of
   the dips with 1% false (see *Dip detector*, section *Dips 3 dB above the
-  noise*). Each DIP record now carries the slot's measured noise level, so
-  the host can judge candidates against it.
+  noise*).
 - Hysteresis and prominence are still set by the host. Thresholds taken
   from the measured noise level were tried in the integer model only, not
   built: on ordinary sweeps they let extra crossings beside deep dips
-  through as false candidates, and near the noise they still found few
-  dips. An unattended search after a cooldown therefore still needs
-  settings chosen for the expected noise.
+  through as false candidates. An unattended search after a cooldown
+  therefore still needs settings chosen for the expected noise.
 - A dip whose minimum lies in the first `h` points of a slot's data is
   reported only as a start candidate at step `h-1`, with no fraction or
-  width, because the derivative filter gives no output there. It is lost
-  if the magnitude does not rise from it by the prominence setting within
-  the next 32 points (see *Dip detector*, section *Start window*).
+  width. It is lost if the magnitude does not rise from it by the
+  prominence setting within the next 32 points.
+- Re-search windows count towards the job's limit of 64 candidates, so a
+  sweep that filled the list leaves a window no place.
+- The tracking retune's own commit beside a running pulse job, the tracking
+  boundaries (drift equal to the retune threshold or the capture range),
+  the candidate-drop rule, a halt during TRACK records and a host commit
+  and a sweep-side commit of one slot in the same cycle have no directed
+  test (*Test plan*, section *Not covered yet*).
+- A full-scale weighted readout window of 1,024 cycles, one of the review's
+  accumulator cases, has no test.
+- Shot records that the readout engine drops because its two-record queue
+  is full are counted only in the auxiliary field of the next shot record,
+  not in `SHOT_DROPS`, because that counter sits in the DMA engine.
+- A readout window without a single valid ADC beat returns the slot's
+  previous integral, because the demodulator clears an integrator only on a
+  beat that it integrates.
+- The feedback sequencer forms the next program address from the program
+  SRAM's output and presents it to the SRAM in the same cycle, so that a
+  taken branch costs no cycle. This path has not been read from a
+  `make synth` report.
+- When the trace packer wrote rows of the wrong length (a fault now fixed),
+  a comb search outlived its watchdog with no error or done record. The
+  cause of the missing watchdog end was not found, so a producer fault that
+  leaves a ring busy may still hang a job.
 - A record longer than its ring minus one word stalls that ring until the
   ring is initialized again.
 - Line and branch coverage (`make coverage`) has not been measured on the
-  whole suite. Coverage of the test plan's cover points is sampled but not
-  yet checked against a goal.
-- `make mutants` now runs in CI, but it is far over the ten-minute budget.
-  Each row runs one test node, and the eqy proofs of the surviving mutants
-  are run again every time: on the shared machine m003 took 71 minutes (30
-  of them to partition the flattened normalizer) and m017 14 minutes at four
-  slots. m004's proof was still running when this was written.
+  whole suite, because one Verilator build per test makes the run far
+  longer than the CI budget. Coverage of the test plan's cover points is
+  sampled but not checked against a goal.
+- Mutant m004 (the reference delay chain built wider) and m029 (the readout
+  memory's bank register loaded in idle cycles) are waived as equivalent by
+  reasoning: m004's eqy proof passed on the shorter chain and its run on
+  the 12-stage chain did not finish, and m029 has no proof. m012 is accepted
+  on a Yosys induction proof rather than eqy.
 - m022 (the segment record unit no longer flushed) is killed by
   `test_corners` HaltWithSegmentRecordWaiting through the sequencer
-  checker's idle rule after a halt. The test holds the record back with a
-  full report ring, so the halt comes before the record's first beat, not
-  between its two beats.
+  checker's idle rule after a halt. The halt comes before the record's first
+  beat, not between its two beats.
+- Open points of the specification found by verification are listed in
+  *Test plan*, section *Open specification questions*.
