@@ -20,6 +20,9 @@ SIM_HOOKS = ROOT / "tools" / "hooks" / "simulator.py"
 # Simulation models of the SRAM macros behind the RAM wrappers; synthesis takes
 # the macros as black boxes instead, so the models stay out of rtl/lr_vna.f.
 MACRO_MODELS = ROOT / "rtl" / "lr_macros.f"
+# Verilator reads the lint waivers too, for warnings that only its model
+# build raises (UNOPTFLAT)
+WAIVERS = ROOT / "lint" / "waivers.vlt"
 
 
 class SimulationFailure(AssertionError):
@@ -143,6 +146,7 @@ def _run_verilator(job):
         "unique",
         "--x-assign",
         "unique",
+        str(WAIVERS),
         "-LDFLAGS",
         f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
     ]
