@@ -1,3 +1,4 @@
+import fcntl
 import hashlib
 import importlib.util
 import inspect
@@ -23,6 +24,9 @@ MACRO_MODELS = ROOT / "rtl" / "lr_macros.f"
 # Verilator reads the lint waivers too, for warnings that only its model
 # build raises (UNOPTFLAT)
 WAIVERS = ROOT / "lint" / "waivers.vlt"
+# The C++ build of the whole top with coverage counters took over 15 minutes
+# on a loaded 8-core machine
+BUILD_TIMEOUT = 3600.0
 
 
 class SimulationFailure(AssertionError):
@@ -112,10 +116,9 @@ def _default_build_dir(sim):
 
 def _run_verilator(job):
     obj_dir = job.build_dir / "obj"
-    binary = obj_dir / "sim"
     harness = cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp"
     libs = cocotb_config.libs_dir
-    # HDL_COVERAGE names a folder that collects one coverage file a build
+    # HDL_COVERAGE names a folder that collects one coverage file a run
     coverage = os.environ.get("HDL_COVERAGE", "")
 
     command = [
@@ -128,8 +131,6 @@ def _run_verilator(job):
         "Vtop",
         "-o",
         "sim",
-        "-Mdir",
-        str(obj_dir),
         "--top-module",
         job.toplevel,
         "--timescale",
@@ -158,14 +159,40 @@ def _run_verilator(job):
     command += [f"-D{name}={value}" for name, value in job.defines.items()]
     command += job.extra_args + [str(harness)] + job.sources
 
+    # A coverage build of the top takes longer to compile than most tests
+    # take to run, so a coverage run builds each distinct command once and
+    # every test with that command runs the same model. The builds sit under
+    # TEST_BUILD_ROOT, which make coverage empties before it starts.
+    lock = None
+    if coverage:
+        key = hashlib.sha256("\0".join(command).encode()).hexdigest()[:16]
+        obj_dir = BUILD_ROOT / "models" / key
+        obj_dir.mkdir(parents=True, exist_ok=True)
+        lock = open(obj_dir / "lock", "w")
+        fcntl.flock(lock, fcntl.LOCK_EX)
+    binary = obj_dir / "sim"
+    command[command.index("--top-module"):command.index("--top-module")] = ["-Mdir", str(obj_dir)]
+
     jobs = os.environ.get("BUILD_JOBS", "2")
     with open(job.log, "w") as log:
-        for step in (command, ["make", "-s", f"-j{jobs}", "-C", str(obj_dir), "-f", "Vtop.mk"]):
-            log.write("$ " + " ".join(step) + "\n")
-            log.flush()
-            result = subprocess.run(step, stdout=log, stderr=subprocess.STDOUT, env=job.env, timeout=job.timeout)
-            if result.returncode != 0:
-                raise BuildFailure(f"build failed\nlog: {job.log}\n" + _tail(job.log))
+        try:
+            if binary.exists():
+                log.write(f"# model already built in {obj_dir}\n")
+            else:
+                # Verilator's default -Os spent over 11 minutes on one file of
+                # the top's model, -O1 took 16 seconds
+                make = ["make", "-s", f"-j{jobs}", "-C", str(obj_dir), "-f", "Vtop.mk", "OPT_FAST=-O1"]
+                for step in (command, make):
+                    log.write("$ " + " ".join(step) + "\n")
+                    log.flush()
+                    result = subprocess.run(
+                        step, stdout=log, stderr=subprocess.STDOUT, env=job.env, timeout=max(job.timeout, BUILD_TIMEOUT)
+                    )
+                    if result.returncode != 0:
+                        raise BuildFailure(f"build failed\nlog: {job.log}\n" + _tail(job.log))
+        finally:
+            if lock:
+                lock.close()
 
         run = [str(binary)]
         if job.waves:
