@@ -16,6 +16,9 @@ module lr_ram_2p #(
   localparam int unsigned FLOP_MAX_BITS = 4096;
 
   // MACRO GEOMETRY
+  // Coverage is off for the geometry functions, which only size the macros
+  // at elaboration and never run in simulation.
+  // verilator coverage_off
   function automatic int unsigned macro_width(int unsigned width);
     if (width <= 8) return 8;
     if (width <= 16) return 16;
@@ -28,6 +31,7 @@ module lr_ram_2p #(
     if (depth <= 512 || width == 8) return 512;
     return 1024;
   endfunction
+  // verilator coverage_on
 
   // A read of the address written in the same cycle is undefined in the
   // macros, so the checker forbids it rather than modelling either result.

@@ -15,6 +15,9 @@ module lr_ram_sp #(
   localparam int unsigned FLOP_MAX_BITS = 4096;
 
   // MACRO GEOMETRY
+  // Coverage is off for the geometry functions, which only size the macros
+  // at elaboration and never run in simulation.
+  // verilator coverage_off
   function automatic int unsigned macro_width(int unsigned width);
     if (width <= 8) return 8;
     if (width <= 16) return 16;
@@ -35,6 +38,7 @@ module lr_ram_sp #(
     if (depth <= 1024) return 1024;
     return (width == 32) ? 8192 : 4096;
   endfunction
+  // verilator coverage_on
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 

@@ -7,6 +7,9 @@ package lr_pkg;
   localparam int unsigned SLOT_W = 4;
   localparam int unsigned FB_MASK_W = 16;
 
+  // Coverage is off for the build functions, which set parameters at
+  // elaboration and never run in simulation.
+  // verilator coverage_off
   function automatic int unsigned build_slots(bit small_build);
     return small_build ? 8 : 16;
   endfunction
@@ -14,6 +17,7 @@ package lr_pkg;
   function automatic int unsigned build_lanes(bit small_build);
     return small_build ? 2 : 4;
   endfunction
+  // verilator coverage_on
 
   // SAMPLE PATH
   localparam int unsigned SAMPLE_W = 16;
