@@ -199,7 +199,11 @@ module lr_dma_read
           end
         end
 
+        // Coverage is off for the default arm, because the four states fill
+        // the two-bit state register.
+        // verilator coverage_off
         default: state <= READ_IDLE;
+        // verilator coverage_on
       endcase
     end
   end
