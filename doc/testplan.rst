@@ -239,6 +239,99 @@ The cover points are written with cocotb-coverage, and each test run leaves
        during APB and AXI traffic, LO unlock, ADC gap, near-zero reference,
        close resonances, bus fault
 
+Line and branch coverage
+------------------------
+
+``make coverage`` runs the whole suite under Verilator with line coverage
+and merges the data of every test with lcov. The checkers and the SRAM
+models are left out. The target is 90% of the lines and of the branches.
+Code is excluded only where it cannot run by design, between
+``// verilator coverage_off`` and ``// verilator coverage_on`` with the reason
+written above it. The exclusions are the elaboration-only functions of
+``lr_pkg`` and of the RAM wrappers, and the default arm of the DMA read
+engine's state machine, whose four states fill its register.
+
+We measured 98.2% of 4,339 lines and 94.4% of 13,081 branches over both
+builds, with 151 of the 152 tests passing (the failure is listed in the
+README's known issues). The exclusions were committed while the run was
+going, so that run still counts their 30 lines and 304 branches as missed.
+Removed from the same data, they leave 98.9% of the lines and 96.6% of the
+branches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (``rtl/``)
+     - Lines
+     - Branches
+   * - Register file and job queue (``regs``)
+     - 98.0% of 293
+     - 97.4% of 545
+   * - Tone generator (``tone``)
+     - 100% of 359
+     - 100% of 216
+   * - Sweep sequencer (``sweep``)
+     - 96.4% of 557
+     - 95.7% of 1,194
+   * - Demodulator (``demod``)
+     - 100% of 181
+     - 100% of 388
+   * - Normalizer (``norm``)
+     - 100% of 273
+     - 100% of 1,037
+   * - Derivative filter and dip detector (``dip``)
+     - 100% of 615
+     - 99.7% of 2,834
+   * - Bin assigner (``assign``)
+     - 98.9% of 468
+     - 87.9% of 1,982
+   * - Tracking (``track``)
+     - 97.2% of 287
+     - 96.2% of 666
+   * - Readout engine (``readout``)
+     - 100% of 288
+     - 100% of 656
+   * - Feedback sequencer (``fbseq``)
+     - 97.5% of 285
+     - 97.0% of 660
+   * - DMA engine (``dma``)
+     - 99.8% of 401
+     - 95.4% of 1,699
+   * - Error monitor (``err``)
+     - 100% of 190
+     - 100% of 55
+   * - FIFOs, RAM wrappers, pacer, fork (``common``)
+     - 74.2% of 97
+     - 72.1% of 1,083
+   * - Package and top (``pkg``, ``lr_vna_top.sv``)
+     - 91.1% of 45
+     - 100% of 66
+
+The largest areas left uncovered:
+
+- RAM wrappers, macro geometry functions (25 lines). They run only at
+  elaboration, and are now excluded.
+- Sweep sequencer, reference plan of a re-search window in a divided
+  search (10 lines). No test runs a search window with reference division.
+- Feedback sequencer, a trigger wait marked free with a non-zero ring-down
+  time (5 lines). No test reaches it.
+- Sweep timer, a step with no settle cycles (4 lines). No test sets a
+  settle of zero.
+- ``lr_pkg``, the build functions (4 lines). They run only at elaboration,
+  and are now excluded.
+- Register file, the arms of the tone field read function (4 lines). The
+  tone table is read back by ``test_review`` and ``test_track``, yet these
+  lines show no count. We have not found why.
+- Tracking, the candidate-drop rule, a record pass that ends on a slot
+  outside the job, and the done state that only this pass enters (8 lines).
+  The candidate-drop rule has no directed test, as listed below.
+- Bin assigner (239 branches, 5 lines), mostly in the re-search window
+  planner, such as a window offset below the start of the grid. We have not
+  read every one of these branches.
+
+The cover points of ``coverage.yml`` are sampled in every run but are not
+yet merged or checked against a goal.
+
 Not covered yet
 ---------------
 

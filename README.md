@@ -124,6 +124,7 @@ named with it. The targets are the requirements' figures.
 | Cells after synthesis | none given | 1,132,617 (large), 496,107 (small) | `make synth` |
 | Formal proofs | every proof decided | 14 tasks pass: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, sweep sequencer bounded at 100 cycles (*Formal proofs*). The whole target took 16 minutes with `JOBS=2` on the shared machine | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 28 rows drawn so far (the rest wait for the units not built). The last whole run took the first 26: 19 killed, 3 proved equivalent with eqy, 2 waived with reasons, 2 not accepted. The bin assigner's 2 rows were run on their own and both were killed | `make mutants` |
+| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 98.2% of 4,339 lines and 94.4% of 13,081 branches over both builds, with 151 of 152 tests passing under Verilator (*Test plan*, section *Line and branch coverage*). The run took 29 minutes with `JOBS=3` on the shared machine | `make coverage` |
 
 `make test` runs about 110 pytest items (both builds) in about seven
 minutes on eight cores under the team's simulator.
@@ -174,9 +175,14 @@ reason.
   the next 32 points (see *Dip detector*, section *Start window*).
 - A record longer than its ring minus one word stalls that ring until the
   ring is initialized again.
-- Line and branch coverage (`make coverage`) has not been measured on the
-  whole suite. Coverage of the test plan's cover points is sampled but not
-  yet checked against a goal.
+- `make coverage` meets its floor but fails, because `test_readout`
+  FullReadoutRing (large build) fails under Verilator and passes under the
+  default simulator with the same seed. The RAM wrapper's checker is not
+  held off in reset, and Verilator's random start state fired
+  `no_read_of_written_word` in the normalizer's result RAM during reset at
+  the start of the run. The checker or the reset of the RAM's enables must
+  be fixed. Coverage of the test plan's cover points is sampled but not yet
+  checked against a goal, and `make coverage` is not yet part of CI.
 - Two mutants are not accepted, so `make mutants` fails and is not yet part
   of CI. m017 (a padding bit of the register file's ring busy vector) is
   proved equal by a Yosys induction script, not by eqy. m022 (the sweep
