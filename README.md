@@ -138,7 +138,7 @@ named with it. The targets are the requirements' figures.
 | Cells after synthesis | none given | SYNTH_CELLS | `make synth` |
 | Formal proofs | every proof decided | FORMAL_RESULT | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | MUTANT_RESULT | `make mutants` |
-| Line and branch coverage | 90% | not measured on the whole suite (see known issues) | `make coverage` |
+| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 98.2% of 4,339 lines and 94.4% of 13,081 branches over both builds, with 151 of 152 tests passing under Verilator (*Test plan*, section *Line and branch coverage*). The run took 29 minutes with `JOBS=3` on the shared machine | `make coverage` |
 
 TEST_RESULT
 
@@ -197,10 +197,14 @@ reason.
   leaves a ring busy may still hang a job.
 - A record longer than its ring minus one word stalls that ring until the
   ring is initialized again.
-- Line and branch coverage (`make coverage`) has not been measured on the
-  whole suite, because one Verilator build per test makes the run far
-  longer than the CI budget. Coverage of the test plan's cover points is
-  sampled but not checked against a goal.
+- `make coverage` met its floor in its one run but failed it, because
+  `test_readout` FullReadoutRing (large build) failed under Verilator: the
+  two-port RAM wrapper's collision check fired at the first clock edge on
+  Verilator's random start state. The check now starts at the second edge,
+  which has not been run again under Verilator. `make coverage` is not part
+  of CI, because with `make test` it does not fit the half-hour budget.
+  Coverage of the test plan's cover points is sampled but not checked
+  against a goal.
 - Mutant m004 (the reference delay chain built wider) and m029 (the readout
   memory's bank register loaded in idle cycles) are waived as equivalent by
   reasoning: m004's eqy proof passed on the shorter chain and its run on
