@@ -50,19 +50,21 @@ set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 set_design_rules -same_polarity
 # gatesyn trades all slack that its layout estimate shows for area, and that
 # estimate is more hopeful than the static timing of the unplaced netlist that
-# make synth reports (ideal clocks, wires by fan-out, no repair). Aiming at 70%
-# of the period leaves room for the difference. It tightens the target and
-# leaves the clock in the constraints as it is.
-set_layout_estimate -figures {aim 0.7}
+# make synth reports (ideal clocks, wires estimated from the area, no repair).
+# The figure "aim" did not change the netlist at 0.5, 0.6 or 0.7, so the build
+# takes a shorter period of its own. Reports still time against the clock of
+# the constraints, which is left as it is.
+set build_period [expr {[info exists ::env(SYNTH_PERIOD)] ? $::env(SYNTH_PERIOD) : 8.0}]
 set_thread_count [expr {[info exists ::env(JOBS)] ? $::env(JOBS) : 8}]
 read_rtl -top lr_vna_top -parameter SMALL_BUILD=$small_build {*}$sources
 read_sdc -read_dir [file join $root syn] [file join $root syn synthesis.sdc]
 
-synthesize
+synthesize -period $build_period
 
 # REPORTS
 report_results > [file join $out_dir results.txt]
 report_cell_usage > [file join $out_dir cells.txt]
 report_memories > [file join $out_dir memories.txt]
 report_checks -path_count 10 > [file join $out_dir timing.txt]
+report_checks -path_count 100000 -slack_max 0 -format end > [file join $out_dir failing.txt]
 write_netlist [file join $out_dir lr_vna_top.v]
