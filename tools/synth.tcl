@@ -54,7 +54,7 @@ set_design_rules -same_polarity
 # The figure "aim" did not change the netlist at 0.5, 0.6 or 0.7, so the build
 # takes a shorter period of its own. Reports still time against the clock of
 # the constraints, which is left as it is.
-set build_period [expr {[info exists ::env(SYNTH_PERIOD)] ? $::env(SYNTH_PERIOD) : 8.0}]
+set build_period [expr {[info exists ::env(SYNTH_PERIOD)] ? $::env(SYNTH_PERIOD) : 7.0}]
 set_thread_count [expr {[info exists ::env(JOBS)] ? $::env(JOBS) : 8}]
 read_rtl -top lr_vna_top -parameter SMALL_BUILD=$small_build {*}$sources
 read_sdc -read_dir [file join $root syn] [file join $root syn synthesis.sdc]
