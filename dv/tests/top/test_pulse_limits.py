@@ -3,18 +3,28 @@ import math
 
 import numpy as np
 import pytest
-from cocotb.triggers import ClockCycles
+import cocotb
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from pyuvm import test
 
 from env.apb import raw_access
+from env.env import LurioTest
+from env.research import stage_entries
+from env.scenario import drain_until_idle
+from env.tracking import track_windows, write_track_config
+from env.windows import JobPlan
 from env.pulse import load_program, set_entries
 from model import registers as regs
 from model.descriptor import JOB_TRACK, Descriptor
 from model.records import TYPE_DONE
 from model.pulse_limits import engine_drop_fields, full_scale_beat, integral_bound, lane_phasors, still_word, uncounted_drops
 from model.readout import CAUSE_ILLEGAL, MEM_ENVELOPE, MEM_WEIGHT, STATUS_PROGRAM, ring_capacity, ROWS, TYPE_SHOT, WAIT_RESULT, ShotRecord, ToneEntry, acquire, end, play, trigger, wait
+from model.nco import to_signed
 from model.sequencer import Sequencer
+from model.track import TYPE_TRACK
 from tests.top.pulse_common import MATCHED_DELAY, hz_to_word, readout_descriptor, sequence_descriptor
+from tests.top.search_common import AMPLITUDE, START_HZ, STEP_HZ, prepare, quiet_feedline, resonator_at
+from tests.top.test_tracking import track_descriptor
 from tests.top.test_pulse import LENGTH, WEIGHT, ReadoutBase, random_program
 from tests.top.top_runner import run_top
 
@@ -425,6 +435,140 @@ class RandomTrafficReset(RandomTraffic):
     reset_during = 1
 
 
+
+# HOST COMMIT IN THE CYCLE OF A RETUNE COMMIT
+async def timed_access(test, write, address, data=0):
+    """One APB access driven by hand from the current cycle. Returns its access cycle and read data."""
+    cycle = {}
+
+    async def watch():
+        await RisingEdge(test.dut.clk)
+        await ReadOnly()
+        cycle["access"] = test.loop.cycle
+
+    watcher = cocotb.start_soon(watch())
+    prdata, error, _ = await raw_access(test.dut, write, address, data)
+    await watcher
+    test.scoreboard.check(not error, f"access to {address:#x} refused")
+    return cycle["access"], prdata
+
+
+@dataclasses.dataclass
+class CommitRun:
+    push: int  # access cycle of the PUSH write, cycles after reset
+    host: int = None  # access cycle of the host commit, cycles after the push
+    next_read: int = None  # active frequency in the cycle after the host commit
+    changed: int = None  # first read (setup cycle after the push) that saw the retune
+    final: tuple = None  # active entry after the job
+    track: tuple = None  # (outcome, new frequency, angle) of the TRACK record
+
+
+@test(timeout_time=150, timeout_unit="ms")
+class CommitMeetsRetune(LurioTest):
+    """A host commit of the slot a track job retunes, aimed at the cycle of the retune's commit.
+
+    No port shows that cycle ahead of time and the model gives decisions, not cycles, so a
+    first run from reset polls the active entry to find it within two cycles. Three more runs,
+    each from reset with the same stimulus, commit from the host one cycle apart around it
+    and read the active entry in the next cycle, which pins the retune's commit exactly.
+    """
+
+    slot = 3
+    drift_steps = 5.3
+
+    async def body(self):
+        board = self.scoreboard
+        probe = await self.run_once(None)
+        board.check(probe.changed is not None, "probe: the retune never became active")
+        if probe.changed is None:
+            return
+        runs = [await self.run_once(probe.changed + offset) for offset in (-3, -2, -1)]
+        pushes = {run.push for run in [probe] + runs}
+        board.check(len(pushes) == 1, f"PUSH access cycles after reset differ between runs: {pushes}")
+        tracks = {run.track for run in [probe] + runs}
+        board.check(len(tracks) == 1 and next(iter(tracks))[0] == 1, f"TRACK records (outcome, frequency, angle) {tracks}, expected one retune in every run")
+        retune = probe.final
+        old = self.entry[0]
+        board.check(retune[0] == probe.track[1] and retune[2] == probe.track[2] and retune[1] == self.entry[1] and retune[3] == self.entry[3], f"probe: active entry {retune} after the retune, TRACK record {probe.track}")
+
+        # the retune's commit is the last host cycle whose next cycle still showed the old entry
+        before = [run.host for run in runs if run.next_read == old]
+        after = [run.host for run in runs if run.next_read == retune[0]]
+        board.check(before and after and max(before) + 1 == min(after), f"reads after the host commits do not pin the retune: old entry after {before}, retune after {after}")
+        if not (before and after):
+            return
+        commit = max(before)
+        host = self.host_entry
+        for run in runs:
+            expected = retune if run.host < commit else host
+            label = "before" if run.host < commit else "in" if run.host == commit else "after"
+            self.logger.info(f"host commit {run.host} cycles after the push, {label} the retune's commit in {commit}: active entry {run.final}")
+            board.check(run.final == expected, f"host commit {label} the retune's commit (cycle {run.host} of {commit}): active entry {run.final}, expected {expected}")
+        board.check(commit in [run.host for run in runs], f"no host commit fell in the retune's commit cycle {commit}")
+
+    async def run_once(self, host_at):
+        build = self.build
+        slot = self.slot
+        await self.reset(6)
+        self.apb.restart()
+        quiet_feedline(self, noise=0.0)
+        await self.host.setup_rings()
+        step_word = hz_to_word(build, STEP_HZ)
+        descriptor = track_descriptor(build, 0x58, 1 << slot)
+        await prepare(self, descriptor)
+        await write_track_config(self, 2 * step_word, 12 * step_word)
+        centre = START_HZ
+        self.feedline.resonators = [resonator_at(0, start_hz=centre)]
+        self.entry = (hz_to_word(build, centre - self.drift_steps * STEP_HZ), AMPLITUDE, 0x3456, 2500)
+        self.host_entry = ((self.entry[0] + 0x01234567) & 0xFFFFFFFF, 1234, 0x0ABC, -777)
+        await stage_entries(self, {slot: self.entry})
+        active = {other: (0, 0, 0, 0) for other in range(build.num_slots)}
+        active[slot] = self.entry
+        self.loop.tracker.plan = JobPlan(descriptor, build, {slot: AMPLITUDE}, track_windows(descriptor, build, active), search=False)
+
+        # the host's entry waits in staging for its commit
+        base = regs.TONE_STAGE + 0x10 * slot
+        for index, value in enumerate(self.host_entry):
+            await self.apb.write(base + 4 * index, value & 0xFFFFFFFF)
+        for index, word in enumerate(descriptor.words()):
+            await self.apb.write(regs.DESC + 4 * index, word)
+        await self.apb.quiet()
+        push, _ = await timed_access(self, True, regs.PUSH, 1)
+        run = CommitRun(push=push - self.reset_end)
+        active_freq = regs.TONE_ACTIVE + 0x10 * slot
+        if host_at is None:
+            while self.loop.cycle < push + 40_000:
+                access, freq = await timed_access(self, False, active_freq)
+                if freq != self.entry[0]:
+                    run.changed = access - 1 - push
+                    break
+        else:
+            # an access starts a fixed number of cycles after the call, measured on a read
+            called = self.loop.cycle
+            access, _ = await timed_access(self, False, regs.ID)
+            lead = access - called
+            target = push + host_at
+            while self.loop.cycle < target - lead:
+                await ClockCycles(self.dut.clk, 1)
+            access, _ = await timed_access(self, True, regs.TONE_COMMIT, 1 << slot)
+            run.host = access - push
+            access, run.next_read = await timed_access(self, False, active_freq)
+            self.scoreboard.check(run.host == host_at and access - 1 == target + 1, f"host commit aimed at {host_at} fell in {run.host}, read in {access - 1 - push}")
+        _, report = await drain_until_idle(self, 60_000)
+        values = [await self.apb.read(active_freq + 4 * index) for index in range(4)]
+        run.final = (values[0], values[1] & 0xFFFF, values[2] & 0xFFFF, to_signed(values[3], 32))
+        tracks = [record for record in report if record.kind == TYPE_TRACK]
+        if self.scoreboard.check(len(tracks) == 1, f"{len(tracks)} TRACK records"):
+            record = tracks[0]
+            run.track = ((record.header.info) & 3, record.body[0] >> 32, (record.body[1] >> 48) & 0xFFFF)
+        self.logger.info(f"run with host commit {host_at}: {run}")
+        return run
+
+    async def reset(self, cycles=None):
+        await super().reset(cycles)
+        self.reset_end = self.loop.cycle
+
+
 CASES = [
     "FullScaleWindow",
     "EmptyAndGappedWindows",
@@ -433,9 +577,11 @@ CASES = [
     "RandomTrafficA",
     "RandomTrafficIllegal",
     "RandomTrafficReset",
+    "CommitMeetsRetune",
 ]
 EXPECTED_FAILURES = {
     "RingFullSlowBus": "shot records dropped in the engine while the readout ring is full are counted neither in SHOT_DROPS nor in a written record",
+    "RandomTrafficIllegal": "the sweep sequencer's assertion a_quiet_start fails when a sequence job is dispatched while a track job measures",
 }
 
 
