@@ -44,8 +44,10 @@ known-issues list of the README.
        most 16, track windows at most 512 points, lane sums rounded to 24
        bits before the weight multiply.
      - Top ``test_targets`` MaximumDwellFullScale with the accumulator
-       overflow assertion. A full-scale weighted window of 1,024 cycles has
-       no test yet
+       overflow assertion, and ``test_pulse_limits`` FullScaleWindow: two
+       weighted windows of 1,024 cycles at full-scale weights and ADC rails
+       of both signs, integrals at 2\ :sup:`47` per component and within
+       0.01% of the bound as a complex value, records exactly as the model
    * - A sequence job on every slot blocks tracking until the experiment
        ends.
      - high
@@ -143,8 +145,11 @@ known-issues list of the README.
        (entries copied whole, host wins), top ``test_assign``
        AssignAllFound, which reads back whole entries committed by the bin
        assigner, and top ``test_tracking`` TrackBehindSearch, in which a
-       retune replaces a host entry committed during the job. A same-cycle sweep-side commit has no top test, because no
-       port shows its cycle ahead of time
+       retune replaces a host entry committed during the job. Top
+       ``test_pulse_limits`` CommitMeetsRetune commits from the host one
+       cycle before, in and after the cycle of a retune's commit, found by a
+       polling run from reset with the same stimulus: the host wins in the
+       same cycle. A same-cycle commit of the bin assigner is not tested
    * - The DAC clip flag latched only over the dwell misses clipping of the
        samples that the dwell integrates after the loop delay.
      - high

@@ -363,6 +363,56 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - A 600-cycle play whose acquisition ends 440 cycles after the issue.
        Sweep tones stay muted until the play ends, a commit waits for the
        same boundary, and the next play takes the new entry
+   * - Full-scale weighted window of 1,024 cycles
+     - ``test_pulse_limits`` FullScaleWindow
+     - Two windows of 1,024 beats on two slots with weights of -32,768 and
+       32,767 and ADC lanes on the rails, first pushing both lane sums
+       negative, then positive. Each slot runs at a quarter (half in the
+       small build) of the sample rate, so every lane keeps one phasor on an
+       axis and the I and Q integrals reach 2\ :sup:`47` together, the
+       complex integral within 0.01% of the bound of *Readout engine*.
+       Rotated values in the shot records and ``fb_mask`` exactly as the
+       model
+   * - Windows without a valid ADC beat and with gaps
+     - ``test_pulse_limits`` EmptyAndGappedWindows
+     - Seven windows on two slots: a window with ``adc_valid`` low
+       throughout returns each slot's last integral (one from a window on
+       that slot alone), gaps at the first and last beat, in the middle,
+       and on every beat but the last. Shot records and feedback as the
+       model
+   * - Shot records dropped in the engine, on a slow bus
+     - ``test_pulse_limits`` SlowBusDrops
+     - AXI write address and data held not ready for the first 24 of 48
+       shots with records of every slot. ``SHOT_DROPS`` stays 0, every
+       written record's auxiliary field counts the shots dropped since the
+       record before it, records and feedback as the model
+   * - Shot records dropped on a full ring
+     - ``test_pulse_limits`` RingFullFastBus
+     - A ring with room for three records that the host leaves full.
+       ``SHOT_DROPS`` from the ring model, auxiliary fields zero
+   * - Full ring behind a slow bus
+     - ``test_pulse_limits`` RingFullSlowBus
+     - Room for two records and a stall. Every dropped record must be
+       counted (expected failure, see *Known failures*)
+   * - Random pulse traffic beside sweep jobs
+     - ``test_pulse_limits`` RandomTrafficA, RandomTrafficIllegal,
+       RandomTrafficReset
+     - On fixed seeds a random readout job and two random programs on one
+       slot pair, a track and a search job on another slot, 30% random
+       backpressure on every AXI channel. One seed ends its last program on
+       an illegal instruction, one resets the block in the middle of a
+       program and runs a readout and a track job afterwards. Every DAC beat,
+       ``fb_mask``, ``trigger_out``, shot and end record of the pulse jobs
+       as the model. The sweep jobs are checked for their normal end only
+   * - Host commit in the cycle of a retune's commit
+     - ``test_pulse_limits`` CommitMeetsRetune
+     - A track job retunes one slot. A first run polls the active entry to
+       find the retune, three more from reset with the same stimulus commit
+       from the host one cycle apart around it and read the active entry in
+       the next cycle, which pins the retune's commit cycle. The host's
+       entry wins in that cycle and later, the retune's when the host
+       commits a cycle earlier, and the TRACK record reports the retune in
+       every run
    * - Dip accuracy and detection (long)
      - ``test_targets`` DipTargetsFirstHalf, DipTargetsSecondHalf
      - 12 sweeps of 512 points with 4 seeded resonators each, six sweeps
@@ -530,15 +580,24 @@ CombResearchAcrossBoundary, CombResearchRaw) after the trace packer learnt
 to pack window points one to a record, and the wide track windows and
 window changes (``test_tracking`` TrackLostWide, TrackLostOutOfRange,
 TrackWindowTones) after the tracking fixes and a model correction, because
-track windows walk no grid. The only expected failure left is the dip
-detector's ``detection_near_noise``, which measures a missed target.
+track windows walk no grid. The dip
+detector's ``detection_near_noise`` measures a missed target. Two pulse-side
+tests run as expected failures for design faults:
+
+- ``test_pulse_limits`` RingFullSlowBus: shot records that the engine drops
+  while its queue waits behind a stalled bus are counted in the next record
+  that enters the queue, and when the full ring drops that record the count
+  is lost. In the small build 7 of 24 shots were counted neither in
+  ``SHOT_DROPS`` nor in a written record.
+- ``test_pulse_limits`` RandomTrafficIllegal: the sweep sequencer's
+  assertion ``a_quiet_start`` fails when a sequence job is dispatched while a
+  track job measures. The DAC stream shows no sweep tone outside quiet time.
 
 Not covered yet
 ---------------
 
-- A host commit and a sweep-side commit of one slot in the same cycle has
-  no top test, because no port shows the cycle of a sweep-side commit ahead
-  of time.
+- A host commit in the cycle of a bin assigner's commit has no top test.
+  The retune's commit is tested (``test_pulse_limits`` CommitMeetsRetune).
 - The tracking boundaries (drift equal to ``RETUNE_THRESHOLD`` or
   ``CAPTURE_RANGE``), the candidate-drop rule, a halt during the TRACK
   records, and an unlock in both a track window and its re-measure have no
@@ -552,8 +611,9 @@ Not covered yet
   those tracking decisions are only checked to end with status 0.
 - After a pulse job's normal end every cycle counts as quiet, so a sweep
   tone during the job's end records would go unnoticed.
-- Records dropped inside the readout engine are expected by
-  ``test_readout`` only.
+- The search and track jobs of the random pulse traffic are checked for
+  their end only, because the pulse model feeds their tones to the feedline
+  at one fixed word.
 
 The ``test_track`` tests compute every decision from the DIP and SEGMENT
 records of the job with the rules of *Interface specification*, section
@@ -574,7 +634,21 @@ open. The tests take the reading given with each.
   pulse tests anchor a job on its first port event (seen: two cycles after
   the access).
 - The cycle in which a program error's halt cuts an active play, and when
-  quiet time returns after ``END``, are not stated.
+  quiet time returns after ``END`` or after a program error, are not stated.
+  A shot record still leaving the engine when the program error halts the
+  job is dropped (seen with an illegal instruction right after a wait for
+  the result). The random traffic puts a wait of 200 cycles before an
+  illegal instruction and accepts sweep tones from the cycle after the
+  error.
+- Whether an engine drop whose count rides on a record that the full ring
+  drops must still be counted, in ``SHOT_DROPS`` or elsewhere. The
+  architecture's ring table says shot records are dropped and counted.
+- The value that a window without a valid beat returns on a slot that has
+  had no readout or sweep integral since reset.
+- The cycle from a sweep-side commit to its entry being active on an idle
+  slot. ``test_pulse_limits`` CommitMeetsRetune takes it as two cycles, as
+  for a host commit (*Register map*, section *Tone table*), so the retune's
+  commit cycle is the one before the first cycle that shows its entry.
 - Whether a shot record dropped on a full ring takes a sequence number (the
   design gives it none), and whether an acquisition cut by a halt counts in
   the done record (the design counts results only).

@@ -215,13 +215,14 @@ class SlowBusDrops(LimitsBase):
     period = 48
     shots = 48
     ring_size = 0x8000
+    stall = True
 
     async def body(self):
         board = self.scoreboard
         await self.prepare()
         await self.host.setup_ring(regs.RING_READOUT, 0x30000, self.ring_size)
         descriptor = readout_descriptor(self.build, 0x63, self.slots(), length=16, shots=self.shots, period=self.period, integrals=True)
-        self.stall_writes(True)
+        self.stall_writes(self.stall)
         job = await self.run_job(descriptor, name="slow bus")
         await self.job_started(job)
         release = job.start + job.ringdown + 1 + (self.shots // 2) * self.period
@@ -267,6 +268,26 @@ class SlowBusDrops(LimitsBase):
             board.check(same, f"{name}: shot {record.header.info} record {got}, model {model}")
         self.check_end(records, job.descriptor.tag, 0, self.shots, name)
         board.check(len(job.feedback_seen) == self.shots, f"{name}: {len(job.feedback_seen)} fb_valid pulses, expected {self.shots}")
+
+
+# RING FULL ON A FAST BUS
+@test(timeout_time=40, timeout_unit="ms")
+class RingFullFastBus(SlowBusDrops):
+    """A ring with room for three shot records that the host leaves full, and no stall."""
+
+    shots = 16
+    stall = False
+
+    async def body(self):
+        self.record_words = 2 + len(self.slots())
+        self.ring_size = next(size for size in range(16, 0x1000, 8) if ring_capacity(size, self.record_words) == 3)
+        await super().body()
+
+    def check_counts(self, written, fields, drops, name):
+        kept = ring_capacity(self.ring_size, self.record_words)
+        self.scoreboard.check(written == list(range(kept)), f"{name}: shots {written} written, model {list(range(kept))}")
+        self.scoreboard.check(drops == self.shots - kept, f"{name}: SHOT_DROPS {drops}, model {self.shots - kept}")
+        self.scoreboard.check(fields == [0] * kept, f"{name}: auxiliary fields {fields}, model all 0")
 
 
 # RING FULL BEHIND A SLOW BUS
@@ -573,6 +594,7 @@ CASES = [
     "FullScaleWindow",
     "EmptyAndGappedWindows",
     "SlowBusDrops",
+    "RingFullFastBus",
     "RingFullSlowBus",
     "RandomTrafficA",
     "RandomTrafficIllegal",
