@@ -49,6 +49,9 @@ Ports
    * - ``readout_records``
      - ``lr_stream_if.sink`` of ``rec_beat_t``
      - Readout ring producer
+   * - ``engine_shot_drop``
+     - input, pulse
+     - A shot record dropped in the readout engine's queue
    * - ``err_events``
      - ``lr_err_event_if.dma``
      - AXI errors per side, bus fault
@@ -137,9 +140,10 @@ because its burst length is registered.
 When a record does not fit, the trace and report rings wait and let their
 buffers fill, which stalls the producers. The readout ring drops a record
 of kind ``REC_SHOT`` that does not fit, without writing it, and counts it in
-``csr.shot_drops`` (saturating at 2\ :sup:`32` - 1, cleared by reset and by
-init of the readout ring). Other readout records wait, and so does
-everything behind them.
+``csr.shot_drops``. The same counter takes the ``engine_shot_drop`` pulses,
+and adds 2 when both come in one cycle. It saturates at 2\ :sup:`32` - 1 and
+is cleared by reset and by init of the readout ring. Other readout records
+wait, and so does everything behind them.
 
 ``csr.ring_init`` returns the ring's head, allocation offset and sequence
 number to 0, drops the buffered beats not yet claimed by a burst, and

@@ -1461,9 +1461,9 @@ the large build and 9 in the small build
 ``Z_s = sum over the window's beats with adc_valid high of r * W_{i,s}``
 
 ``r`` fits 24 bits and ``Z_s`` fits 50 bits, both signed. A beat with
-``adc_valid`` low is left out, and the window is not flagged. A window
-without a single valid beat returns the slot's integrator unchanged, which is
-the last readout or sweep integral of that slot.
+``adc_valid`` low is left out, and the window is not flagged. The integral of
+a window is the sum of its valid beats only, so a window without a single
+valid beat has ``Z_s = 0``.
 
 The discriminator angle ``theta_s`` and threshold ``T_s`` of every slot are
 taken from the tone entries active in cycle ``a``. The unit cosine ``cos``
@@ -1522,8 +1522,9 @@ Every accepted acquisition with its record bit set produces a shot record
 when it ends. The record enters a queue of two records in the engine in cycle
 ``c + 13``. When the queue is full, the record is dropped there and counted
 in the auxiliary field of the next shot record that enters the queue. The
-readout ring drops shot records that do not fit and counts them in
-``SHOT_DROPS`` (*Records and rings*). A full readout ring or a slow bus
+readout ring drops shot records that do not fit. ``SHOT_DROPS`` counts every
+shot record dropped in either place (*Records and rings*), but not the
+records that a halt or a reset drops. A full readout ring or a slow bus
 never delays a play, an acquisition or a result.
 
 .. list-table::
@@ -1623,7 +1624,8 @@ Requests that meet
    * - Play and acquisition issued in one cycle
      - Both start
    * - Shot record while the engine's record queue is full
-     - Dropped, counted in the next shot record (*Shot records*)
+     - Dropped, counted in the next shot record and in ``SHOT_DROPS``
+       (*Shot records*)
    * - Host abort and normal end in one cycle
      - The normal end wins and the abort is ignored
    * - AXI error on the sweep side while a pulse job runs

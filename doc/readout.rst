@@ -87,11 +87,10 @@ the last beat, which makes the demodulator return a result on every slot even
 for an empty slot set, so the end of an acquisition never depends on its
 mask.
 
-The demodulator clears a slot's integrator only on a beat that it actually
-integrates. A window whose first beat has ``adc_valid`` low would otherwise
-add to the previous integral, so the engine keeps ``acc_first`` up until a
-valid beat has passed the port. It registers ``adc_valid`` for that and
-needs no combinational path from the port.
+The engine does not look at ``adc_valid``. The demodulator takes every beat
+of the window, clears the integrator on the first one whatever its
+``adc_valid``, and weights a beat without ``adc_valid`` by zero. A window
+without a single valid beat therefore returns zero.
 
 Discriminator
 -------------
@@ -161,8 +160,9 @@ ring. With the shortest acquisitions a result comes every 17 cycles and a
 record of 16 slots is 18 words long, so two entries are needed to ride
 through back-to-back shots. A record that finds the queue full is dropped in
 the engine and counted in the auxiliary field of the next record that gets
-in. ``SHOT_DROPS`` counts only the records that the DMA drops on a full ring,
-because that counter sits in the DMA.
+in. The engine also pulses ``shot_drop`` for each such record, and the DMA
+counts these pulses in ``SHOT_DROPS`` together with the records that the
+readout ring drops, so the register holds every dropped shot record.
 
 The readout ring has a two-input record mux in front of it, for the shot
 records and the error monitor's end records of the pulse job. Both are
@@ -271,8 +271,11 @@ values and states, the shot records and the feedback timing.
   issue on every slot, which needs the last angle phasor in time.
 - ``SlowBusRecordDrops``: AXI ready and valid held low on 97% of cycles
   for 24 shots of 40, so that the engine's queue fills. Every record that
-  gets through carries the exact number dropped before it, and the shots
-  keep their timing.
+  gets through carries the exact number dropped before it, ``SHOT_DROPS``
+  equals the sum of those numbers, and the shots keep their timing.
+- ``WindowWithoutValidBeat``: every beat of the second window has
+  ``adc_valid`` low, so its integrals are zero and its states follow from
+  the thresholds alone.
 
 The sweep side's DAC tracker follows only planned sweep tones, so these tests
 skip its check and compare every beat of their plays with their own model.
@@ -284,10 +287,8 @@ every beat.
 Known limits
 ------------
 
-- Records dropped in the engine are not in ``SHOT_DROPS``, only in the
-  auxiliary field of the next shot record, which is lost as well when the
-  ring drops that record.
-- A window that has no valid ADC beat returns the slot's previous integral.
+- Shot records dropped by a halt or a reset are not counted in
+  ``SHOT_DROPS``. The done record reports the abnormal end instead.
 - The rotation uses four 50 x 16 multipliers per slot. A shared rotator for
   the imaginary parts, which only the records need, would save a quarter of
   the engine's multipliers at the cost of a longer record path.

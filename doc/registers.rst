@@ -406,7 +406,8 @@ readout ring to the pulse side.
      - ``SHOT_DROPS``
      - RO
      - 0
-     - [31:0] shot records dropped on a full readout ring
+     - [31:0] shot records dropped in the readout engine's queue or on a
+       full readout ring, saturating
 
 Offsets +0x10 to +0x1C of each ring are unmapped. An accepted write to
 ``BASE`` or ``SIZE`` initializes the ring in the next cycle: its head and

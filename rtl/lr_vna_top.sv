@@ -139,15 +139,16 @@ module lr_vna_top
   lr_stream_if #(.T(rec_beat_t)) assign_records ();
   lr_stream_if #(.T(rec_beat_t)) track_records ();
 
-  logic sweep_desc_error;
-  logic sweep_chain_done;
-  logic dip_chain_done;
-  logic assign_done;
-  logic track_done;
-  logic sweep_is_track;
+  logic        sweep_desc_error;
+  logic        sweep_chain_done;
+  logic        dip_chain_done;
+  logic        assign_done;
+  logic        track_done;
+  logic        sweep_is_track;
 
   logic        pulse_desc_error;
   logic        pulse_chain_done;
+  logic        shot_drop;
   logic        pulse_program_error;
   prog_error_t pulse_program_cause;
 
@@ -451,14 +452,14 @@ module lr_vna_top
       .tone          (pulse_tone),
       .acq           (acq),
       .busy          (pulse_state.busy),
-      .adc_valid     (adc_valid),
       .host_mem_wr   (host_mem_wr),
       .host_mem_sel  (host_mem_sel),
       .host_mem_addr (host_mem_addr),
       .host_mem_wdata(host_mem_wdata),
       .fb_mask       (fb_mask),
       .fb_valid      (fb_valid),
-      .records       (shot_records)
+      .records       (shot_records),
+      .shot_drop     (shot_drop)
   );
 
   localparam int unsigned READOUT_INPUTS = 2;
@@ -509,52 +510,53 @@ module lr_vna_top
 
   // DMA ENGINE
   lr_dma u_dma (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awlock   (m_axi_awlock),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awvalid  (m_axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
-      .m_axi_arid     (m_axi_arid),
-      .m_axi_araddr   (m_axi_araddr),
-      .m_axi_arlen    (m_axi_arlen),
-      .m_axi_arsize   (m_axi_arsize),
-      .m_axi_arburst  (m_axi_arburst),
-      .m_axi_arlock   (m_axi_arlock),
-      .m_axi_arcache  (m_axi_arcache),
-      .m_axi_arprot   (m_axi_arprot),
-      .m_axi_arvalid  (m_axi_arvalid),
-      .m_axi_arready  (m_axi_arready),
-      .m_axi_rid      (m_axi_rid),
-      .m_axi_rdata    (m_axi_rdata),
-      .m_axi_rresp    (m_axi_rresp),
-      .m_axi_rlast    (m_axi_rlast),
-      .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (m_axi_rready),
-      .sweep_job      (sweep_job),
-      .pulse_job      (pulse_job),
-      .csr            (dma_csr),
-      .ref_plan       (ref_plan),
-      .ref_entries    (ref_entries),
-      .trace_records  (trace_records),
-      .report_records (report_records),
-      .readout_records(readout_records),
-      .err_events     (err_events)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awlock    (m_axi_awlock),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_arlock    (m_axi_arlock),
+      .m_axi_arcache   (m_axi_arcache),
+      .m_axi_arprot    (m_axi_arprot),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rlast     (m_axi_rlast),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .sweep_job       (sweep_job),
+      .pulse_job       (pulse_job),
+      .csr             (dma_csr),
+      .ref_plan        (ref_plan),
+      .ref_entries     (ref_entries),
+      .trace_records   (trace_records),
+      .report_records  (report_records),
+      .readout_records (readout_records),
+      .engine_shot_drop(shot_drop),
+      .err_events      (err_events)
   );
 
   // These wait for the pulse side, which will consume them.

@@ -189,8 +189,10 @@ module lr_demod
   logic signed [NUM_SLOTS-1:0][WEIGHTED_W-1:0] weighted_i;
   logic signed [NUM_SLOTS-1:0][WEIGHTED_W-1:0] weighted_q;
 
+  // A beat without adc_valid is weighted by zero, so a window still clears
+  // its integrator on the first beat and sums only its valid beats.
   always_ff @(posedge clk) begin
-    weight_pipe <= {weight_pipe[SWEEP_DELAY-2:0], weight};
+    weight_pipe <= {weight_pipe[SWEEP_DELAY-2:0], sample_valid ? weight : '0};
   end
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_weight
@@ -231,7 +233,7 @@ module lr_demod
       };
       sweep_first_pipe <= {sweep_first_pipe[SWEEP_DELAY-2:0], sweep_first};
       sweep_dump_pipe <= flush ? '0 : {sweep_dump_pipe[SWEEP_DELAY-2:0], sweep_dump};
-      pulse_en_pipe <= {pulse_en_pipe[PULSE_DELAY-2:0], pulse_en & {NUM_SLOTS{sample_valid}}};
+      pulse_en_pipe <= {pulse_en_pipe[PULSE_DELAY-2:0], pulse_en};
       pulse_first_pipe <= {pulse_first_pipe[PULSE_DELAY-2:0], pulse_first};
       pulse_dump_pipe <= {pulse_dump_pipe[PULSE_DELAY-2:0], pulse_dump};
     end

@@ -46,15 +46,16 @@ module lr_dma
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
 
-    lr_job_if.monitor   sweep_job,
-    lr_job_if.monitor   pulse_job,
-    lr_dma_csr_if.dma   csr,
-    lr_stream_if.sink   ref_plan,
-    lr_stream_if.source ref_entries,
-    lr_stream_if.sink   trace_records,
-    lr_stream_if.sink   report_records,
-    lr_stream_if.sink   readout_records,
-    lr_err_event_if.dma err_events
+          lr_job_if.monitor   sweep_job,
+          lr_job_if.monitor   pulse_job,
+          lr_dma_csr_if.dma   csr,
+          lr_stream_if.sink   ref_plan,
+          lr_stream_if.source ref_entries,
+          lr_stream_if.sink   trace_records,
+          lr_stream_if.sink   report_records,
+          lr_stream_if.sink   readout_records,
+    input logic               engine_shot_drop,  // dropped in the readout engine's queue
+          lr_err_event_if.dma err_events
 );
 
   localparam int unsigned LEN_W = $clog2(AXI_MAX_BURST + 1);
@@ -287,11 +288,18 @@ module lr_dma
   assign csr.bus_fault = bus_fault;
 
   // SHOT DROPS
+  // The engine and the ring can each drop a record in the same cycle.
+  logic [ 1:0] drops_now;
+  logic [32:0] drops_sum;
+
+  assign drops_now = 2'(shot_drop[RING_READOUT]) + 2'(engine_shot_drop);
+  assign drops_sum = {1'b0, csr.shot_drops} + 33'(drops_now);
+
   always_ff @(posedge clk) begin
     if (!rst_n || csr.ring_init[RING_READOUT]) begin
       csr.shot_drops <= '0;
-    end else if (shot_drop[RING_READOUT] && (csr.shot_drops != '1)) begin
-      csr.shot_drops <= csr.shot_drops + 1'b1;
+    end else if (drops_now != '0) begin
+      csr.shot_drops <= drops_sum[32] ? '1 : drops_sum[31:0];
     end
   end
 

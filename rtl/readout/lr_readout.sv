@@ -14,8 +14,6 @@ module lr_readout
            lr_acq_if.source                        acq,
     output logic                   [NUM_SLOTS-1:0] busy,
 
-    input logic adc_valid,
-
     // Host loads of the envelope and weight memories
     input logic        host_mem_wr,
     input logic [ 1:0] host_mem_sel,
@@ -25,7 +23,8 @@ module lr_readout
     output logic [FB_MASK_W-1:0] fb_mask,
     output logic                 fb_valid,
 
-    lr_stream_if.source records
+           lr_stream_if.source records,
+    output logic               shot_drop  // shot record dropped on a full queue
 );
 
   localparam int unsigned ROW_W = NUM_SLOTS * WEIGHT_W;
@@ -165,7 +164,6 @@ module lr_readout
       .start_delay (cmd.acq_delay),
       .start_length(cmd.acq_length),
       .ended       (result_valid),
-      .adc_valid   (adc_valid),
       .weight_read (weight_read),
       .weight_row  (weight_row),
       .weight_data (weight_data),
@@ -343,19 +341,20 @@ module lr_readout
   lr_readout_record #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_record (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (halt),
-      .push      (result_valid && record_wanted),
-      .tag       (job.desc.tag),
-      .shot      (shot),
-      .states    (FB_MASK_W'(states)),
-      .slots     (acq_slots),
-      .integrals (job.desc.shot_integrals),
-      .rotated_re(rotated_re),
-      .rotated_im(rotated_im),
-      .idle      (queue_idle),
-      .records   (records)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (halt),
+      .push       (result_valid && record_wanted),
+      .tag        (job.desc.tag),
+      .shot       (shot),
+      .states     (FB_MASK_W'(states)),
+      .slots      (acq_slots),
+      .integrals  (job.desc.shot_integrals),
+      .rotated_re (rotated_re),
+      .rotated_im (rotated_im),
+      .idle       (queue_idle),
+      .dropped_now(shot_drop),
+      .records    (records)
   );
 
   assign cmd.records_idle = queue_idle && !record_wanted;

@@ -17,7 +17,6 @@ module lr_readout_acq
     input logic [  ENV_LEN_W-1:0] start_length,
 
     input logic ended,  // the discriminator's result
-    input logic adc_valid,
 
     // Weight memory
     output logic                  weight_read,
@@ -80,15 +79,12 @@ module lr_readout_acq
   assign weight_read = active && (delay_left == '0) && (rows_left != '0);
 
   // WINDOW PIPELINE
-  // The row read is one cycle ahead of the window beat. The first beat that
-  // the demodulator takes must carry acc_first, so acc_first stays up until a
-  // beat with adc_valid has passed the port.
+  // The row read is one cycle ahead of the window beat.
   logic read_first;
   logic read_last;
   logic row_en;
   logic row_first;
   logic row_last;
-  logic clear_pending;
 
   assign read_first = weight_read && (rows_left == window_length);
   assign read_last  = weight_read && (rows_left == ENV_LEN_W'(1));
@@ -98,7 +94,6 @@ module lr_readout_acq
       row_en        <= 1'b0;
       row_first     <= 1'b0;
       row_last      <= 1'b0;
-      clear_pending <= 1'b0;
       acq.acc_en    <= '0;
       acq.acc_first <= '0;
       acq.dump      <= '0;
@@ -106,9 +101,8 @@ module lr_readout_acq
       row_en        <= weight_read;
       row_first     <= read_first;
       row_last      <= read_last;
-      clear_pending <= row_first || (clear_pending && !(acq.acc_en != '0 && adc_valid));
       acq.acc_en    <= row_en ? slots : '0;
-      acq.acc_first <= (row_en && (row_first || (clear_pending && !adc_valid))) ? slots : '0;
+      acq.acc_first <= row_first ? slots : '0;
       acq.dump      <= row_last ? '1 : '0;
     end
   end

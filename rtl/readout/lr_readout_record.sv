@@ -20,6 +20,7 @@ module lr_readout_record
     input logic signed [NUM_SLOTS-1:0][VALUE_W-1:0] rotated_im,
 
     output logic idle,
+    output logic dropped_now, // a record found the queue full
 
     lr_stream_if.source records
 );
@@ -90,7 +91,8 @@ module lr_readout_record
     end
   end
 
-  assign idle = (queue_count == '0);
+  assign idle        = (queue_count == '0);
+  assign dropped_now = push && !queue_ready;
 
   // SERIALIZER
   typedef enum logic [1:0] {

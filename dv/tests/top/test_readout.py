@@ -463,6 +463,7 @@ class FullReadoutRing(ReadoutTest):
             await self.host.wait_cycles(200)
             collected += await self.host.collect(regs.RING_READOUT)
         collected += await self.host.collect(regs.RING_READOUT)
+        final_drops = await self.apb.read(regs.SHOT_DROPS)
         play = self.play_issue(pushed)
         if play is None:
             board.fail("no play reached the DAC port")
@@ -478,8 +479,10 @@ class FullReadoutRing(ReadoutTest):
         shot_records = [record for record in collected if record.header.kind == TYPE_SHOT]
         engine_drops = sum(record.header.aux for record in shot_records)
         board.check(drops > 0, "no shot record dropped on the full readout ring")
-        board.check(len(shot_records) + drops + engine_drops == shots,
-                    f"{len(shot_records)} records, {drops} counted in SHOT_DROPS and {engine_drops} in the engine for {shots} shots")
+        # SHOT_DROPS counts the engine's drops as well as the ring's
+        board.check(len(shot_records) + final_drops == shots,
+                    f"{len(shot_records)} records and {final_drops} counted in SHOT_DROPS for {shots} shots")
+        board.check(final_drops >= engine_drops, f"SHOT_DROPS {final_drops} below the {engine_drops} drops counted in the engine")
         for record in shot_records:
             index = record.header.info
             if index < shots:
@@ -768,8 +771,8 @@ class SlowBusRecordDrops(ReadoutTest):
         records = await self.host.collect(regs.RING_READOUT)
         shot_records = [record for record in records if record.header.kind == TYPE_SHOT]
         engine_drops = sum(record.header.aux for record in shot_records)
-        board.check(drops == 0, f"SHOT_DROPS {drops} with a ring that never fills")
         board.check(engine_drops > 0, "no shot record dropped in the engine behind the slow bus")
+        board.check(drops == engine_drops, f"SHOT_DROPS {drops}, but the engine dropped {engine_drops} and the ring never fills")
         board.check(len(shot_records) + engine_drops == shots, f"{len(shot_records)} records and {engine_drops} counted drops for {shots} shots")
         indices = [record.header.info for record in shot_records]
         board.check(indices == sorted(indices) and len(set(indices)) == len(indices), f"shot indices {indices}")
@@ -784,6 +787,56 @@ class SlowBusRecordDrops(ReadoutTest):
         self.logger.info(f"{len(shot_records)} shot records written, {engine_drops} dropped in the engine")
 
 
+# A WINDOW WITHOUT A VALID BEAT
+@test(timeout_time=20, timeout_unit="ms")
+class WindowWithoutValidBeat(ReadoutTest):
+    """Every beat of the second window is missing, so its integral is zero, not the first window's."""
+
+    async def body(self):
+        board = self.scoreboard
+        slots = self.make_slots()[:3]
+        await self.start()
+        await self.set_tones(slots)
+        play_row, acq_row, length, period = 40, 90, 24, 100
+        await self.load_memory(MEM_ENVELOPE, self.random_rows(play_row, length, 20000, 65535), self.envelope)
+        await self.load_memory(MEM_WEIGHT, self.random_rows(acq_row, length, -32768, 32767), self.weight)
+        mask = sum(1 << slot.index for slot in slots)
+        delay = OWNER_LATENCY + LOOP_DELAY
+        pushed = self.cycle
+
+        async def gap_writer():
+            while True:
+                await RisingEdge(self.dut.clk)
+                play = self.play_issue(pushed, limit=4000)
+                if play is not None:
+                    first = play + period + WINDOW_LATENCY + delay
+                    self.gaps.update(range(first, first + length))
+                    return
+
+        cocotb.start_soon(gap_writer())
+        await self.push_words(readout_words(0x66, mask, play_row, length, acq_row, length, period, 2, delay))
+        await self.wait_pulse_idle()
+        await self.host.wait_cycles(8)
+        play = self.play_issue(pushed)
+        if play is None:
+            board.fail("no play reached the DAC port")
+            return
+        seen = []
+        for shot in range(2):
+            issue = play + shot * period
+            self.check_play(f"shot {shot}", slots, issue, (play_row, length))
+            states, rotated, last = self.expected_shot(slots, issue, delay, length, acq_row)
+            seen.append((states, rotated, last, issue))
+        board.check(all(value == (0, 0) for value in seen[1][1].values()), f"model integrals of the empty window {seen[1][1]}")
+        board.check(any(value != (0, 0) for value in seen[0][1].values()), "the first window integrates nothing")
+        self.check_feedback("empty window", seen)
+        records = await self.host.collect(regs.RING_READOUT)
+        shot_records = [record for record in records if record.header.kind == TYPE_SHOT]
+        board.check(len(shot_records) == 2, f"{len(shot_records)} shot records for 2 shots")
+        for index, (record, (states, rotated, _, _)) in enumerate(zip(shot_records, seen)):
+            self.check_shot_record(f"shot {index}", record, 0x66, index, states, slots, rotated)
+
+
 CASES = [
     "LoopbackDiscrimination",
     "PlayWithoutAcquisition",
@@ -794,6 +847,7 @@ CASES = [
     "WindowWithGaps",
     "ShortestAcquisition",
     "SlowBusRecordDrops",
+    "WindowWithoutValidBeat",
 ]
 
 
