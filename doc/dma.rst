@@ -145,6 +145,11 @@ and adds 2 when both come in one cycle. It saturates at 2\ :sup:`32` - 1 and
 is cleared by reset and by init of the readout ring. Other readout records
 wait, and so does everything behind them.
 
+A record longer than its ring minus one word never fits. It waits at the
+head of the buffer until a halt or an init drops it. For an end record the
+halt comes from the error monitor's watchdog (*Error monitor*, section
+*Late end*).
+
 ``csr.ring_init`` returns the ring's head, allocation offset and sequence
 number to 0, drops the buffered beats not yet claimed by a burst, and
 keeps responses of earlier bursts from moving the head. The register file

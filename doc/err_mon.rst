@@ -123,12 +123,13 @@ of the side then has 16 cycles to drop its state. After those 16 cycles the
 monitor waits for idle rings and writes the records exactly as for a normal
 end, with the cause in the done record's status.
 
-A host abort or a watchdog expiry in the cycle of ``sweep_chain_done``, or
-later, is ignored and the job ends normally. An AXI error or a bus fault
-before the records are written still ends the job abnormally: if the job was
-ending normally, ``halt`` is asserted then, and the 16-cycle drain starts
-again. ``halt`` is therefore asserted at most once per job, with one
-exception below.
+A host abort in the cycle of ``sweep_chain_done``, or later, is ignored and
+the job ends normally, and so is a watchdog expiry once the end records have
+started (see *Late end* for an expiry before that). An AXI error or a bus
+fault before the records are written still ends the job abnormally: if the
+job was ending normally, ``halt`` is asserted then, and the 16-cycle drain
+starts again. ``halt`` is therefore asserted at most once per job, with the
+exceptions of a bus fault below and of *Late end*.
 
 A bus fault stops the DMA for good, so the monitor keeps it from its first
 report until reset and writes no records once it has seen one. A job halted by a bus fault ends with status 5 as soon as its
@@ -136,6 +137,30 @@ drain time is over. A job that already halted for another cause keeps that
 status and also ends without records. If the fault arrives while the end records are being written,
 the monitor asserts ``halt`` again to drop the partial record and ends the
 job in the same cycle. Every later job ends the same way until reset.
+
+Late end
+--------
+
+The watchdog keeps running until ``done``, so that a job always ends, even
+when a ring cannot drain. Two cases are caught, with ``W`` the descriptor
+watchdog and the cycles counted from the start cycle:
+
+- At ``W`` cycles, a job that is past its normal or abnormal end but still in
+  its drain or waiting for idle rings is halted again. The halt drops what is
+  left in the side's rings and units, including a record that a producer
+  left half written or one that can never fit its ring. The status becomes 2
+  if the job was ending normally, the watchdog flag of the error record is
+  set, and the 16-cycle drain and the wait for idle rings follow as usual.
+- At ``2 W`` cycles, a job that has still not ended is halted and ends in
+  the next cycle, ``done`` and ``halt`` together, without writing any further
+  record. A normal status becomes 2, and any other status is kept. The host
+  reads it in the side's ``RUN`` and ``ABORT`` registers.
+
+So with ``W`` not zero, ``done`` comes at most ``2 W + 1`` cycles after the
+start cycle. The second case covers a bus that stalls a burst without a bus
+timeout (``BUS_TIMEOUT`` 0 or longer than ``W``), a ring too small for an end
+record, and a full ring that the host does not free. Records already handed
+to the AXI bus before the halt may still reach memory and move the head.
 
 Pulse-side jobs
 ---------------

@@ -1361,6 +1361,18 @@ move, and the space is reused by the next record. A response that does not
 arrive within ``BUS_TIMEOUT`` cycles sets the bus fault. The AXI manager
 then stops issuing, and only a reset clears it.
 
+The watchdog ``W`` (when not zero) also bounds the end of a job. A job whose
+rings have not drained for its end records by cycle ``W`` after its start,
+even after a normal end, is halted then, with status 2 unless it had
+already ended abnormally, and its end records follow once the rings are
+idle. A job that has not ended by cycle ``2 W`` is halted and ends in the
+next cycle without any further record, keeping its status, or 2 for a
+normal end. ``done`` therefore follows the start by at most ``2 W + 1``
+cycles, and the status registers hold the end status when the ring cannot
+take the records (a stalled bus, a full ring, or a ring smaller than a
+record plus one word). Records already issued on the bus may still reach
+memory.
+
 Pulse-side job end
 ~~~~~~~~~~~~~~~~~~
 

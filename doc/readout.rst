@@ -276,6 +276,14 @@ values and states, the shot records and the feedback timing.
 - ``WindowWithoutValidBeat``: every beat of the second window has
   ``adc_valid`` low, so its integrals are zero and its states follow from
   the thresholds alone.
+- ``WatchdogEndsStalledBus``: the AXI write address channel is held off
+  from before the job until after its end, with the bus timeout off. The
+  job's records cannot drain, so it ends on its watchdog without end records
+  and with status 2 in ``PULSE_RUN``. The next job ends normally.
+- ``WatchdogEndsUnfitRecord``: a readout ring of four words, which takes no
+  shot record and no end record. Every shot record is counted in
+  ``SHOT_DROPS``, the job ends on its watchdog with status 2, and a job after
+  the ring is set up again ends normally.
 
 The sweep side's DAC tracker follows only planned sweep tones, so these tests
 skip its check and compare every beat of their plays with their own model.

@@ -2,16 +2,18 @@
 module lr_err_side_checker
   import lr_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      start,
-    input logic      active,
-    input logic      halt,
-    input logic      done,
-    input logic      bus_fault,
-    input logic      rec_valid,
-    input logic      rec_ready,
-    input rec_beat_t rec_data
+    input logic             clk,
+    input logic             rst_n,
+    input logic             start,
+    input logic             active,
+    input logic             halt,
+    input logic             done,
+    input logic             bus_fault,
+    input logic             overdue,
+    input logic      [31:0] watchdog,
+    input logic             rec_valid,
+    input logic             rec_ready,
+    input rec_beat_t        rec_data
 );
 
   // Checks start after the first reset, because a clock edge may come before
@@ -26,18 +28,24 @@ module lr_err_side_checker
     end
   end
 
-  logic job_open;
-  logic halt_seen;
+  logic        job_open;
+  logic        halt_seen;
+  logic [33:0] age;
 
   // JOB TRACKING
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_open  <= 1'b0;
       halt_seen <= 1'b0;
+      age       <= '0;
     end else begin
+      if (age != '1) begin
+        age <= age + 1'b1;
+      end
       if (start) begin
         job_open  <= 1'b1;
         halt_seen <= 1'b0;
+        age       <= 34'd1;
       end else if (done) begin
         job_open <= 1'b0;
       end
@@ -57,8 +65,14 @@ module lr_err_side_checker
   else $error("halt while no job is active");
 
   halt_once :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) halt |-> !halt_seen || bus_fault)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) halt |-> !halt_seen || bus_fault || overdue)
   else $error("halt pulsed twice in one job");
+
+  // The watchdog ends a job at most W cycles after it expired
+  job_bounded :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) job_open && (watchdog != '0) |->
+      age <= {watchdog, 1'b0} + 34'd1)
+  else $error("job outlived twice its watchdog");
 
   // RECORD STREAM
   record_valid_held :
@@ -86,6 +100,8 @@ bind lr_err_side lr_err_side_checker u_lr_err_side_checker (
     .halt     (halt),
     .done     (done),
     .bus_fault(bus_fault_level),
+    .overdue  (overdue),
+    .watchdog (watchdog),
     .rec_valid(rec_valid),
     .rec_ready(rec_ready),
     .rec_data (rec_data)

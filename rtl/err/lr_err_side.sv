@@ -104,6 +104,37 @@ module lr_err_side
 
   assign bus_fault_level = bus_fault || bus_fault_held;
 
+  // LATE END
+  // A job still ending at its watchdog is halted once more, so that a record
+  // left half written in a ring is dropped and the end records can follow. A
+  // job that has not ended another W cycles later ends without its records.
+  logic        deadline;
+  logic        overdue;
+  logic [31:0] late_left;
+  logic        late_end;
+  logic        rescue;
+  logic        give_up;
+
+  // The cycle count saturates, so a watchdog of all ones would match again.
+  assign deadline = active && !overdue && (state != STATE_IDLE) && (watchdog != '0) &&
+      (cycles == watchdog);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      overdue   <= 1'b0;
+      late_left <= '0;
+    end else if (deadline) begin
+      overdue   <= 1'b1;
+      late_left <= watchdog - 32'd1;
+    end else if (overdue && (late_left != '0)) begin
+      late_left <= late_left - 32'd1;
+    end
+  end
+
+  assign late_end = overdue && (late_left == '0) && (state != STATE_IDLE);
+  assign rescue   = deadline && !bus_fault_level && ((state == STATE_DRAIN) || (state == STATE_WAIT_RINGS));
+  assign give_up = late_end;
+
   // END CAUSES
   // Bus fault first, because the DMA can no longer write anything. A host
   // abort or watchdog in the cycle of the normal end is ignored, as is any
@@ -153,6 +184,18 @@ module lr_err_side
         halt   <= 1'b1;
         halted <= 1'b1;
         status <= cause_status;
+        guard  <= GUARD_W'(GUARD_CYCLES);
+        state  <= STATE_DRAIN;
+      end else if (give_up) begin
+        halt   <= 1'b1;
+        halted <= 1'b1;
+        done   <= 1'b1;
+        status <= (status == DONE_OK) ? DONE_WATCHDOG : status;
+        state  <= STATE_IDLE;
+      end else if (rescue) begin
+        halt   <= 1'b1;
+        halted <= 1'b1;
+        status <= (status == DONE_OK) ? DONE_WATCHDOG : status;
         guard  <= GUARD_W'(GUARD_CYCLES);
         state  <= STATE_DRAIN;
       end else begin
@@ -296,7 +339,7 @@ module lr_err_side
       seen_cand_overflow <= seen_cand_overflow || cand_overflow;
       seen_fifo_overflow <= seen_fifo_overflow || fifo_overflow;
       seen_desc_error    <= seen_desc_error || (running && desc_error);
-      seen_watchdog      <= seen_watchdog || (watchdog_fired && !chain_done);
+      seen_watchdog      <= seen_watchdog || (watchdog_fired && !chain_done) || rescue;
       seen_bus_fault     <= seen_bus_fault || bus_fault_level;
       seen_axi_error     <= seen_axi_error || axi_error;
       if (running && program_error) begin

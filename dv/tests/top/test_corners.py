@@ -564,7 +564,51 @@ class ClippedSegmentJoinsNeighbours(LurioTest):
         self.logger.info(f"clipped segment: normalization error {worst}")
 
 
-@pytest.mark.parametrize("case", ["OverrangeMidDwell", "NearZeroReference", "CloseResonances", "ResetDuringBurst", "LoUnlockMidSegment", "AdcGapRemeasured", "AdcGapReleasedFlagged", "BusTimeout", "AxiWriteSlverr", "AxiWriteDecerr", "AxiReferenceReadSlverr", "TraceRingFullSingleTone", "TraceRingFullComb", "CombBoundaryDip", "PulseJobRefused", "HostAbort", "Watchdog", "HaltWithSegmentRecordWaiting", "ClippedSegmentJoinsNeighbours"])
+# WATCHDOG WITH THE WRITE CHANNEL STALLED
+@test(timeout_time=40, timeout_unit="ms")
+class WatchdogWithStalledBus(LurioTest):
+    """The AXI write address channel is held off past the watchdog, with the bus timeout off.
+
+    The trace ring keeps a burst in flight, so the job can never write its end
+    records. The watchdog must still end it within twice its length, with
+    status 2 in SWEEP_RUN, and a search after the stall must run normally.
+    """
+
+    async def body(self):
+        board = self.scoreboard
+        quiet_feedline(self)
+        await self.host.setup_rings()
+        await self.apb.write(regs.BUS_TIMEOUT, 0)
+        watchdog = 3000
+        descriptor = single_tone(self.build, 22, points=128, watchdog=watchdog)
+        await prepare(self, descriptor)
+        self.loop.tracker.plan = SearchPlan(descriptor, self.build, None)
+        address = self.memory.ram.write_if.aw_channel
+        address.pause = True
+        pushed = self.loop.cycle
+        await self.host.push(descriptor)
+        ended = None
+        while self.loop.cycle < pushed + 2 * watchdog + 400:
+            run = await self.apb.read(regs.SWEEP_RUN)
+            if (run >> 16) & 0xFF == descriptor.tag and not run & (1 << 8):
+                ended = self.loop.cycle
+                break
+            await ClockCycles(self.dut.clk, 16)
+        board.check(ended is not None, f"search still running {2 * watchdog + 400} cycles after its push, with a watchdog of {watchdog}")
+        run = await self.apb.read(regs.SWEEP_RUN)
+        board.check((run >> 24) & 0xF == STATUS_WATCHDOG, f"SWEEP_RUN {run:#x}, expected end status {STATUS_WATCHDOG}")
+        abort = await self.apb.read(regs.SWEEP_ABORT)
+        board.check((abort & 0xF) == STATUS_WATCHDOG and ((abort >> 8) & 0xFF) == descriptor.tag, f"SWEEP_ABORT {abort:#x}")
+        address.pause = False
+        await ClockCycles(self.dut.clk, 400)
+        await self.host.collect(regs.RING_TRACE)
+        report = await self.host.collect(regs.RING_REPORT)
+        kinds = [record.kind for record in report if record.header.tag == descriptor.tag]
+        board.check(TYPE_ERROR not in kinds, f"end records of the stalled search reached the report ring: {kinds}")
+        await clean_search_after(self, "search after the stall", 23)
+
+
+@pytest.mark.parametrize("case", ["OverrangeMidDwell", "NearZeroReference", "CloseResonances", "ResetDuringBurst", "LoUnlockMidSegment", "AdcGapRemeasured", "AdcGapReleasedFlagged", "BusTimeout", "AxiWriteSlverr", "AxiWriteDecerr", "AxiReferenceReadSlverr", "TraceRingFullSingleTone", "TraceRingFullComb", "CombBoundaryDip", "PulseJobRefused", "HostAbort", "Watchdog", "HaltWithSegmentRecordWaiting", "ClippedSegmentJoinsNeighbours", "WatchdogWithStalledBus"])
 @pytest.mark.parametrize("small", [0, 1])
 def test_corners(small, case):
     run_top("test_corners", small, testcase=case)

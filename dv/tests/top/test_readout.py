@@ -837,6 +837,107 @@ class WindowWithoutValidBeat(ReadoutTest):
             self.check_shot_record(f"shot {index}", record, 0x66, index, states, slots, rotated)
 
 
+# THE WATCHDOG ENDS A JOB WHOSE RING DOES NOT DRAIN
+class WatchdogTest(ReadoutTest):
+    async def readout_job(self, slots, tag, shots, watchdog, length=16, period=64):
+        mask = sum(1 << slot.index for slot in slots)
+        words = readout_words(tag, mask, 0, length, 0, length, period, shots, OWNER_LATENCY + LOOP_DELAY)
+        words[5] = watchdog
+        await self.push_words(words)
+
+    async def wait_ended(self, tag, limit):
+        """Cycle in which PULSE_RUN first shows the tag as the last ended job, or None."""
+        while self.cycle < limit:
+            run = await self.apb.read(regs.PULSE_RUN)
+            if (run >> 16) & 0xFF == tag and not run & (1 << 8):
+                return self.cycle
+            await self.host.wait_cycles(16)
+        return None
+
+    async def normal_job_after(self, slots, tag, shots):
+        """A job after the stuck one writes its records and ends normally."""
+        board = self.scoreboard
+        await self.readout_job(slots, tag, shots, 0)
+        await self.wait_pulse_idle()
+        await self.host.wait_cycles(64)
+        records = await self.host.collect(regs.RING_READOUT)
+        mine = [record for record in records if record.header.tag == tag]
+        kinds = [record.header.kind for record in mine]
+        board.check(kinds == [TYPE_SHOT] * shots + [TYPE_ERROR, TYPE_DONE], f"next job's record types {kinds}")
+        if kinds and kinds[-1] == TYPE_DONE:
+            board.check(mine[-1].body[0] & 0xF == 0, f"next job's done status {mine[-1].body[0] & 0xF}")
+        return records
+
+    async def prepare(self, ring_size=0x1000):
+        slots = self.make_slots()[:2]
+        await self.start(ring_size=ring_size)
+        await self.apb.write(regs.BUS_TIMEOUT, 0)
+        await self.set_tones(slots)
+        await self.load_memory(MEM_ENVELOPE, self.random_rows(0, 16, 20000, 65535), self.envelope)
+        await self.load_memory(MEM_WEIGHT, self.random_rows(0, 16, -32768, 32767), self.weight)
+        return slots
+
+
+@test(timeout_time=40, timeout_unit="ms")
+class WatchdogEndsStalledBus(WatchdogTest):
+    """The write address channel stalls past the watchdog with a shot record in flight.
+
+    The job ends normally, waits for its ring, is halted at the watchdog and
+    ends without records the watchdog's length later, with status 2 in PULSE_RUN.
+    """
+
+    async def body(self):
+        board = self.scoreboard
+        slots = await self.prepare()
+        watchdog, shots, tag = 1500, 3, 0x3C
+        address = self.memory.ram.write_if.aw_channel
+        address.pause = True
+        pushed = self.cycle
+        await self.readout_job(slots, tag, shots, watchdog)
+        ended = await self.wait_ended(tag, pushed + 2 * watchdog + 400)
+        board.check(ended is not None, f"job still running {2 * watchdog + 400} cycles after its push, with a watchdog of {watchdog}")
+        if ended is not None:
+            board.check(ended >= pushed + 2 * watchdog, f"job ended {ended - pushed} cycles after its push, before twice its watchdog")
+        run = await self.apb.read(regs.PULSE_RUN)
+        abort = await self.apb.read(regs.PULSE_ABORT)
+        board.check((run >> 24) & 0xF == 2, f"PULSE_RUN {run:#x}, expected end status 2 (watchdog)")
+        board.check(abort & 0xF == 2 and (abort >> 8) & 0xFF == tag, f"PULSE_ABORT {abort:#x}")
+        address.pause = False
+        await self.host.wait_cycles(400)
+        records = await self.host.collect(regs.RING_READOUT)
+        kinds = [record.header.kind for record in records]
+        board.check(all(kind == TYPE_SHOT for kind in kinds) and len(kinds) <= shots, f"stalled job's record types {kinds}")
+        await self.normal_job_after(slots, 0x3D, 2)
+
+
+@test(timeout_time=40, timeout_unit="ms")
+class WatchdogEndsUnfitRecord(WatchdogTest):
+    """A readout ring of four words takes no record at all.
+
+    Every shot record is dropped and counted, and the end records can never be
+    written, so the watchdog ends the job without them, with status 2 in PULSE_RUN.
+    """
+
+    async def body(self):
+        board = self.scoreboard
+        slots = await self.prepare(ring_size=32)
+        watchdog, shots, tag = 1500, 3, 0x4C
+        pushed = self.cycle
+        await self.readout_job(slots, tag, shots, watchdog)
+        ended = await self.wait_ended(tag, pushed + 2 * watchdog + 400)
+        board.check(ended is not None, f"job still running {2 * watchdog + 400} cycles after its push, with a watchdog of {watchdog}")
+        run = await self.apb.read(regs.PULSE_RUN)
+        board.check((run >> 24) & 0xF == 2, f"PULSE_RUN {run:#x}, expected end status 2 (watchdog)")
+        drops = await self.apb.read(regs.SHOT_DROPS)
+        board.check(drops == shots, f"SHOT_DROPS {drops} for {shots} shot records that cannot fit")
+        head = await self.apb.read(regs.ring_base(regs.RING_READOUT) + 8)
+        board.check(head == 0, f"readout ring head {head:#x} after records that cannot fit")
+        # A ring of ordinary size takes the next job's records
+        ring = self.host.rings[regs.RING_READOUT]
+        await self.host.setup_ring(regs.RING_READOUT, ring.base, 0x1000)
+        await self.normal_job_after(slots, 0x4D, 2)
+
+
 CASES = [
     "LoopbackDiscrimination",
     "PlayWithoutAcquisition",
@@ -848,6 +949,8 @@ CASES = [
     "ShortestAcquisition",
     "SlowBusRecordDrops",
     "WindowWithoutValidBeat",
+    "WatchdogEndsStalledBus",
+    "WatchdogEndsUnfitRecord",
 ]
 
 
