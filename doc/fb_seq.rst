@@ -73,10 +73,15 @@ A taken branch or a jumping ``NEXT`` therefore costs no extra cycle.
 
 Note that this path runs from the macro's output through the branch compare
 and an address multiplexer back into the macro's address input within one
-cycle, and the loop stack's count update hangs off the same output. Its
-slack has not been read from a full-chip synthesis report yet. If it fails,
-the fix is to read both successors ahead, not an extra cycle per branch,
-because the instruction timing is part of the specification.
+cycle, and the loop stack's count update hangs off the same output. The
+macro's clock-to-output time takes about half the period at the slow corner.
+The path met the clock in a synthesis of the sequencer alone at the slow
+corner with the macro's Liberty timing, before placement, and it was not the
+worst path of that run (the wait counter's increment was). So the branch
+keeps its zero-cycle timing. It has not been read from a ``make synth``
+report of the whole design. If it fails there or after placement, the fix is
+to read both successors ahead, not an extra cycle per branch, because the
+instruction timing is part of the specification.
 
 The free-interval compare of a wait (``K >= R + 2``) takes ``R + 2`` from
 the shadowed configuration, so only a compare, and no subtraction, follows

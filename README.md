@@ -191,22 +191,17 @@ reason.
   test (*Test plan*, section *Not covered yet*).
 - A full-scale weighted readout window of 1,024 cycles, one of the review's
   accumulator cases, has no test.
-- Shot records that the readout engine drops because its two-record queue
-  is full are counted only in the auxiliary field of the next shot record,
-  not in `SHOT_DROPS`, because that counter sits in the DMA engine.
-- A readout window without a single valid ADC beat returns the slot's
-  previous integral, because the demodulator clears an integrator only on a
-  beat that it integrates.
 - The feedback sequencer forms the next program address from the program
   SRAM's output and presents it to the SRAM in the same cycle, so that a
-  taken branch costs no cycle. This path has not been read from a
-  `make synth` report.
-- When the trace packer wrote rows of the wrong length (a fault now fixed),
-  a comb search outlived its watchdog with no error or done record. The
-  cause of the missing watchdog end was not found, so a producer fault that
-  leaves a ring busy may still hang a job.
-- A record longer than its ring minus one word stalls that ring until the
-  ring is initialized again.
+  taken branch costs no cycle. The path met the clock in a synthesis of the
+  sequencer alone, which is not a make target, and has not been read from a
+  `make synth` report of the whole design (*Feedback sequencer*).
+- A record longer than its ring minus one word never fits and waits in the
+  ring's buffer until a halt or an init drops it. No end status names this
+  case. A job whose end records meet it ends on its watchdog with status 2
+  and no records. A job with the watchdog off hangs until reset, because a
+  host abort after the normal end is ignored and a ring init is refused
+  while the side is active.
 - `make coverage` met its floor in its one run but failed it, because
   `test_readout` FullReadoutRing (large build) failed under Verilator: the
   two-port RAM wrapper's collision check fired at the first clock edge on
