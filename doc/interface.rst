@@ -1361,6 +1361,18 @@ move, and the space is reused by the next record. A response that does not
 arrive within ``BUS_TIMEOUT`` cycles sets the bus fault. The AXI manager
 then stops issuing, and only a reset clears it.
 
+The watchdog ``W`` (when not zero) also bounds the end of a job. A job whose
+rings have not drained for its end records by cycle ``W`` after its start,
+even after a normal end, is halted then, with status 2 unless it had
+already ended abnormally, and its end records follow once the rings are
+idle. A job that has not ended by cycle ``2 W`` is halted and ends in the
+next cycle without any further record, keeping its status, or 2 for a
+normal end. ``done`` therefore follows the start by at most ``2 W + 1``
+cycles, and the status registers hold the end status when the ring cannot
+take the records (a stalled bus, a full ring, or a ring smaller than a
+record plus one word). Records already issued on the bus may still reach
+memory.
+
 Pulse-side job end
 ~~~~~~~~~~~~~~~~~~
 
@@ -1461,9 +1473,9 @@ the large build and 9 in the small build
 ``Z_s = sum over the window's beats with adc_valid high of r * W_{i,s}``
 
 ``r`` fits 24 bits and ``Z_s`` fits 50 bits, both signed. A beat with
-``adc_valid`` low is left out, and the window is not flagged. A window
-without a single valid beat returns the slot's integrator unchanged, which is
-the last readout or sweep integral of that slot.
+``adc_valid`` low is left out, and the window is not flagged. The integral of
+a window is the sum of its valid beats only, so a window without a single
+valid beat has ``Z_s = 0``.
 
 The discriminator angle ``theta_s`` and threshold ``T_s`` of every slot are
 taken from the tone entries active in cycle ``a``. The unit cosine ``cos``
@@ -1522,8 +1534,9 @@ Every accepted acquisition with its record bit set produces a shot record
 when it ends. The record enters a queue of two records in the engine in cycle
 ``c + 13``. When the queue is full, the record is dropped there and counted
 in the auxiliary field of the next shot record that enters the queue. The
-readout ring drops shot records that do not fit and counts them in
-``SHOT_DROPS`` (*Records and rings*). A full readout ring or a slow bus
+readout ring drops shot records that do not fit. ``SHOT_DROPS`` counts every
+shot record dropped in either place (*Records and rings*), but not the
+records that a halt or a reset drops. A full readout ring or a slow bus
 never delays a play, an acquisition or a result.
 
 .. list-table::
@@ -1623,7 +1636,8 @@ Requests that meet
    * - Play and acquisition issued in one cycle
      - Both start
    * - Shot record while the engine's record queue is full
-     - Dropped, counted in the next shot record (*Shot records*)
+     - Dropped, counted in the next shot record and in ``SHOT_DROPS``
+       (*Shot records*)
    * - Host abort and normal end in one cycle
      - The normal end wins and the abort is ignored
    * - AXI error on the sweep side while a pulse job runs
