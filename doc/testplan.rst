@@ -376,24 +376,26 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
    * - Windows without a valid ADC beat and with gaps
      - ``test_pulse_limits`` EmptyAndGappedWindows
      - Seven windows on two slots: a window with ``adc_valid`` low
-       throughout returns each slot's last integral (one from a window on
-       that slot alone), gaps at the first and last beat, in the middle,
-       and on every beat but the last. Shot records and feedback as the
-       model
+       throughout integrates to zero on both slots after windows with
+       non-zero integrals, gaps at the first and last beat, in the middle
+       and on every beat but the last, then one slot alone with no valid
+       beat. Shot records and feedback as the model
    * - Shot records dropped in the engine, on a slow bus
      - ``test_pulse_limits`` SlowBusDrops
      - AXI write address and data held not ready for the first 24 of 48
-       shots with records of every slot. ``SHOT_DROPS`` stays 0, every
-       written record's auxiliary field counts the shots dropped since the
-       record before it, records and feedback as the model
+       shots with records of every slot. Every written record's auxiliary
+       field counts the shots dropped since the record before it,
+       ``SHOT_DROPS`` counts every record not written, records and feedback
+       as the model
    * - Shot records dropped on a full ring
      - ``test_pulse_limits`` RingFullFastBus
      - A ring with room for three records that the host leaves full.
        ``SHOT_DROPS`` from the ring model, auxiliary fields zero
    * - Full ring behind a slow bus
      - ``test_pulse_limits`` RingFullSlowBus
-     - Room for two records and a stall. Every dropped record must be
-       counted (expected failure, see *Known failures*)
+     - Room for two records and a stall, so the record that carries the
+       engine's drop count is itself dropped by the ring. Two records
+       written, ``SHOT_DROPS`` counts the other 22
    * - Random pulse traffic beside sweep jobs
      - ``test_pulse_limits`` RandomTrafficA, RandomTrafficIllegal,
        RandomTrafficReset
@@ -581,17 +583,11 @@ to pack window points one to a record, and the wide track windows and
 window changes (``test_tracking`` TrackLostWide, TrackLostOutOfRange,
 TrackWindowTones) after the tracking fixes and a model correction, because
 track windows walk no grid. The dip
-detector's ``detection_near_noise`` measures a missed target. Two pulse-side
-tests run as expected failures for design faults:
-
-- ``test_pulse_limits`` RingFullSlowBus: shot records that the engine drops
-  while its queue waits behind a stalled bus are counted in the next record
-  that enters the queue, and when the full ring drops that record the count
-  is lost. In the small build 7 of 24 shots were counted neither in
-  ``SHOT_DROPS`` nor in a written record.
-- ``test_pulse_limits`` RandomTrafficIllegal: the sweep sequencer's
-  assertion ``a_quiet_start`` fails when a sequence job is dispatched while a
-  track job measures. The DAC stream shows no sweep tone outside quiet time.
+detector's ``detection_near_noise`` measures a missed target.
+``test_pulse_limits`` RandomTrafficIllegal runs as an expected failure for a
+design fault: the sweep sequencer's assertion ``a_quiet_start`` fails when a
+sequence job is dispatched while a track job measures. The DAC stream shows
+no sweep tone outside quiet time.
 
 Not covered yet
 ---------------
@@ -640,11 +636,6 @@ open. The tests take the reading given with each.
   the result). The random traffic puts a wait of 200 cycles before an
   illegal instruction and accepts sweep tones from the cycle after the
   error.
-- Whether an engine drop whose count rides on a record that the full ring
-  drops must still be counted, in ``SHOT_DROPS`` or elsewhere. The
-  architecture's ring table says shot records are dropped and counted.
-- The value that a window without a valid beat returns on a slot that has
-  had no readout or sweep integral since reset.
 - The cycle from a sweep-side commit to its entry being active on an idle
   slot. ``test_pulse_limits`` CommitMeetsRetune takes it as two cycles, as
   for a host commit (*Register map*, section *Tone table*), so the retune's

@@ -61,6 +61,18 @@ def engine_drop_fields(written, first_index=0):
     return fields
 
 
-def uncounted_drops(shots, written, shot_drops, fields):
-    """Shot records dropped and counted neither in SHOT_DROPS nor in a written record."""
-    return shots - len(written) - shot_drops - sum(fields)
+def uncounted_drops(shots, written, shot_drops):
+    """Shot records dropped and not counted in SHOT_DROPS, which counts drops in the engine and on the ring."""
+    return shots - len(written) - shot_drops
+
+
+# WINDOWS WITHOUT A VALID BEAT
+class ZeroForEmptyWindow(dict):
+    """Last integrals handed to acquisition_result: a window without a valid beat integrates to zero.
+
+    The integral is the sum of the window's valid beats only, so no earlier window or sweep
+    point shows through.
+    """
+
+    def get(self, slot, default=None):
+        return (0, 0)

@@ -4,8 +4,8 @@ import pytest
 
 from model import LARGE, SMALL
 from model.nco import PHASE_MASK, SAMPLE_MAX, SAMPLE_MIN
-from model.pulse_limits import engine_drop_fields, full_scale_beat, integral_bound, lane_phasors, still_word, uncounted_drops
-from model.readout import MAX_LENGTH, lane_sum, readout_drop, round_lane_sum
+from model.pulse_limits import ZeroForEmptyWindow, engine_drop_fields, full_scale_beat, integral_bound, lane_phasors, still_word, uncounted_drops
+from model.readout import MAX_LENGTH, integral, lane_sum, readout_drop, round_lane_sum
 
 
 @pytest.mark.parametrize("build", [LARGE, SMALL])
@@ -56,5 +56,12 @@ def test_engine_drop_fields():
 
 
 def test_uncounted_drops():
-    assert uncounted_drops(48, list(range(29)), 0, [19]) == 0
-    assert uncounted_drops(24, [0, 1], 15, [0, 0]) == 7
+    assert uncounted_drops(48, list(range(29)), 19) == 0
+    assert uncounted_drops(24, [0, 1], 15) == 7
+
+
+def test_empty_window_integrates_to_zero():
+    beats = [([100] * 4, [50] * 4, False, [32767] * 4, [0] * 4, 1000)] * 3
+    last = ZeroForEmptyWindow()
+    assert integral(beats, LARGE) is None
+    assert last.get(5) == (0, 0)

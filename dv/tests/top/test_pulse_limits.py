@@ -17,7 +17,7 @@ from env.pulse import load_program, set_entries
 from model import registers as regs
 from model.descriptor import JOB_TRACK, Descriptor
 from model.records import TYPE_DONE
-from model.pulse_limits import engine_drop_fields, full_scale_beat, integral_bound, lane_phasors, still_word, uncounted_drops
+from model.pulse_limits import ZeroForEmptyWindow, engine_drop_fields, full_scale_beat, integral_bound, lane_phasors, still_word, uncounted_drops
 from model.readout import CAUSE_ILLEGAL, MEM_ENVELOPE, MEM_WEIGHT, STATUS_PROGRAM, ring_capacity, ROWS, TYPE_SHOT, WAIT_RESULT, ShotRecord, ToneEntry, acquire, end, play, trigger, wait
 from model.nco import to_signed
 from model.sequencer import Sequencer
@@ -57,7 +57,16 @@ def quiet_after_program_error(tracker):
 class LimitsBase(ReadoutBase):
     def connect_phase(self):
         super().connect_phase()
-        quiet_after_program_error(self.pulse)
+        pulse = self.pulse
+        quiet_after_program_error(pulse)
+        pulse.last_integral = ZeroForEmptyWindow()
+        reset = pulse.reset
+
+        def reset_tracker():
+            reset()
+            pulse.last_integral = ZeroForEmptyWindow()
+
+        pulse.reset = reset_tracker
 
     async def load_pair(self, select, pair, low, high):
         """Values of slots 2 pair and 2 pair + 1 in rows 0 on, one address and one data write a row.
@@ -170,7 +179,8 @@ class FullScaleWindow(LimitsBase):
 @test(timeout_time=40, timeout_unit="ms")
 class EmptyAndGappedWindows(LimitsBase):
     """A window on two slots, one on one slot, then windows with adc_valid low throughout,
-    at the first and last beats, in the middle, and everywhere but the last beat."""
+    at the first and last beats, in the middle, and everywhere but the last beat, and one
+    slot alone with no valid beat after a window whose only valid beat was its last."""
 
     slots_used = [2, 5]
 
@@ -189,7 +199,7 @@ class EmptyAndGappedWindows(LimitsBase):
         await self.job_started(job)
         windows = [command for command in self.window_plan(job) if command.kind == "acquire"]
         beats = [list(range(command.first_beat, command.last_beat + 1)) for command in windows]
-        gaps = set(beats[2])  # no valid beat: both slots return their last integrals
+        gaps = set(beats[2])  # no valid beat: zero on both slots, whatever came before
         gaps |= {beats[3][0], beats[3][-1]}
         gaps |= set(beats[4][10:30])
         gaps |= set(beats[5][:-1])  # only the last beat counts
@@ -203,8 +213,8 @@ class EmptyAndGappedWindows(LimitsBase):
         if len(results) == 7:
             sums = [sums for _, sums, _ in results]
             slot_a, slot_b = self.slots()
-            board.check(sums[2] == {slot_a: sums[1][slot_a], slot_b: sums[0][slot_b]}, f"empty windows: model integrals of the empty window {sums[2]}")
-            board.check(sums[6][slot_b] == sums[5][slot_b], "empty windows: model integral of the last window")
+            board.check(sums[2] == {slot_a: (0, 0), slot_b: (0, 0)} and sums[1][slot_a] != (0, 0), f"empty windows: model integrals of the empty window {sums[2]}")
+            board.check(sums[6] == {slot_b: (0, 0)} and sums[5][slot_b] != (0, 0), f"empty windows: model integrals of the last window {sums[6]}")
 
 
 # SHOT RECORDS DROPPED IN THE ENGINE ON A SLOW BUS
@@ -245,7 +255,6 @@ class SlowBusDrops(LimitsBase):
 
     def check_counts(self, written, fields, drops, name):
         board = self.scoreboard
-        board.check(drops == 0, f"{name}: SHOT_DROPS {drops} with room in the ring, expected 0")
         expected = engine_drop_fields(written)
         board.check(fields == expected, f"{name}: auxiliary fields {fields}, model {expected} for shots {written}")
 
@@ -258,8 +267,8 @@ class SlowBusDrops(LimitsBase):
         self.logger.info(f"{name}: shots {written} written with auxiliary fields {fields}, SHOT_DROPS {drops}")
         board.check(len(written) < self.shots, f"{name}: no record was dropped, so the case was not reached")
         self.check_counts(written, fields, drops, name)
-        lost = uncounted_drops(self.shots, written, drops, fields)
-        board.check(lost == 0, f"{name}: {lost} dropped shot records counted neither in SHOT_DROPS nor in a written record")
+        lost = uncounted_drops(self.shots, written, drops)
+        board.check(lost == 0, f"{name}: SHOT_DROPS {drops} with {len(written)} of {self.shots} shot records written, so {lost} drops were not counted")
         models = {job.results[id(c)][2].index: job.results[id(c)][2] for c in job.sequencer.acquisitions_ended()}
         for record in shots:
             model = models.get(record.header.info)
@@ -296,7 +305,8 @@ class RingFullSlowBus(SlowBusDrops):
     """A ring with room for two shot records that the host leaves full, behind stalled writes.
 
     The two records placed during the stall fill the ring, the engine drops records while its
-    queue waits, and the record that carries that count reaches a full ring.
+    queue waits, and the record that carries that count reaches a full ring, so only
+    SHOT_DROPS keeps the engine's drops.
     """
 
     shots = 24
@@ -309,7 +319,7 @@ class RingFullSlowBus(SlowBusDrops):
     def check_counts(self, written, fields, drops, name):
         board = self.scoreboard
         board.check(written == [0, 1], f"{name}: shots {written} written, expected the two placed before the ring filled")
-        board.check(drops >= 1 and fields == engine_drop_fields(written), f"{name}: SHOT_DROPS {drops}, auxiliary fields {fields}")
+        board.check(fields == engine_drop_fields(written), f"{name}: auxiliary fields {fields}, model {engine_drop_fields(written)}")
 
 
 
@@ -602,7 +612,6 @@ CASES = [
     "CommitMeetsRetune",
 ]
 EXPECTED_FAILURES = {
-    "RingFullSlowBus": "shot records dropped in the engine while the readout ring is full are counted neither in SHOT_DROPS nor in a written record",
     "RandomTrafficIllegal": "the sweep sequencer's assertion a_quiet_start fails when a sequence job is dispatched while a track job measures",
 }
 
