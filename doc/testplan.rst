@@ -584,10 +584,11 @@ window changes (``test_tracking`` TrackLostWide, TrackLostOutOfRange,
 TrackWindowTones) after the tracking fixes and a model correction, because
 track windows walk no grid. The dip
 detector's ``detection_near_noise`` measures a missed target.
-``test_pulse_limits`` RandomTrafficIllegal runs as an expected failure for a
-design fault: the sweep sequencer's assertion ``a_quiet_start`` fails when a
-sequence job is dispatched while a track job measures. The DAC stream shows
-no sweep tone outside quiet time.
+``test_pulse_limits`` RandomTrafficIllegal runs as an expected failure in the
+small build for a design fault: the sweep sequencer's assertion
+``a_quiet_start`` fails when a sequence job is dispatched while a track job
+measures. The DAC stream shows no sweep tone outside quiet time. The large
+build's seed does not meet that timing and passes.
 
 Not covered yet
 ---------------

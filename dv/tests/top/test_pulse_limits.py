@@ -611,12 +611,20 @@ CASES = [
     "RandomTrafficReset",
     "CommitMeetsRetune",
 ]
+# (case, small build) -> reason
 EXPECTED_FAILURES = {
-    "RandomTrafficIllegal": "the sweep sequencer's assertion a_quiet_start fails when a sequence job is dispatched while a track job measures",
+    ("RandomTrafficIllegal", 1): "the sweep sequencer's assertion a_quiet_start fails when a sequence job is dispatched while a track job measures",
 }
 
 
-@pytest.mark.parametrize("case", [pytest.param(case, marks=pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[case])) if case in EXPECTED_FAILURES else case for case in CASES])
-@pytest.mark.parametrize("small", [0, 1])
+def params():
+    for small in (0, 1):
+        for case in CASES:
+            reason = EXPECTED_FAILURES.get((case, small))
+            marks = [pytest.mark.xfail(strict=False, reason=reason)] if reason else []
+            yield pytest.param(small, case, marks=marks, id=f"{small}-{case}")
+
+
+@pytest.mark.parametrize("small, case", list(params()))
 def test_pulse_limits(small, case):
     run_top("test_pulse_limits", small, testcase=case, timeout=1800.0 if case == "FullScaleWindow" else 900.0)
