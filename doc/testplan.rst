@@ -400,7 +400,8 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_pulse_limits`` RandomTrafficA, RandomTrafficIllegal,
        RandomTrafficReset
      - On fixed seeds a random readout job and two random programs on one
-       slot pair, a track and a search job on another slot, 30% random
+       slot pair, with a track and a search job on another slot queued
+       between them so that each runs beside a pulse job, and 30% random
        backpressure on every AXI channel. One seed ends its last program on
        an illegal instruction, one resets the block in the middle of a
        program and runs a readout and a track job afterwards. Every DAC beat,

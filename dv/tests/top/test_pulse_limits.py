@@ -331,6 +331,7 @@ class RandomTraffic(LimitsBase):
     seed_offset = 0
     illegal = False
     reset_during = None  # index of the pulse job cut by a reset
+    sweep_first = True  # the readout job runs beside the track job
     rows = 96
 
     async def body(self):
@@ -354,7 +355,10 @@ class RandomTraffic(LimitsBase):
         tag = 0x70 + 8 * self.seed_offset
         jobs = self.random_jobs(rng, tag)
         sweeps = self.sweep_jobs(sweep_slot, tag + 6)
-        order = [jobs[0], sweeps[0], jobs[1], sweeps[1], jobs[2]]
+        if self.sweep_first:
+            order = [sweeps[0], jobs[0], jobs[1], sweeps[1], jobs[2]]
+        else:
+            order = [jobs[0], sweeps[0], jobs[1], sweeps[1], jobs[2]]
         pushed = []
         for item in order:
             if isinstance(item, tuple):
@@ -375,6 +379,10 @@ class RandomTraffic(LimitsBase):
         await self.host.collect(regs.RING_TRACE)
         await self.host.collect(regs.RING_REPORT)
         self.check_sweep_ends([sweep.tag for sweep in sweeps])
+        for job, name, _, _ in pushed:
+            last = job.sequencer.normal_end() or job.sequencer.cycle
+            beside = [cycle for cycle in self.pulse.sweep_beats if job.start <= cycle <= last]
+            self.logger.info(f"{name}: {len(beside)} sweep beats between its start in {job.start} and its end in {last}")
 
     async def load_tables_random(self, rng, pair):
         values = lambda low, high: [int(value) for value in rng.integers(low, high, size=self.rows)]
@@ -458,6 +466,7 @@ class RandomTrafficA(RandomTraffic):
 class RandomTrafficIllegal(RandomTraffic):
     seed_offset = 2
     illegal = True
+    sweep_first = False  # the order in which the quiet-start assertion failed
 
 
 @test(timeout_time=60, timeout_unit="ms")
