@@ -583,10 +583,9 @@ CombResearchAcrossBoundary, CombResearchRaw) after the trace packer learnt
 to pack window points one to a record, and the wide track windows and
 window changes (``test_tracking`` TrackLostWide, TrackLostOutOfRange,
 TrackWindowTones) after the tracking fixes and a model correction, because
-track windows walk no grid. The dip
-detector's ``detection_near_noise`` measures a missed target.
-``test_pulse_limits`` RandomTrafficIllegal runs as an expected failure in the
-small build for a design fault: the sweep sequencer's assertion
+track windows walk no grid. The dip detector's ``detection_near_noise``
+measures a missed target. ``test_pulse_limits`` RandomTrafficIllegal runs as
+an expected failure in the small build for a design fault: the sweep sequencer's assertion
 ``a_quiet_start`` fails when a sequence job is dispatched while a track job
 measures. The DAC stream shows no sweep tone outside quiet time. The large
 build's seed does not meet that timing and passes.
@@ -641,7 +640,7 @@ open. The tests take the reading given with each.
 - The cycle from a sweep-side commit to its entry being active on an idle
   slot. ``test_pulse_limits`` CommitMeetsRetune takes it as two cycles, as
   for a host commit (*Register map*, section *Tone table*), so the retune's
-  commit cycle is the one before the first cycle that shows its entry.
+  commit cycle is two cycles before the first cycle that shows its entry.
 - Whether a shot record dropped on a full ring takes a sequence number (the
   design gives it none), and whether an acquisition cut by a halt counts in
   the done record (the design counts results only).
