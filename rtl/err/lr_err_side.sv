@@ -109,6 +109,7 @@ module lr_err_side
   // left half written in a ring is dropped and the end records can follow. A
   // job that has not ended another W cycles later ends without its records.
   logic        deadline;
+  logic        draining;  // past the end, records not started
   logic        overdue;
   logic [31:0] late_left;
   logic        late_end;
@@ -131,9 +132,10 @@ module lr_err_side
     end
   end
 
+  assign draining = (state == STATE_DRAIN) || (state == STATE_WAIT_RINGS);
   assign late_end = overdue && (late_left == '0) && (state != STATE_IDLE);
-  assign rescue   = deadline && !bus_fault_level && ((state == STATE_DRAIN) || (state == STATE_WAIT_RINGS));
-  assign give_up = late_end;
+  assign rescue   = deadline && draining && !bus_fault_level;
+  assign give_up  = late_end;
 
   // END CAUSES
   // Bus fault first, because the DMA can no longer write anything. A host
