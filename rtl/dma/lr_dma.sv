@@ -54,7 +54,8 @@ module lr_dma
           lr_stream_if.sink   trace_records,
           lr_stream_if.sink   report_records,
           lr_stream_if.sink   readout_records,
-    input logic               engine_shot_drop,  // dropped in the readout engine's queue
+    // Tied low where no readout engine is attached, as in the DMA's own testbench
+    input logic               engine_shot_drop = 1'b0,  // dropped in the readout engine's queue
           lr_err_event_if.dma err_events
 );
 
