@@ -35,7 +35,8 @@ module lr_readout_checker
     input logic                                 host_load,
     input logic                                 record_valid,
     input logic                                 record_ready,
-    input rec_beat_t                            record_data
+    input rec_beat_t                            record_data,
+    input logic                                 shot_drop
 );
 
   // Checks start after the first reset, because a clock edge may come before
@@ -190,6 +191,11 @@ module lr_readout_checker
       !records_idle)
   else $error("records_idle with a shot record still to come");
 
+  drop_on_full_queue :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) shot_drop |->
+      result_valid && record_wanted && record_valid)
+  else $error("shot record reported dropped without a full queue");
+
   shot_record_type :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) record_valid && $past(
       !record_valid || (record_ready && record_data.last)
@@ -232,5 +238,6 @@ bind lr_readout lr_readout_checker #(
     .host_load(host_mem_wr && (host_mem_sel == SELECT_ENVELOPE || host_mem_sel == SELECT_WEIGHT)),
     .record_valid(records.valid),
     .record_ready(records.ready),
-    .record_data(records.data)
+    .record_data(records.data),
+    .shot_drop(shot_drop)
 );
