@@ -140,8 +140,9 @@ named with it. The targets are the requirements' figures.
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to four per unit, deliberate test bugs applied to copies. In the last run, stopped before its report, 28 rows ended: 22 killed and 6 survived, of which m003, m017 and m026 have recorded passing eqy proofs, m012 a recorded Yosys induction proof, and m004 and m029 are waived with reasons. m015's test stopped advancing after three of its nine tests had failed, so the row would end on the wall-clock limit, which is no kill, and m019 had not ended when the run was stopped | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 98.2% of 4,339 lines and 94.4% of 13,081 branches over both builds, with 151 of 152 tests passing under Verilator (*Test plan*, section *Line and branch coverage*). The run took 29 minutes with `JOBS=3` on the shared machine | `make coverage` |
 
-`make test` runs 268 pytest items (both builds). In the last full run, on
-eight cores that other work shared for part of the time, 266 passed, the two
+`make test` runs 276 pytest items (both builds). In the last full run, of
+the 268 items there were then, on eight cores that other work shared for
+part of the time, 266 passed, the two
 near-noise detection measurements failed as expected, and the run took 40
 minutes.
 
