@@ -463,6 +463,7 @@ class FullReadoutRing(ReadoutTest):
             await self.host.wait_cycles(200)
             collected += await self.host.collect(regs.RING_READOUT)
         collected += await self.host.collect(regs.RING_READOUT)
+        final_drops = await self.apb.read(regs.SHOT_DROPS)
         play = self.play_issue(pushed)
         if play is None:
             board.fail("no play reached the DAC port")
@@ -478,8 +479,10 @@ class FullReadoutRing(ReadoutTest):
         shot_records = [record for record in collected if record.header.kind == TYPE_SHOT]
         engine_drops = sum(record.header.aux for record in shot_records)
         board.check(drops > 0, "no shot record dropped on the full readout ring")
-        board.check(len(shot_records) + drops + engine_drops == shots,
-                    f"{len(shot_records)} records, {drops} counted in SHOT_DROPS and {engine_drops} in the engine for {shots} shots")
+        # SHOT_DROPS counts the engine's drops as well as the ring's
+        board.check(len(shot_records) + final_drops == shots,
+                    f"{len(shot_records)} records and {final_drops} counted in SHOT_DROPS for {shots} shots")
+        board.check(final_drops >= engine_drops, f"SHOT_DROPS {final_drops} below the {engine_drops} drops counted in the engine")
         for record in shot_records:
             index = record.header.info
             if index < shots:
@@ -768,8 +771,8 @@ class SlowBusRecordDrops(ReadoutTest):
         records = await self.host.collect(regs.RING_READOUT)
         shot_records = [record for record in records if record.header.kind == TYPE_SHOT]
         engine_drops = sum(record.header.aux for record in shot_records)
-        board.check(drops == 0, f"SHOT_DROPS {drops} with a ring that never fills")
         board.check(engine_drops > 0, "no shot record dropped in the engine behind the slow bus")
+        board.check(drops == engine_drops, f"SHOT_DROPS {drops}, but the engine dropped {engine_drops} and the ring never fills")
         board.check(len(shot_records) + engine_drops == shots, f"{len(shot_records)} records and {engine_drops} counted drops for {shots} shots")
         indices = [record.header.info for record in shot_records]
         board.check(indices == sorted(indices) and len(set(indices)) == len(indices), f"shot indices {indices}")
@@ -784,6 +787,157 @@ class SlowBusRecordDrops(ReadoutTest):
         self.logger.info(f"{len(shot_records)} shot records written, {engine_drops} dropped in the engine")
 
 
+# A WINDOW WITHOUT A VALID BEAT
+@test(timeout_time=20, timeout_unit="ms")
+class WindowWithoutValidBeat(ReadoutTest):
+    """Every beat of the second window is missing, so its integral is zero, not the first window's."""
+
+    async def body(self):
+        board = self.scoreboard
+        slots = self.make_slots()[:3]
+        await self.start()
+        await self.set_tones(slots)
+        play_row, acq_row, length, period = 40, 90, 24, 100
+        await self.load_memory(MEM_ENVELOPE, self.random_rows(play_row, length, 20000, 65535), self.envelope)
+        await self.load_memory(MEM_WEIGHT, self.random_rows(acq_row, length, -32768, 32767), self.weight)
+        mask = sum(1 << slot.index for slot in slots)
+        delay = OWNER_LATENCY + LOOP_DELAY
+        pushed = self.cycle
+
+        async def gap_writer():
+            while True:
+                await RisingEdge(self.dut.clk)
+                play = self.play_issue(pushed, limit=4000)
+                if play is not None:
+                    first = play + period + WINDOW_LATENCY + delay
+                    self.gaps.update(range(first, first + length))
+                    return
+
+        cocotb.start_soon(gap_writer())
+        await self.push_words(readout_words(0x66, mask, play_row, length, acq_row, length, period, 2, delay))
+        await self.wait_pulse_idle()
+        await self.host.wait_cycles(8)
+        play = self.play_issue(pushed)
+        if play is None:
+            board.fail("no play reached the DAC port")
+            return
+        seen = []
+        for shot in range(2):
+            issue = play + shot * period
+            self.check_play(f"shot {shot}", slots, issue, (play_row, length))
+            states, rotated, last = self.expected_shot(slots, issue, delay, length, acq_row)
+            seen.append((states, rotated, last, issue))
+        board.check(all(value == (0, 0) for value in seen[1][1].values()), f"model integrals of the empty window {seen[1][1]}")
+        board.check(any(value != (0, 0) for value in seen[0][1].values()), "the first window integrates nothing")
+        self.check_feedback("empty window", seen)
+        records = await self.host.collect(regs.RING_READOUT)
+        shot_records = [record for record in records if record.header.kind == TYPE_SHOT]
+        board.check(len(shot_records) == 2, f"{len(shot_records)} shot records for 2 shots")
+        for index, (record, (states, rotated, _, _)) in enumerate(zip(shot_records, seen)):
+            self.check_shot_record(f"shot {index}", record, 0x66, index, states, slots, rotated)
+
+
+# THE WATCHDOG ENDS A JOB WHOSE RING DOES NOT DRAIN
+class WatchdogTest(ReadoutTest):
+    async def readout_job(self, slots, tag, shots, watchdog, length=16, period=64):
+        mask = sum(1 << slot.index for slot in slots)
+        words = readout_words(tag, mask, 0, length, 0, length, period, shots, OWNER_LATENCY + LOOP_DELAY)
+        words[5] = watchdog
+        await self.push_words(words)
+
+    async def wait_ended(self, tag, limit):
+        """Cycle in which PULSE_RUN first shows the tag as the last ended job, or None."""
+        while self.cycle < limit:
+            run = await self.apb.read(regs.PULSE_RUN)
+            if (run >> 16) & 0xFF == tag and not run & (1 << 8):
+                return self.cycle
+            await self.host.wait_cycles(16)
+        return None
+
+    async def normal_job_after(self, slots, tag, shots):
+        """A job after the stuck one writes its records and ends normally."""
+        board = self.scoreboard
+        await self.readout_job(slots, tag, shots, 0)
+        await self.wait_pulse_idle()
+        await self.host.wait_cycles(64)
+        records = await self.host.collect(regs.RING_READOUT)
+        mine = [record for record in records if record.header.tag == tag]
+        kinds = [record.header.kind for record in mine]
+        board.check(kinds == [TYPE_SHOT] * shots + [TYPE_ERROR, TYPE_DONE], f"next job's record types {kinds}")
+        if kinds and kinds[-1] == TYPE_DONE:
+            board.check(mine[-1].body[0] & 0xF == 0, f"next job's done status {mine[-1].body[0] & 0xF}")
+        return records
+
+    async def prepare(self, ring_size=0x1000):
+        slots = self.make_slots()[:2]
+        await self.start(ring_size=ring_size)
+        await self.apb.write(regs.BUS_TIMEOUT, 0)
+        await self.set_tones(slots)
+        await self.load_memory(MEM_ENVELOPE, self.random_rows(0, 16, 20000, 65535), self.envelope)
+        await self.load_memory(MEM_WEIGHT, self.random_rows(0, 16, -32768, 32767), self.weight)
+        return slots
+
+
+@test(timeout_time=40, timeout_unit="ms")
+class WatchdogEndsStalledBus(WatchdogTest):
+    """The write address channel stalls past the watchdog with a shot record in flight.
+
+    The job ends normally, waits for its ring, is halted at the watchdog and
+    ends without records the watchdog's length later, with status 2 in PULSE_RUN.
+    """
+
+    async def body(self):
+        board = self.scoreboard
+        slots = await self.prepare()
+        watchdog, shots, tag = 1500, 3, 0x3C
+        address = self.memory.ram.write_if.aw_channel
+        address.pause = True
+        pushed = self.cycle
+        await self.readout_job(slots, tag, shots, watchdog)
+        ended = await self.wait_ended(tag, pushed + 2 * watchdog + 400)
+        board.check(ended is not None, f"job still running {2 * watchdog + 400} cycles after its push, with a watchdog of {watchdog}")
+        if ended is not None:
+            board.check(ended >= pushed + 2 * watchdog, f"job ended {ended - pushed} cycles after its push, before twice its watchdog")
+        run = await self.apb.read(regs.PULSE_RUN)
+        abort = await self.apb.read(regs.PULSE_ABORT)
+        board.check((run >> 24) & 0xF == 2, f"PULSE_RUN {run:#x}, expected end status 2 (watchdog)")
+        board.check(abort & 0xF == 2 and (abort >> 8) & 0xFF == tag, f"PULSE_ABORT {abort:#x}")
+        address.pause = False
+        await self.host.wait_cycles(400)
+        records = await self.host.collect(regs.RING_READOUT)
+        kinds = [record.header.kind for record in records]
+        board.check(all(kind == TYPE_SHOT for kind in kinds) and len(kinds) <= shots, f"stalled job's record types {kinds}")
+        await self.normal_job_after(slots, 0x3D, 2)
+
+
+@test(timeout_time=40, timeout_unit="ms")
+class WatchdogEndsUnfitRecord(WatchdogTest):
+    """A readout ring of four words takes no record at all.
+
+    Every shot record is dropped and counted, and the end records can never be
+    written, so the watchdog ends the job without them, with status 2 in PULSE_RUN.
+    """
+
+    async def body(self):
+        board = self.scoreboard
+        slots = await self.prepare(ring_size=32)
+        watchdog, shots, tag = 1500, 3, 0x4C
+        pushed = self.cycle
+        await self.readout_job(slots, tag, shots, watchdog)
+        ended = await self.wait_ended(tag, pushed + 2 * watchdog + 400)
+        board.check(ended is not None, f"job still running {2 * watchdog + 400} cycles after its push, with a watchdog of {watchdog}")
+        run = await self.apb.read(regs.PULSE_RUN)
+        board.check((run >> 24) & 0xF == 2, f"PULSE_RUN {run:#x}, expected end status 2 (watchdog)")
+        drops = await self.apb.read(regs.SHOT_DROPS)
+        board.check(drops == shots, f"SHOT_DROPS {drops} for {shots} shot records that cannot fit")
+        head = await self.apb.read(regs.ring_base(regs.RING_READOUT) + 8)
+        board.check(head == 0, f"readout ring head {head:#x} after records that cannot fit")
+        # A ring of ordinary size takes the next job's records
+        ring = self.host.rings[regs.RING_READOUT]
+        await self.host.setup_ring(regs.RING_READOUT, ring.base, 0x1000)
+        await self.normal_job_after(slots, 0x4D, 2)
+
+
 CASES = [
     "LoopbackDiscrimination",
     "PlayWithoutAcquisition",
@@ -794,6 +948,9 @@ CASES = [
     "WindowWithGaps",
     "ShortestAcquisition",
     "SlowBusRecordDrops",
+    "WindowWithoutValidBeat",
+    "WatchdogEndsStalledBus",
+    "WatchdogEndsUnfitRecord",
 ]
 
 

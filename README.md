@@ -140,8 +140,9 @@ named with it. The targets are the requirements' figures.
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to four per unit, deliberate test bugs applied to copies. In the last run, stopped before its report, 28 rows ended: 22 killed and 6 survived, of which m003, m017 and m026 have recorded passing eqy proofs, m012 a recorded Yosys induction proof, and m004 and m029 are waived with reasons. m015's test stopped advancing after three of its nine tests had failed, so the row would end on the wall-clock limit, which is no kill, and m019 had not ended when the run was stopped | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 98.2% of 4,339 lines and 94.4% of 13,081 branches over both builds, with 151 of 152 tests passing under Verilator (*Test plan*, section *Line and branch coverage*). The run took 29 minutes with `JOBS=3` on the shared machine | `make coverage` |
 
-`make test` runs 268 pytest items (both builds). In the last full run, on
-eight cores that other work shared for part of the time, 266 passed, the two
+`make test` runs 276 pytest items (both builds). In the last full run, of
+the 268 items there were then, on eight cores that other work shared for
+part of the time, 266 passed, the two
 near-noise detection measurements failed as expected, and the run took 40
 minutes.
 
@@ -191,22 +192,17 @@ reason.
   test (*Test plan*, section *Not covered yet*).
 - A full-scale weighted readout window of 1,024 cycles, one of the review's
   accumulator cases, has no test.
-- Shot records that the readout engine drops because its two-record queue
-  is full are counted only in the auxiliary field of the next shot record,
-  not in `SHOT_DROPS`, because that counter sits in the DMA engine.
-- A readout window without a single valid ADC beat returns the slot's
-  previous integral, because the demodulator clears an integrator only on a
-  beat that it integrates.
 - The feedback sequencer forms the next program address from the program
   SRAM's output and presents it to the SRAM in the same cycle, so that a
-  taken branch costs no cycle. This path has not been read from a
-  `make synth` report.
-- When the trace packer wrote rows of the wrong length (a fault now fixed),
-  a comb search outlived its watchdog with no error or done record. The
-  cause of the missing watchdog end was not found, so a producer fault that
-  leaves a ring busy may still hang a job.
-- A record longer than its ring minus one word stalls that ring until the
-  ring is initialized again.
+  taken branch costs no cycle. The path met the clock in a synthesis of the
+  sequencer alone, which is not a make target, and has not been read from a
+  `make synth` report of the whole design (*Feedback sequencer*).
+- A record longer than its ring minus one word never fits and waits in the
+  ring's buffer until a halt or an init drops it. No end status names this
+  case. A job whose end records meet it ends on its watchdog with status 2
+  and no records. A job with the watchdog off hangs until reset, because a
+  host abort after the normal end is ignored and a ring init is refused
+  while the side is active.
 - `make coverage` met its floor in its one run but failed it, because
   `test_readout` FullReadoutRing (large build) failed under Verilator: the
   two-port RAM wrapper's collision check fired at the first clock edge on
