@@ -1,0 +1,464 @@
+import pytest
+from cocotb.triggers import ClockCycles
+from pyuvm import test
+
+from env.env import LurioTest
+from env.pulse import read_active as read_entry
+from env.pulse import set_entries
+from env.research import read_active
+from env.scenario import default_config, write_config
+from env.tracking import write_track_config
+from model import registers as regs
+from model import track as tm
+from model.assign import Candidate, corrected_angle
+from model.feedline import Resonator
+from model.readout import ToneEntry
+from model.records import CAUSE_ABORT, CAUSE_WATCHDOG, STATUS_ABORT, STATUS_WATCHDOG, TYPE_DIP, TYPE_DONE, TYPE_ERROR
+from tests.top.pulse_common import RESONATOR_SPACING_HZ, PulseTest, flat_top, readout_descriptor
+from tests.top.search_common import AMPLITUDE, START_HZ, STEP_HZ, hz_to_word, quiet_feedline, resonator_at
+from tests.top.top_runner import run_top
+from tests.top.track_limits_common import check_limit_job, configure, limit_descriptor, outcomes, run_job, start_job
+from tests.top.track_pulse_common import SweepAwarePulseTracker
+
+POINTS = 32
+WIDE_Q = 20_000  # about four steps wide
+
+
+def start_dip_entry(build, resonance_hz, points, slot):
+    """An entry whose first window holds the resonance half a step after its first point.
+
+    The detector then reports it only through the start window, at step h - 1 with no
+    fraction, so the drift is an exact number of steps whatever the noise.
+    """
+    step = hz_to_word(build, STEP_HZ)
+    word = (hz_to_word(build, resonance_hz) + int(round((points // 2 - 0.5) * step))) & 0xFFFFFFFF
+    return (word, AMPLITUDE, (0x3C1 * (slot + 5)) & 0xFFFF, 2000 - 37 * slot)
+
+
+def centred_entry(build, resonance_hz, drift_steps, slot):
+    word = hz_to_word(build, resonance_hz - drift_steps * STEP_HZ)
+    return (word, AMPLITUDE, (0x2345 * (slot + 3)) & 0xFFFF, 3000 - 91 * slot)
+
+
+class LimitTest(LurioTest):
+    slot = 3
+
+    async def body(self):
+        quiet_feedline(self)
+        await self.host.setup_rings()
+        await self.scenario()
+
+    def expect(self, run, wanted, name):
+        seen = outcomes(run)
+        self.scoreboard.check(seen == wanted, f"{name}: model outcomes {[(s, hex(i)) for s, i in seen]}, scenario wants {[(s, hex(i)) for s, i in wanted]}")
+
+    def start_drift(self, config):
+        """|d| of a start candidate: the window centre minus step h - 1."""
+        return (POINTS // 2 - (config["half_taps"] - 1)) * hz_to_word(self.build, STEP_HZ)
+
+
+# DRIFT AT THE RETUNE THRESHOLD
+@test(timeout_time=40, timeout_unit="ms")
+class TrackThresholdBoundary(LimitTest):
+    async def scenario(self):
+        build = self.build
+        step = hz_to_word(build, STEP_HZ)
+        descriptor = limit_descriptor(build, 0x60, 1 << self.slot, POINTS)
+        config = await configure(self, descriptor)
+        resonance = START_HZ + 4e6
+        self.feedline.resonators = [resonator_at(0, start_hz=resonance, loaded_q=WIDE_Q)]
+        entry = start_dip_entry(build, resonance, POINTS, self.slot)
+        drift = self.start_drift(config)
+        cases = [
+            ("drift one below the threshold", drift + 1, tm.HOLD),
+            ("drift equal to the threshold", drift, tm.RETUNE),
+            ("drift one above the threshold", drift - 1, tm.RETUNE),
+        ]
+        for index, (name, threshold, wanted) in enumerate(cases):
+            descriptor.tag = 0x60 + index
+            run = await run_job(self, descriptor, config, {self.slot: entry}, (threshold, 40 * step), name)
+            self.expect(run, [(self.slot, wanted | tm.CHOSEN)], name)
+            chosen = run.model.slots[self.slot].chosen_drift
+            self.scoreboard.check(chosen == -drift, f"{name}: model drift {chosen}, start candidate gives {-drift}")
+
+
+# DRIFT AT THE CAPTURE RANGE
+@test(timeout_time=40, timeout_unit="ms")
+class TrackCaptureBoundary(LimitTest):
+    async def scenario(self):
+        build = self.build
+        step = hz_to_word(build, STEP_HZ)
+        descriptor = limit_descriptor(build, 0x64, 1 << self.slot, POINTS)
+        config = await configure(self, descriptor)
+        resonance = START_HZ + 4e6
+        self.feedline.resonators = [resonator_at(0, start_hz=resonance, loaded_q=WIDE_Q)]
+        entry = start_dip_entry(build, resonance, POINTS, self.slot)
+        drift = self.start_drift(config)
+
+        descriptor.tag = 0x64
+        name = "drift equal to the capture range"
+        run = await run_job(self, descriptor, config, {self.slot: entry}, (2 * step, drift), name)
+        self.expect(run, [(self.slot, tm.RETUNE | tm.CHOSEN)], name)
+
+        # the wide window finds the resonance half a step further out, so the loss is final
+        descriptor.tag = 0x65
+        name = "drift one beyond the capture range"
+        run = await run_job(self, descriptor, config, {self.slot: entry}, (2 * step, drift - 1), name)
+        self.expect(run, [(self.slot, tm.LOST | tm.WIDE_RAN | tm.CHOSEN)], name)
+        widths = [[window.points for window in windows] for windows, _ in run.passes]
+        self.scoreboard.check(widths == [[POINTS], [2 * POINTS]], f"{name}: window widths per pass {widths}, expected one wide re-search")
+        wide = abs(run.model.slots[self.slot].chosen_drift)
+        self.scoreboard.check(wide > drift - 1, f"{name}: the wide window's drift {wide} lies within the capture range {drift - 1}")
+
+
+# CANDIDATE-DROP RULE
+@test(timeout_time=80, timeout_unit="ms")
+class TrackCandidateDrop(LimitTest):
+    """64 candidates in a job and then 65, the last one on the retuned slot's window."""
+
+    points = 160
+    hold_slot = 1
+    retune_slot = 4
+
+    def comb(self, centre_hz, positions):
+        return [resonator_at(0, start_hz=centre_hz + (position - self.points // 2) * STEP_HZ, loaded_q=60_000) for position in positions]
+
+    async def scenario(self):
+        build = self.build
+        step = hz_to_word(build, STEP_HZ)
+        mask = (1 << self.hold_slot) | (1 << self.retune_slot)
+        descriptor = limit_descriptor(build, 0x68, mask, self.points)
+        config = await configure(self, descriptor, half_taps=2)
+        hold_centre, retune_centre = START_HZ + 8e6, START_HZ + 28e6
+        entries = {
+            self.hold_slot: centred_entry(build, hold_centre, 0, self.hold_slot),
+            self.retune_slot: centred_entry(build, retune_centre, 0, self.retune_slot),
+        }
+        hold_dips = [80.3 + 4 * k for k in range(-18, 19)]
+        for index, (lowest, total) in enumerate(((-11, 64), (-12, 65))):
+            # the retune slot's nearest dip lies 4.4 steps above its centre and its last dip
+            # is the highest, so a 65th candidate is never the one the decision needs
+            retune_dips = [84.4 + 4 * k for k in range(lowest, 18) if k == 0 or abs(k) >= 2]
+            self.feedline.resonators = self.comb(hold_centre, hold_dips) + self.comb(retune_centre, retune_dips)
+            descriptor.tag = 0x68 + index
+            name = f"{total} candidates"
+            run = await run_job(self, descriptor, config, entries, (2 * step, 40 * step), name)
+            self.scoreboard.check(run.found == total, f"{name}: the float model finds {run.found} candidates, scenario wants {total}")
+            retune = tm.RETUNE | tm.CHOSEN if total <= 64 else tm.LOST | tm.LOST_DROPPED | tm.CHOSEN
+            self.expect(run, [(self.hold_slot, tm.HOLD | tm.CHOSEN), (self.retune_slot, retune)], name)
+            self.scoreboard.check(len(run.passes) == 1, f"{name}: {len(run.passes)} passes, the dropped pass must end the job")
+
+
+# HALT WHILE TRACK RECORDS ARE WRITTEN
+class HaltInRecords(LimitTest):
+    """The report ring holds the job's records up to the third TRACK record, then the side halts.
+
+    The host never moves the tail during the job, so the fourth TRACK record waits for space
+    until the halt.
+    """
+
+    tag = 0x70
+    slots = (0, 1, 2, 3, 4, 5)
+    kept = 3  # TRACK records that fit
+    watchdog = 0
+    status = STATUS_ABORT
+    cause = CAUSE_ABORT
+
+    def scene(self, config):
+        build = self.build
+        entries = {}
+        resonators = []
+        for index, slot in enumerate(self.slots):
+            resonance = START_HZ + index * 8e6
+            resonators.append(resonator_at(0, start_hz=resonance, loaded_q=WIDE_Q))
+            entries[slot] = start_dip_entry(build, resonance, POINTS, slot) if index % 2 == 0 else centred_entry(build, resonance, 0.3, slot)
+        self.feedline.resonators = resonators
+        return entries
+
+    async def scenario(self):
+        board = self.scoreboard
+        build = self.build
+        step = hz_to_word(build, STEP_HZ)
+        mask = sum(1 << slot for slot in self.slots)
+        descriptor = limit_descriptor(build, self.tag, mask, POINTS, watchdog=self.watchdog)
+        config = await configure(self, descriptor)
+        entries = self.scene(config)
+        thresholds = (2 * step, 20 * step)
+
+        # one DIP record and two segment records per window before the TRACK records
+        before_tracks = len(self.slots) * (2 * 2 + 4)
+        stall = before_tracks + 3 * self.kept
+        ring = await self.host.setup_ring(regs.RING_REPORT, 0x18000, 8 * (stall + 2))
+        before, first_event = await start_job(self, descriptor, entries, thresholds)
+        pushed = self.loop.cycle
+        head_register = regs.ring_base(regs.RING_REPORT) + 8
+        steady = 0
+        head = None
+        for _ in range(200):
+            await self.host.wait_cycles(200)
+            seen = await self.apb.read(head_register)
+            steady = steady + 1 if seen == head else 0
+            head = seen
+            if head == 8 * stall and steady >= 3:
+                break
+        board.check(head == 8 * stall, f"report ring head stopped at word {head // 8}, expected {stall}")
+        await self.halt(pushed)
+
+        trace = await self.host.collect(regs.RING_TRACE)
+        report = await self.host.collect(regs.RING_REPORT)
+        await self.host.wait_sweep_idle(20_000)
+        await self.host.wait_cycles(100)
+        trace += await self.host.collect(regs.RING_TRACE)
+        report += await self.host.collect(regs.RING_REPORT)
+        events = self.loop.tracker.events[first_event:]
+        run = check_limit_job(self, descriptor, config, type(self).__name__, before, thresholds, events, trace, report, status=self.status, cut=True)
+        board.check(len(run.tracks) >= self.kept, f"{len(run.tracks)} TRACK records before the halt, {self.kept} fit the ring")
+        error = report[-2].error() if len(report) >= 2 else {"causes": 0}
+        board.check(error["causes"] & self.cause, f"error causes {error['causes']:#x} lack {self.cause:#x}")
+
+        # commits of written records stand, and no slot after them changes
+        after = await read_active(self)
+        written = {record.header.aux for record in run.tracks}
+        commits = dict(run.result.commits)
+        for slot in self.slots:
+            expected = commits.get(slot, before[slot]) if slot in written else before[slot]
+            board.check(after[slot] == expected, f"slot {slot} {'with' if slot in written else 'without'} a TRACK record: active entry {after[slot]}, expected {expected}")
+        pending = await self.apb.read(regs.TONE_PENDING)
+        board.check(pending == 0, f"TONE_PENDING {pending:#x} after the halt")
+        self.logger.info(f"halt: TRACK records of slots {sorted(written)} written, ring of {ring.size // 8} words")
+
+        # the next job runs normally
+        await self.host.setup_ring(regs.RING_REPORT, 0x18000, 0x2000)
+        descriptor.tag = self.tag + 1
+        descriptor.watchdog = 0
+        run = await run_job(self, descriptor, config, entries, thresholds, "job after the halt")
+        wanted = [(slot, (tm.RETUNE if index % 2 == 0 else tm.HOLD) | tm.CHOSEN) for index, slot in enumerate(self.slots)]
+        self.expect(run, wanted, "job after the halt")
+
+    async def halt(self, pushed):
+        await self.host.wait_cycles(300)
+        await self.apb.write(regs.CMD, regs.CMD_SWEEP_ABORT)
+        await self.host.wait_cycles(100)
+
+
+@test(timeout_time=60, timeout_unit="ms")
+class TrackAbortInRecords(HaltInRecords):
+    pass
+
+
+@test(timeout_time=60, timeout_unit="ms")
+class TrackWatchdogInRecords(HaltInRecords):
+    tag = 0x74
+    watchdog = 14_000
+    status = STATUS_WATCHDOG
+    cause = CAUSE_WATCHDOG
+
+    async def halt(self, pushed):
+        while self.loop.cycle < pushed + self.watchdog + 1000:
+            await self.host.wait_cycles(200)
+
+
+# RETUNE BESIDE A READOUT JOB
+class RetuneBesidePulses(PulseTest):
+    """A track job retunes one slot with its own commit while a readout job plays other slots.
+
+    The readout job marks its shot gaps free, so the track window is measured there. Every
+    DAC beat is checked against the pulse model, so a pulse of another slot that the retune
+    dropped or changed shows as a mismatch.
+    """
+
+    track_slot = 5
+    every_slot = False
+    shots = 8
+    period = 600
+    ringdown = 32
+    length = 48
+    weight = 6000
+    track_amplitude = 8000
+
+    def connect_phase(self):
+        super().connect_phase()
+        self.loop.cycle_hooks.remove(self.pulse._hook)
+        self.pulse = SweepAwarePulseTracker(self.dut, self.build, self.loop)
+        self.loop.tracker = self.pulse
+
+    def pulse_slots(self):
+        if self.every_slot:
+            return list(range(self.build.num_slots))
+        return [slot for slot in (0, 2, 6) if slot != self.track_slot]
+
+    async def body(self):
+        board = self.scoreboard
+        build = self.build
+        step = hz_to_word(build, STEP_HZ)
+        name = type(self).__name__
+        await self.host.setup_rings()
+        envelope = flat_top(self.length)
+        weights = [self.weight] * self.length
+        await self.load_tables(envelope, weights)
+
+        # PULSE SLOTS AND THE TRACKED SLOT
+        qubit_slots = [slot for slot in self.pulse_slots() if slot != self.track_slot]
+        entries = self.entries_for(self.place_resonators(qubit_slots), envelope, weights)
+        first_hz = -RESONATOR_SPACING_HZ * (build.num_slots // 2) + 5e6
+        resonance = first_hz + RESONATOR_SPACING_HZ * self.track_slot
+        freq, _, angle, _ = start_dip_entry(build, resonance, POINTS, self.track_slot)
+        # the tracked slot's state is 0 whatever its integral, because its resonator has no qubit
+        old = ToneEntry(freq, self.track_amplitude, angle, 0x7FFFFFFF)
+        entries[self.track_slot] = old
+        await set_entries(self, entries)
+        self.feedline.resonators.append(Resonator(resonance, loaded_q=WIDE_Q, coupling_q=WIDE_Q / 0.6, mismatch=0.1))
+        self.states = self.random_states(len(qubit_slots))
+        self.pulse.qubit_states = self.states
+
+        track = limit_descriptor(build, 0x78, 1 << self.track_slot, POINTS, trace=False, watchdog=400_000)
+        config = default_config(self, track, self.track_amplitude, divide=False)
+        await write_config(self, config)
+        thresholds = (2 * step, 20 * step)
+        await write_track_config(self, *thresholds)
+        drift = (POINTS // 2 - (config["half_taps"] - 1)) * step
+        new = ToneEntry((freq - drift) & 0xFFFFFFFF, self.track_amplitude, corrected_angle(angle, -drift, config["delay"]), 0x7FFFFFFF)
+        self.pulse.grids = [(freq, step, -POINTS, POINTS - 1)]
+        if self.track_slot in self.pulse_slots():
+            self.pulse.tracked = {self.track_slot: [old, new]}
+
+        # BOTH JOBS
+        readout = readout_descriptor(build, 0x79, self.pulse_slots(), length=self.length, shots=self.shots, period=self.period, integrals=not self.every_slot, free_gaps=True)
+        job = await self.run_job(readout, ringdown=self.ringdown, name="readout")
+        await self.host.push(track)
+        before = {self.track_slot: (old.freq, old.amp, old.angle, old.threshold)}
+        report, polls = await self.follow(job)
+
+        # PULSE SIDE
+        records = await self.host.collect(regs.RING_READOUT)
+        if job.sequencer is None:
+            raise AssertionError(f"{name}: the readout job never reached the ports")
+        self.check_start(job, "readout")
+        self.check_shot_records(job, records, "readout")
+        self.check_end(records, readout.tag, 0, self.shots, "readout")
+        plays = [c for c in job.sequencer.commands if c.kind == "play" and c.accepted]
+        board.check(len(plays) == self.shots and len(job.feedback_seen) == self.shots, f"{name}: {len(plays)} plays and {len(job.feedback_seen)} fb_valid pulses, expected {self.shots}")
+        slot_pulses = len(plays) * len(self.pulse_slots())
+        other_pulses = len(plays) * len([s for s in self.pulse_slots() if s != self.track_slot])
+
+        # TRACK JOB
+        model = tm.Tracker(track, build, thresholds[0], thresholds[1], config["delay"], before)
+        windows = model.first_pass()
+        dips = [record for record in report if record.kind == TYPE_DIP]
+        candidates = {}
+        for order, record in enumerate(dips):
+            candidates.setdefault(record.header.aux, []).append(Candidate.from_dip_body(record.body, order))
+        more = model.decide(windows, candidates, set())
+        board.check(not more, f"{name}: the model asks for windows {[(w.slot, w.points) for w in more]}")
+        result = model.finish()
+        seen = [(r.header.aux, r.header.info, r.body) for r in report if r.kind == tm.TYPE_TRACK]
+        board.check(seen == result.records, f"{name}: TRACK records {[(s, hex(i)) for s, i, _ in seen]}, model {[(s, hex(i)) for s, i, _ in result.records]}")
+        board.check(outcomes_of(result) == [(self.track_slot, tm.RETUNE | tm.CHOSEN)], f"{name}: model outcome {[(s, hex(i)) for s, i in outcomes_of(result)]}, scenario wants a retune")
+        board.check(result.commits == [(self.track_slot, (new.freq, new.amp, new.angle, new.threshold))], f"{name}: model commits {result.commits}, scenario entry {new}")
+        kinds = [record.kind for record in report]
+        done = report[-1].done() if report else {"status": None}
+        board.check(kinds[-2:] == [TYPE_ERROR, TYPE_DONE] and done["status"] == 0, f"{name}: track job ends with {kinds[-4:]}, status {done['status']}")
+        active = await read_entry(self.apb, self.track_slot)
+        board.check(active == new, f"{name}: active entry of slot {self.track_slot} {active}, model {new}")
+        board.check(not self.pulse.unsnapped, f"{name}: {len(self.pulse.unsnapped)} sweep beats off the window grid, first at cycle {self.pulse.unsnapped[:1]}")
+        inside = [c for c in self.pulse.sweep_beats if job.start <= c <= plays[-1].issue]
+        board.check(inside, f"{name}: no sweep beat while the readout job ran")
+
+        # WHEN THE RETUNE TOOK EFFECT
+        landed = polls["landed"]
+        board.check(landed is not None and landed < plays[-1].issue, f"{name}: TRACK record in memory at cycle {landed}, last play issued in {plays[-1].issue}, so the retune did not meet the readout job")
+        self.check_activation(polls, plays, new, old)
+        self.logger.info(f"MEASURED {name}: {other_pulses} pulses on other slots and {slot_pulses} in all, "
+                         f"{len(self.pulse.mismatches)} DAC beats off the model, {len(self.pulse.sweep_beats)} sweep beats, "
+                         f"TRACK record in memory at cycle {landed}, plays issued in {[c.issue for c in plays]}")
+
+    def check_activation(self, polls, plays, new, old):
+        board = self.scoreboard
+        slot = self.track_slot
+        pending = [cycle for cycle, mask in polls["pending"] if (mask >> slot) & 1]
+        board.check(not pending, f"idle slot {slot} showed a pending entry in cycles {pending[:4]}")
+        board.check(polls["entry_at_landing"] == new, f"slot {slot} entry {polls['entry_at_landing']} when its TRACK record was in memory, model {new}")
+
+    async def follow(self, job, poll=40, limit=400_000):
+        """Poll the pending mask and the report ring until both sides are idle."""
+        polls = {"pending": [], "landed": None, "entry_at_landing": None}
+        report = []
+        head_register = regs.ring_base(regs.RING_REPORT) + 8
+        head = 0
+        waited = 0
+        while True:
+            await ClockCycles(self.dut.clk, poll)
+            waited += poll
+            polls["pending"].append((self.loop.cycle, await self.apb.read(regs.TONE_PENDING)))
+            seen = await self.apb.read(head_register)
+            if seen != head:
+                head = seen
+                fresh = await self.host.collect(regs.RING_REPORT)
+                report += fresh
+                if polls["landed"] is None and any(record.kind == tm.TYPE_TRACK for record in fresh):
+                    polls["landed"] = self.loop.cycle
+                    polls["entry_at_landing"] = await read_entry(self.apb, self.track_slot)
+            status = await self.host.status()
+            if (status & 0x1F) == 0 and not status & (regs.STATUS_SWEEP_ACTIVE | regs.STATUS_PULSE_ACTIVE):
+                break
+            if waited >= limit:
+                raise TimeoutError(f"still busy after {waited} cycles (STATUS {status:#x})")
+        await ClockCycles(self.dut.clk, 100)
+        report += await self.host.collect(regs.RING_REPORT)
+        return report, polls
+
+
+@test(timeout_time=40, timeout_unit="ms")
+class TrackRetuneBesideReadout(RetuneBesidePulses):
+    pass
+
+
+@test(timeout_time=40, timeout_unit="ms")
+class TrackBesidePulsesEverySlot(RetuneBesidePulses):
+    """The readout job plays every slot, the tracked one included."""
+
+    every_slot = True
+    shots = 10
+    period = 700
+
+    def check_activation(self, polls, plays, new, old):
+        board = self.scoreboard
+        slot = self.track_slot
+        chosen = [(issue, entry) for played, issue, entry in self.pulse.chosen if played == slot]
+        board.check([issue for issue, _ in chosen] == [c.issue for c in plays], f"slot {slot}: plays found again {[i for i, _ in chosen]}, issued {[c.issue for c in plays]}")
+        last_sweep = max((c for c in self.pulse.sweep_beats if c < polls["landed"]), default=None) if polls["landed"] else None
+        for issue, entry in chosen:
+            if last_sweep is not None and issue < last_sweep:
+                board.check(entry == old, f"slot {slot}: play issued in {issue}, before its last window beat in {last_sweep}, plays {entry}")
+            if polls["landed"] is not None and issue > polls["landed"]:
+                board.check(entry == new, f"slot {slot}: play issued in {issue}, after its TRACK record was in memory in {polls['landed']}, plays {entry}")
+        entries = [entry for _, entry in chosen]
+        switches = sum(1 for first, second in zip(entries, entries[1:]) if first != second)
+        board.check(entries[:1] == [old] and entries[-1:] == [new] and switches == 1, f"slot {slot}: entries of its plays in order {['new' if e == new else 'old' for e in entries]}")
+        self.logger.info(f"slot {slot} plays in {[(i, 'new' if e == new else 'old') for i, e in chosen]}, last window beat {last_sweep}, TRACK record in memory {polls['landed']}")
+
+
+def outcomes_of(result):
+    return [(slot, info) for slot, info, _ in result.records]
+
+
+CASES = [
+    "TrackThresholdBoundary",
+    "TrackCaptureBoundary",
+    "TrackCandidateDrop",
+    "TrackAbortInRecords",
+    "TrackWatchdogInRecords",
+    "TrackRetuneBesideReadout",
+    "TrackBesidePulsesEverySlot",
+]
+
+
+# The side ignores a host abort and its watchdog while a TRACK record waits for ring space
+HALT_IGNORED = "design fault: a halt while a TRACK record waits for report ring space is ignored, the job writes every TRACK record and ends with status 0"
+EXPECTED_FAILURES = {"TrackAbortInRecords": HALT_IGNORED, "TrackWatchdogInRecords": HALT_IGNORED}
+
+
+@pytest.mark.parametrize("case", [pytest.param(case, marks=pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[case])) if case in EXPECTED_FAILURES else case for case in CASES])
+@pytest.mark.parametrize("small", [0, 1])
+def test_track_limits(small, case):
+    run_top("test_track_limits", small, testcase=case)
