@@ -15,7 +15,6 @@ from model.track import TYPE_TRACK, Tracker
 from tests.top.search_common import AMPLITUDE, STEP_HZ, hz_to_word
 
 CANDIDATE_LIMIT = 64
-RECORD_WORDS = {TYPE_SEGMENT: 2, TYPE_DIP: 4, TYPE_TRACK: 3}
 
 
 def limit_descriptor(build, tag, mask, points=32, trace=True, watchdog=0):
