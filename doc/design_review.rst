@@ -53,7 +53,10 @@ known-issues list of the README.
        quiet time on any slot.
      - Top ``test_pulse`` TrackBesideSequence and TrackBesideReadout: a
        track job ends normally in the free waits and shot gaps of a running
-       pulse job. The pulse job there uses one slot, not every slot
+       pulse job of one slot. Top ``test_track_limits``
+       TrackBesidePulsesEverySlot: a readout job on every slot leaves its
+       shot gaps free, and a track job retunes one of its slots there, with
+       every DAC beat as the model
    * - Track windows laid out as a comb and stitched across unrelated
        windows give one slot a phantom dip and declare the next lost.
      - high
@@ -123,7 +126,9 @@ known-issues list of the README.
        the delay register in the same entry update.
      - Top ``test_track`` HoldAndRetune and ``test_tracking`` TrackRetune
        check the committed entry and angle against the formula of
-       *Interface specification*, and ``test_pulse`` RetuneAngleRule checks
+       *Interface specification*, ``test_track_limits``
+       TrackThresholdBoundary and TrackCaptureBoundary do so at the
+       decision boundaries, and ``test_pulse`` RetuneAngleRule checks
        the states of shots after an entry with the corrected angle (the
        entry there comes from a host commit, not from a retune)
    * - Track tones sweep across readout resonators during a circuit's wait
@@ -132,7 +137,12 @@ known-issues list of the README.
      - Sweep tones sound only in intervals the pulse job marks free, and
        stop a ring-down time before the interval ends.
      - Top ``test_pulse`` TrackBesideSequence (free waits),
-       TrackBesideReadout (free shot gaps) and LongPlayBesideTracking
+       TrackBesideReadout (free shot gaps) and LongPlayBesideTracking, and
+       top ``test_track_limits`` TrackBesidePulsesEverySlot (every slot
+       plays, one is retuned in the gaps). ``test_track_limits``
+       TrackRetuneBesideReadout passes every port check but fails on the
+       sweep sequencer checker's quiet-start assertion (*Test plan*,
+       section *Known failures*)
    * - A sweep-side commit waiting for a pulse boundary activates a
        half-written host entry.
      - high
@@ -143,7 +153,10 @@ known-issues list of the README.
        (entries copied whole, host wins), top ``test_assign``
        AssignAllFound, which reads back whole entries committed by the bin
        assigner, and top ``test_tracking`` TrackBehindSearch, in which a
-       retune replaces a host entry committed during the job. A same-cycle sweep-side commit has no top test, because no
+       retune replaces a host entry committed during the job. In top
+       ``test_track_limits`` TrackBesidePulsesEverySlot a retune's own
+       commit during the shots takes effect whole at the tracked slot's
+       next play. A same-cycle sweep-side commit has no top test, because no
        port shows its cycle ahead of time
    * - The DAC clip flag latched only over the dwell misses clipping of the
        samples that the dwell integrates after the loop delay.

@@ -110,6 +110,27 @@ After a job's normal end every cycle counts as quiet, because the end of its
 error and done records is not visible at the ports, so a sweep tone during
 those records would go unnoticed.
 
+The tracking limit tests (``test_track_limits``) take the sweep tones beside
+a pulse job further. A sweep beat goes to the feedline at the word of the
+track window grid nearest to the phase step between its lanes, so the
+window sees the tracked resonance and the decision can be checked. The
+sweep side runs a tracked slot's oscillator at words that no port shows
+while its tones are muted, so when the pulse job also plays that slot, the
+slot's phase is found again from the first beat of each of its plays (every
+base phase that reproduces the beat with the other slots' exact sums) and is
+checked on every later beat. Only that phase is taken from the port. The
+frequency, amplitude and envelope of the tracked slot's plays, and every
+beat of the other slots, are predicted.
+
+Drifts at the exact boundaries of *Tracking decisions* come from start
+candidates. A resonance half a step after a window's first point is reported
+only by the detector's start window, at step ``h - 1`` with no fraction, so
+the drift is exactly ``floor(P / 2) - h + 1`` steps whatever the noise. The
+tests set ``RETUNE_THRESHOLD`` and ``CAPTURE_RANGE`` one word either side of
+that drift. The float dip model in ``dv/model/start_window.py`` adds the
+start window to the detector's rules, so these candidates are checked like
+any other.
+
 Features and tests
 ------------------
 
@@ -278,6 +299,42 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_tracking`` TrackBehindSearch
      - Both jobs against their models, the window centred on the entry
        taken at the job's start, and the retune replacing the host's entry
+   * - Drift one word below, equal to and one word above
+       ``RETUNE_THRESHOLD``
+     - ``test_track_limits`` TrackThresholdBoundary
+     - Three jobs on a start candidate: hold, retune, retune, with the
+       TRACK records, the drift, the committed entry and the window points
+       against the models
+   * - Drift equal to ``CAPTURE_RANGE`` and one word beyond it
+     - ``test_track_limits`` TrackCaptureBoundary
+     - Retune at the range. One word beyond, lost after exactly one wide
+       window of ``2P`` points, whose candidate lies further out
+   * - Candidate-drop rule, 64 candidates and 65
+     - ``test_track_limits`` TrackCandidatesAtLimit, TrackCandidateDropped
+     - Two slots of 148 points with dips 4 steps apart. At 64 candidates
+       the hold and the retune stand. At 65 the 65th is not reported, the
+       error record counts one dropped candidate with the overflow cause,
+       the hold stands and the retune becomes a final loss with the drop
+       flag and no wide window
+   * - Host abort and watchdog while TRACK records wait for ring space
+     - ``test_track_limits`` TrackAbortInRecords, TrackWatchdogInRecords
+     - A report ring that holds the first two TRACK records of four. The
+       records already written, their commits, no further record or commit,
+       the abort or watchdog end records, and a normal job after it.
+       Expected failures, see *Known failures*
+   * - Tracking retune beside a readout job on other slots
+     - ``test_track_limits`` TrackRetuneBesideReadout
+     - The retune's own commit lands during the shots. Every DAC beat and
+       shot record of the three readout slots as the model, the TRACK record
+       and entry as the tracking model, the idle slot's entry active with
+       no pending time. Expected failure, see *Known failures*
+   * - Readout job on every slot beside a track job that retunes one of
+       them
+     - ``test_track_limits`` TrackBesidePulsesEverySlot
+     - Every DAC beat as the model, the tracked slot's plays at the old
+       entry up to its last window and at the retuned entry from the first
+       play after its TRACK record, exactly one change, shot records,
+       feedback and both jobs' records
    * - Readout job on every slot with discrimination
      - ``test_pulse`` ReadoutAllSlots
      - 12 shots with random qubit states on every slot. DAC beats, feedback
@@ -513,7 +570,9 @@ The largest areas left uncovered:
   lines show no count. We have not found why.
 - Tracking, the candidate-drop rule, a record pass that ends on a slot
   outside the job, and the done state that only this pass enters (8 lines).
-  The candidate-drop rule has no directed test, as listed below.
+  The candidate-drop rule has had directed tests (``test_track_limits``
+  TrackCandidatesAtLimit, TrackCandidateDropped) since that run, which has
+  not been repeated.
 - Bin assigner (239 branches, 5 lines), mostly in the re-search window
   planner, such as a window offset below the start of the grid. We have not
   read every one of these branches.
@@ -530,8 +589,20 @@ CombResearchAcrossBoundary, CombResearchRaw) after the trace packer learnt
 to pack window points one to a record, and the wide track windows and
 window changes (``test_tracking`` TrackLostWide, TrackLostOutOfRange,
 TrackWindowTones) after the tracking fixes and a model correction, because
-track windows walk no grid. The only expected failure left is the dip
-detector's ``detection_near_noise``, which measures a missed target.
+track windows walk no grid. The dip detector's ``detection_near_noise``
+measures a missed target.
+
+Three tracking limit tests run as expected failures on both builds:
+
+- ``test_track_limits`` TrackAbortInRecords and TrackWatchdogInRecords. A
+  host abort or a watchdog expiry while a TRACK record waits for report ring
+  space is ignored. When the host frees the ring, the job writes every
+  TRACK record, commits the rest of its retunes and ends with status 0.
+- ``test_track_limits`` TrackRetuneBesideReadout. The sweep sequencer's own
+  checker (``a_quiet_start``) fires as a shot gap's quiet time ends for the
+  ring-down, with a window step starting. The DAC port still shows
+  no sweep tone outside the model's quiet time, and every other check of the
+  test passes.
 
 Not covered yet
 ---------------
@@ -539,17 +610,16 @@ Not covered yet
 - A host commit and a sweep-side commit of one slot in the same cycle has
   no top test, because no port shows the cycle of a sweep-side commit ahead
   of time.
-- The tracking boundaries (drift equal to ``RETUNE_THRESHOLD`` or
-  ``CAPTURE_RANGE``), the candidate-drop rule, a halt during the TRACK
-  records, and an unlock in both a track window and its re-measure have no
-  directed test.
+- An unlock in both a track window and its re-measure is not run against
+  the tracking model (``test_track`` UnlockDuringTrack writes its decisions
+  out in the test).
 - The discriminator angle rule is tested through a host commit
   (``test_pulse`` RetuneAngleRule), not through a retune's own commit
-  followed by shots.
-- A pulse job on every slot beside tracking is not run. The tracking tests
-  beside pulse jobs keep the track slot outside the pulse job's slots, and
-  the sweep tones there are fed to the feedline at a fixed frequency, so
-  those tracking decisions are only checked to end with status 0.
+  followed by shots. In ``test_track_limits`` TrackBesidePulsesEverySlot
+  the retuned slot's threshold keeps its state at 0, and its integrals are
+  not recorded.
+- Beside a pulse job on the tracked slot, that slot's oscillator phase is
+  found from the port at each play and not predicted (see *Pulse side*).
 - After a pulse job's normal end every cycle counts as quiet, so a sweep
   tone during the job's end records would go unnoticed.
 - Records dropped inside the readout engine are expected by
@@ -584,6 +654,10 @@ open. The tests take the reading given with each.
   re-search (the model gives it one).
 - Whether the owner's ASSIGN record of a merged pair also carries the merged
   flag (the model and the design both set it).
+- Whether a retune keeps its commit when its TRACK record was taken towards
+  the ring but was still held in the DMA engine when a halt dropped it
+  (*Errors and job end*). The halt tests let a hold record wait, and
+  expect every slot without a written record to keep its entry.
 - The bin assigner rounds the crossing fraction with a signed step and
   tracking with an unsigned one. The two differ only for steps of
   2\ :sup:`31` and above.

@@ -468,7 +468,7 @@ CASES = [
 
 
 HALT_IGNORED = "design fault: a halt while a TRACK record waits for report ring space is ignored, the job writes every TRACK record and ends with status 0"
-QUIET_START = "design fault: the sweep sequencer checker's a_quiet_start fires when a track window step starts as a shot's ring-down begins"
+QUIET_START = "design fault: the sweep sequencer checker's a_quiet_start fires as a shot gap's quiet time ends for the ring-down, with a track window step starting"
 EXPECTED_FAILURES = {"TrackAbortInRecords": HALT_IGNORED, "TrackWatchdogInRecords": HALT_IGNORED, "TrackRetuneBesideReadout": QUIET_START}
 
 
