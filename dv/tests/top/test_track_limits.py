@@ -1,3 +1,4 @@
+import numpy as np
 import pytest
 from cocotb.triggers import ClockCycles
 from pyuvm import test
@@ -476,3 +477,33 @@ EXPECTED_FAILURES = {"TrackAbortInRecords": HALT_IGNORED, "TrackWatchdogInRecord
 @pytest.mark.parametrize("small", [0, 1])
 def test_track_limits(small, case):
     run_top("test_track_limits", small, testcase=case)
+
+
+class _Loop:
+    cycle_hooks = []
+
+
+def test_phase_found_from_one_beat():
+    """The pulse model finds a slot's base phase from one beat and rejects a wrong word later."""
+    from model.build import LARGE
+    from model.nco import unit_phasor
+
+    rng = np.random.default_rng(7)
+    tracker = SweepAwarePulseTracker(None, LARGE, _Loop())
+    lanes = np.arange(LARGE.lanes, dtype=np.int64)
+    base, word, scale = 0x8D3A1F27, 0x0ABCDEF1, 250 << 3
+    known_i = rng.integers(-(1 << 28), 1 << 28, size=LARGE.lanes)
+    known_q = rng.integers(-(1 << 28), 1 << 28, size=LARGE.lanes)
+
+    def beat(offset, used_word):
+        cosine, sine = unit_phasor((base + offset * LARGE.lanes * used_word + lanes * used_word) & 0xFFFFFFFF)
+        return (known_i + scale * cosine + (1 << 17)) >> 18, (known_q + scale * sine + (1 << 17)) >> 18
+
+    def follow(used_word):
+        found = tracker._coarse(used_word, scale, known_i, known_q, *beat(0, word))
+        for offset in range(12):
+            found = found[tracker._fits((found + offset * LARGE.lanes * used_word) & 0xFFFFFFFF, used_word, scale, known_i, known_q, *beat(offset, word))]
+        return found
+
+    assert base in follow(word)
+    assert len(follow(word + 0x100000)) == 0
