@@ -216,6 +216,8 @@ class HaltInRecords(LimitTest):
             if head == 8 * stall and steady >= 3:
                 break
         board.check(head == 8 * stall, f"report ring head stopped at word {head // 8}, expected {stall}")
+        running = await self.apb.read(regs.SWEEP_RUN)
+        board.check(running & 0x1FF == 0x100 | self.tag, f"SWEEP_RUN {running:#x} while a TRACK record waits, expected job {self.tag:#x} active")
         await self.halt(pushed)
 
         trace = await self.host.collect(regs.RING_TRACE)
