@@ -2,7 +2,7 @@ import numpy as np
 
 from env.pulse import PulseTracker
 from model.nco import PHASE_MASK, SAMPLE_MAX, SAMPLE_MIN, unit_phasor
-from model.readout import BUSY_TO_OWNER, ROWS, play_amplitude
+from model.readout import BUSY_TO_OWNER, PLAY_TO_DAC, ROWS, play_amplitude
 
 LOW_BITS = 14  # phase bits below the sine table's interpolation input
 
@@ -92,7 +92,7 @@ class SweepAwarePulseTracker(PulseTracker):
 
     def _playing(self, slot, plays, cycle):
         for command in plays:
-            row = cycle - command.issue - 12
+            row = cycle - command.issue - PLAY_TO_DAC
             if (command.slots >> slot) & 1 and 0 <= row < command.length:
                 index = (command.row + row) % ROWS
                 if self.envelope[index][slot]:
