@@ -114,7 +114,8 @@ def acquisition_result(build: Build, command, tones: PulseTones, table: ToneTabl
     """State mask, rotated values and shot record of one acquisition.
 
     stream(first, last) returns the logged ADC beats (i, q, valid) of cycles first..last-1.
-    last_integral holds each slot's last readout integral, updated here.
+    last_integral holds each slot's last readout integral, updated here. A window without a valid
+    beat integrates to zero.
     """
     adc_i, adc_q, valid = stream(command.first_beat, command.last_beat + 1)
     mask = 0
@@ -131,7 +132,7 @@ def acquisition_result(build: Build, command, tones: PulseTones, table: ToneTabl
             beats.append((adc_i[index], adc_q[index], bool(valid[index]), cosine, sine, weight))
         found = integral(beats, build)
         if found is None:
-            found = last_integral.get(slot)
+            found = (0, 0)
         last_integral[slot] = found
         sums[slot] = found
         entry = table.entry(slot, command.issue)
