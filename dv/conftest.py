@@ -1,7 +1,21 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+# Expected wall time of each test, used only to start the longest tests first
+DURATIONS = Path(__file__).resolve().parent / "durations.txt"
+UNKNOWN_SECONDS = 60.0
+
+
+def pytest_addoption(parser):
+    parser.addoption(
+        "--write-durations",
+        metavar="PATH",
+        help="merge the wall time of every test of this run into the durations table at PATH",
+    )
 
 
 def pytest_collect_file(file_path, parent):
@@ -10,6 +24,89 @@ def pytest_collect_file(file_path, parent):
         folder = str(file_path.parent)
         if folder not in sys.path:
             sys.path.insert(0, folder)
+
+
+# TEST ORDER
+
+def read_durations(path):
+    table = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                seconds, nodeid = line.split(None, 1)
+                table[nodeid] = float(seconds)
+    return table
+
+
+@pytest.hookimpl(wrapper=True)
+def pytest_collection_modifyitems(items):
+    # Runs after every other ordering hook. The sort is stable, so every xdist
+    # worker ends with the same order, which xdist requires.
+    result = yield
+    table = read_durations(DURATIONS)
+    items.sort(key=lambda item: -table.get(item.nodeid, UNKNOWN_SECONDS))
+    return result
+
+
+@pytest.hookimpl(tryfirst=True, optionalhook=True)
+def pytest_xdist_make_scheduler(config, log):
+    if config.getvalue("dist") != "load":
+        return None
+    from xdist.scheduler import LoadScheduling
+
+    class LongestFirstScheduling(LoadScheduling):
+        # A worker holds the test it runs and the next one, and starts a test
+        # only once it knows the next. The first pair a worker gets is
+        # therefore a long test and the shortest one left, so that no long
+        # test waits behind another, and later tests go out one at a time.
+        def __init__(self, config, log=None):
+            super().__init__(config, log)
+            self.maxschedchunk = 1
+
+        def schedule(self):
+            if self.collection is not None or not self._check_nodes_have_same_collection():
+                return super().schedule()
+            collection = next(iter(self.node2collection.values()))
+            if len(collection) < 2 * len(self.nodes):
+                return super().schedule()
+            self.collection = collection
+            self.pending[:] = range(len(collection))
+            for node in self.nodes:
+                pair = [self.pending.pop(0), self.pending.pop()]
+                self.node2pending[node].extend(pair)
+                node.send_runtest_some(pair)
+            if not self.pending:
+                for node in self.nodes:
+                    node.shutdown()
+
+    return LongestFirstScheduling(config, log)
+
+
+# DURATIONS TABLE
+
+class DurationWriter:
+    def __init__(self, path):
+        self.path = Path(path)
+        self.seconds = {}
+
+    def pytest_runtest_logreport(self, report):
+        self.seconds[report.nodeid] = self.seconds.get(report.nodeid, 0.0) + report.duration
+
+    def pytest_sessionfinish(self):
+        table = read_durations(self.path)
+        table.update(self.seconds)
+        lines = [
+            "# Seconds each test took, merged from runs by pytest --write-durations.",
+            "# The table only orders the run, longest first. Nothing is checked against it.",
+        ]
+        lines += [f"{seconds:.1f} {nodeid}" for nodeid, seconds in sorted(table.items(), key=lambda entry: (-entry[1], entry[0]))]
+        self.path.write_text("\n".join(lines) + "\n")
+
+
+def pytest_configure(config):
+    path = config.getoption("write_durations")
+    if path and not hasattr(config, "workerinput"):
+        config.pluginmanager.register(DurationWriter(path), "duration-writer")
 
 
 def pytest_terminal_summary(terminalreporter):
