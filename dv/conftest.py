@@ -1,3 +1,4 @@
+import os
 import sys
 from pathlib import Path
 
@@ -5,9 +6,17 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-# Expected wall time of each test, used only to start the longest tests first
+# Expected wall time of each test, used only to start the longest tests first.
+# Verilator runs the tests at other speeds than the default simulator, so a
+# run under SIM=verilator takes its own table where there is one.
 DURATIONS = Path(__file__).resolve().parent / "durations.txt"
 UNKNOWN_SECONDS = 60.0
+
+
+def durations_table():
+    simulator = os.environ.get("SIM", "").strip()
+    table = DURATIONS.with_name(f"durations-{simulator}.txt")
+    return table if simulator and table.exists() else DURATIONS
 
 
 def pytest_addoption(parser):
@@ -43,7 +52,7 @@ def pytest_collection_modifyitems(items):
     # Runs after every other ordering hook. The sort is stable, so every xdist
     # worker ends with the same order, which xdist requires.
     result = yield
-    table = read_durations(DURATIONS)
+    table = read_durations(durations_table())
     items.sort(key=lambda item: -table.get(item.nodeid, UNKNOWN_SECONDS))
     return result
 
