@@ -47,16 +47,20 @@ test:
 # COVERAGE
 # Line and branch coverage of the design (checkers and SRAM models left out)
 # over the whole test suite in Verilator. Exclusions are marked in the RTL
-# with verilator coverage_off and a written reason.
+# with verilator coverage_off and a written reason. The cover points that the
+# tests write to coverage.yml are merged and every bin checked against its goal.
 COVERAGE_DIR := $(abspath $(BUILD_DIR))/coverage
 COVERAGE_MIN := 90
+COVER_WAIVERS := dv/cover_waivers.tsv
 LCOV := lcov --branch-coverage --quiet --ignore-errors unused
 
+# Every test that needs a model waits for its one shared build, so the build
+# takes all the job slots
 coverage:
 	rm -rf $(COVERAGE_DIR)
 	mkdir -p $(COVERAGE_DIR)
 	status=0; \
-	(cd dv && SIM=verilator HDL_COVERAGE=$(COVERAGE_DIR)/data TEST_BUILD_ROOT=$(COVERAGE_DIR)/runs \
+	(cd dv && SIM=verilator HDL_COVERAGE=$(COVERAGE_DIR)/data TEST_BUILD_ROOT=$(COVERAGE_DIR)/runs BUILD_JOBS=$(JOBS) \
 	  $(PYTHON) -m pytest -n $(JOBS) $(PYTEST_ARGS)) || status=1; \
 	verilator_coverage --write-info $(COVERAGE_DIR)/all.info $(COVERAGE_DIR)/data/*.dat; \
 	$(LCOV) --extract $(COVERAGE_DIR)/all.info '$(abspath rtl)/*' -o $(COVERAGE_DIR)/design.info; \
@@ -65,6 +69,8 @@ coverage:
 	lcov --branch-coverage --summary $(COVERAGE_DIR)/design.info 2>&1 | grep -E 'lines|branches' | tee $(COVERAGE_DIR)/summary.txt; \
 	awk -v least=$(COVERAGE_MIN) '{ sub("%", "", $$2); if ($$2 + 0 < least) low = 1 } \
 	  END { if (NR < 2 || low) { print "coverage below " least "%"; exit 1 } }' $(COVERAGE_DIR)/summary.txt || status=1; \
+	$(PYTHON) dv/common/cover_points.py $(COVERAGE_DIR)/runs $(COVERAGE_DIR)/cover_points.yml \
+	  $(if $(wildcard $(COVER_WAIVERS)),--waivers $(COVER_WAIVERS)) || status=1; \
 	exit $$status
 
 # FORMAL
