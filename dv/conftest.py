@@ -105,8 +105,9 @@ class DurationWriter:
         table = read_durations(self.path)
         table.update(self.seconds)
         lines = [
-            "# Seconds each test took, merged from runs by pytest --write-durations.",
-            "# The table only orders the run, longest first. Nothing is checked against it.",
+            "# Expected seconds of each test, from the times of earlier runs. The table",
+            "# only orders the run, longest first, and nothing is checked against it.",
+            "# pytest --write-durations=durations.txt merges the times of a run into it.",
         ]
         lines += [f"{seconds:.1f} {nodeid}" for nodeid, seconds in sorted(table.items(), key=lambda entry: (-entry[1], entry[0]))]
         self.path.write_text("\n".join(lines) + "\n")
