@@ -20,7 +20,7 @@ endif
 # Simulator, synthesis and layout tools are named only in tools/
 include tools/flow.mk
 
-.PHONY: all lint elab test coverage formal mutants mutant-proofs clean
+.PHONY: all lint elab test coverage formal $(addprefix formal-,$(PROOFS)) mutants mutant-proofs clean
 
 PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 
@@ -74,15 +74,20 @@ coverage:
 	exit $$status
 
 # FORMAL
-# Every task of every proof runs, and any failed or undecided task fails the target.
+# Every task of every proof runs, and any failed or undecided task fails the
+# target. The proofs run side by side and their tasks share $(JOBS) slots
+# through make's job server, which SymbiYosys takes part in.
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
-	@cd formal && status=0 && for proof in *.sby; do \
-	  sby -f -j $(JOBS) --prefix ../$(BUILD_DIR)/formal/$${proof%.sby} $$proof \
-	    > ../$(BUILD_DIR)/formal/$${proof%.sby}.log 2>&1 || status=1; \
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(PROOFS)) || status=1; \
+	for proof in $(PROOFS); do \
 	  sed -nE 's#^SBY .*/([^]/]+)\] DONE \(([A-Z]+), rc=([0-9]+)\)#\1: engine result \2, exit code \3#p' \
-	    ../$(BUILD_DIR)/formal/$${proof%.sby}.log; \
+	    $(BUILD_DIR)/formal/$$proof.log || status=1; \
 	done; exit $$status
+
+formal-%:
+	cd formal && sby -f --prefix ../$(BUILD_DIR)/formal/$* $*.sby > ../$(BUILD_DIR)/formal/$*.log 2>&1
 
 # CI takes the recorded result of each survivor's equivalence proof, and
 # mutant-proofs runs every recorded proof again.
