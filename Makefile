@@ -87,7 +87,7 @@ formal:
 	done; exit $$status
 
 formal-%:
-	cd formal && sby -f --prefix ../$(BUILD_DIR)/formal/$* $*.sby > ../$(BUILD_DIR)/formal/$*.log 2>&1
+	@cd formal && sby -f --prefix ../$(BUILD_DIR)/formal/$* $*.sby > ../$(BUILD_DIR)/formal/$*.log 2>&1
 
 # CI takes the recorded result of each survivor's equivalence proof, and
 # mutant-proofs runs every recorded proof again.
