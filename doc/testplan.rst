@@ -440,6 +440,21 @@ written above it. The exclusions are the elaboration-only functions of
 ``lr_pkg`` and of the RAM wrappers, and the default arm of the DMA read
 engine's state machine, whose four states fill its register.
 
+Each distinct model is built once and shared by the tests that use it. The
+tests of a model all wait for its build, so the build is given every job
+slot of the run. The tests start longest first as in ``make test``, by
+``dv/durations-verilator.txt`` where it exists.
+
+The same target merges the ``coverage.yml`` files of every test with
+cocotb-coverage's own merge and checks each bin of every cover point and
+cross of section *Cover points* against its goal, cocotb-coverage's
+``at_least``, which is one hit for all of them. A bin under its goal fails the target. A
+bin known to be missed can be listed with its reason in
+``dv/cover_waivers.tsv`` (cover point, bin and reason, separated by tabs),
+and a listed bin that is hit fails the target too, so that the list stays
+current. No such list exists yet, because the check has not run on a whole
+suite.
+
 We measured 98.2% of 4,339 lines and 94.4% of 13,081 branches over both
 builds, with 151 of the 152 tests passing (the failure is listed in the
 README's known issues). The exclusions were committed while the run was
@@ -518,8 +533,10 @@ The largest areas left uncovered:
   planner, such as a window offset below the start of the grid. We have not
   read every one of these branches.
 
-The cover points of ``coverage.yml`` are sampled in every run but are not
-yet merged or checked against a goal.
+``test_readout`` FullReadoutRing, the one failure of that run, passes under
+Verilator in both builds since the two-port RAM's collision check starts at
+the second clock edge. It was run alone under ``SIM=verilator`` without
+coverage counters, on the fixed seeds that every run of these tests takes.
 
 Known failures
 --------------

@@ -103,21 +103,35 @@ listed in `tools/README.rst`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test formal
+make -k lint elab test formal mutants coverage
 ```
 
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
 synthesis reads the design with no latch, loop, undriven or multiply driven
 net, `make test` runs the unit and top-level tests under pytest,
-`make formal` runs the proofs. `make mutants`, which is not yet part of CI
-(see the known issues), applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the tree and runs only the
+`make formal` runs the proofs. `make mutants` applies each deliberate test
+bug of `dv/mutants/mutants.tsv` to a copy of the tree and runs only the
 test named in its row. A surviving mutant is accepted when its equivalence
 proof is recorded as passed in `formal/mutants/proofs.tsv`, or when it is
 one of the two waived in `dv/mutants/waivers.tsv`. It takes the recorded
 proof results, because one proof runs for over an hour, and
-`make mutant-proofs` runs every recorded proof again. Python packages are
-listed in `dv/requirements.txt`. Other targets: `make coverage` and
+`make mutant-proofs` runs every recorded proof again. `make coverage` runs
+the whole suite again under Verilator for line and branch coverage and
+checks the cover points (*Test plan*, section *Line and branch coverage*).
+Python packages are listed in `dv/requirements.txt`. Another target is
 `make synth`.
+
+Every target takes `JOBS` (the number of cores by default). The tests run
+on that many pytest-xdist workers, longest first, in the order of the
+expected durations in `dv/durations.txt`. A run under `SIM=verilator`
+takes `dv/durations-verilator.txt` instead where it exists. Each worker
+gets one long and one short test at the start and one test at a time after
+that, because a long test queued behind another on a busy worker would set
+the wall time. The table only orders the run. Tests missing from it count
+as 60 seconds, and
+`make test PYTEST_ARGS=--write-durations=durations.txt` merges the times of
+a run into it. The formal proofs run side by side and share the `JOBS`
+slots through make's job server.
 
 ## Measured results
 
