@@ -27,6 +27,9 @@ WAIVERS = ROOT / "lint" / "waivers.vlt"
 # The C++ build of the whole top with coverage counters took over 15 minutes
 # on a loaded 8-core machine
 BUILD_TIMEOUT = 3600.0
+# A shared machine can run a test ten times slower than a quiet one. The
+# wall-clock limit of every simulation is multiplied by TIMEOUT_SCALE there.
+TIMEOUT_SCALE = float(os.environ.get("TIMEOUT_SCALE", "1"))
 
 
 class SimulationFailure(AssertionError):
@@ -270,6 +273,7 @@ def run(
     sources holds file lists (.f, read with -F) and single files such as bound checkers.
     """
     sim = simulator()
+    timeout *= TIMEOUT_SCALE
     build_dir = Path(build_dir) if build_dir else _default_build_dir(sim)
     build_dir.mkdir(parents=True, exist_ok=True)
     if seed is None:
