@@ -97,13 +97,17 @@ class DurationWriter:
     def __init__(self, path):
         self.path = Path(path)
         self.seconds = {}
+        self.finished = set()
 
     def pytest_runtest_logreport(self, report):
         self.seconds[report.nodeid] = self.seconds.get(report.nodeid, 0.0) + report.duration
+        if report.when == "teardown":
+            self.finished.add(report.nodeid)
 
     def pytest_sessionfinish(self):
+        # A test cut off by an interrupt keeps its old time
         table = read_durations(self.path)
-        table.update(self.seconds)
+        table.update({nodeid: self.seconds[nodeid] for nodeid in self.finished})
         lines = [
             "# Expected seconds of each test, from the times of earlier runs. The table",
             "# only orders the run, longest first, and nothing is checked against it.",
