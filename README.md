@@ -157,7 +157,38 @@ named with it. The targets are the requirements' figures.
 `make test` runs 268 pytest items (both builds). In the last full run, on
 eight cores that other work shared for part of the time, 266 passed, the two
 near-noise detection measurements failed as expected, and the run took 40
-minutes.
+minutes with the tests handed out in file order. Their times add up to 146
+minutes, 18.3 minutes for each of eight cores, and the longest test takes
+12.4 minutes. Replayed through pytest-xdist's scheduling with the same
+per-test times, eight workers take 37.2 minutes in file order and 18.3
+minutes longest first. This is a calculation, not a run: the longest-first
+order has not been timed on a whole suite yet (see the known issues).
+
+## CI time
+
+The requirements aim CI at half an hour on eight cores, with its targets run
+in sequence. We expect about 45 minutes on eight free cores once
+`make mutants` no longer runs into its 30-minute row limit, so the half
+hour is not met with the present suite. `make test` and `make coverage`
+each run the whole suite, one under the simulator (146 core-minutes) and
+one under Verilator (at most 87 core-minutes in its last run), so these two
+alone need 29 minutes on eight cores however well the tests are packed.
+
+The formal tasks' own times, from the side-by-side run in the table below, are 369 and
+361 seconds of processor time for the sweep sequencer's retry reachability
+and the bin assigner's ownership proof, 183 and 152 seconds for the sweep
+sequencer's one-point proof and the record merge, and under 45 seconds for
+each of the other ten. In sequence, each proof waits for its own longest
+task, which adds up to about two and a half times the longest task alone.
+
+| Target | Expected on eight free cores | Measured |
+| --- | --- | --- |
+| `make lint` | about 1 minute | 68 seconds, niced, at a load average of 31 |
+| `make elab` | under a minute | 4 seconds, at a load average of 31 |
+| `make test` | 18 to 20 minutes | 40 minutes in the last full run, file order (see above). Not timed longest first |
+| `make formal` | about 4 minutes, the longest task | 28 minutes side by side, niced, at a load average of 23 to 40, all 14 tasks as expected. 9 minutes in sequence in the last landing |
+| `make mutants` | about 5 minutes, 30 minutes while a row hangs | not run in this work. The rows that ended in its last run add up to 22 core-minutes |
+| `make coverage` | about 15 minutes | 29 minutes with `JOBS=3` in its last full run, file order. Not run in full since |
 
 ## Known issues
 
@@ -221,14 +252,28 @@ reason.
   leaves a ring busy may still hang a job.
 - A record longer than its ring minus one word stalls that ring until the
   ring is initialized again.
-- `make coverage` met its floor in its one run but failed it, because
-  `test_readout` FullReadoutRing (large build) failed under Verilator: the
-  two-port RAM wrapper's collision check fired at the first clock edge on
-  Verilator's random start state. The check now starts at the second edge,
-  which has not been run again under Verilator. `make coverage` is not part
-  of CI, because with `make test` it does not fit the half-hour budget.
-  Coverage of the test plan's cover points is sampled but not checked
-  against a goal.
+- `make coverage` has not been run in full since its tests were ordered
+  longest first, its model builds given every job slot and its cover point
+  check added, and `make test` has not been timed longest first. A niced
+  `make coverage` with `JOBS=4`, at a load average of 30 to 45, built the
+  large build's model in 27 minutes and was stopped after 39 minutes with
+  four tests ended, one of them `test_targets` DipTargetsSecondHalf (small
+  build) on its 900-second wall-clock limit. A niced `make test` with
+  `JOBS=8` beside it ran its tests 2 to 25 times slower than the last full
+  run and was stopped after 22 minutes. The line and branch figures above
+  are from the earlier full run. `TIMEOUT_SCALE` stretches the wall-clock
+  limit for runs on a loaded machine.
+- The cover point check has not run on a whole suite, so no list of bins
+  known to be missed exists. Its first full run may fail `make coverage` on
+  bins, crosses above all, that no test reaches.
+- The longest tests, `test_targets` DipTargetsFirstHalf and
+  DipTargetsSecondHalf of the large build, took 684 and 741 seconds in the
+  last full run against a wall-clock limit of 900 seconds, so a slower CI
+  machine can fail them on time alone.
+- `test_readout` FullReadoutRing, which failed the earlier coverage run at
+  the two-port RAM's first clock edge, passes under Verilator in both builds
+  since the collision check starts at the second edge (run alone with
+  `SIM=verilator`, without coverage counters).
 - `make mutants` is not part of CI. In its last run the DMA testbench under
   mutant m015 stopped advancing in simulated time after three of its nine
   tests had failed, so the row can only end on the wall-clock limit, which
