@@ -150,9 +150,9 @@ named with it. The targets are the requirements' figures.
 | Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | missed: large build -1.21 ns (total -510 ns), small build -0.78 ns (total -54 ns) by static timing of the unplaced netlist, with synthesis aimed at 70% of the period and the clock in the constraints unchanged | `make synth` |
 | Cells after synthesis | none given | 1,641,186 (large), 791,586 (small) | `make synth` |
-| Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The target took 9 minutes on eight cores | `make formal` |
+| Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The target took 9 minutes on eight cores with the proofs in sequence, and 28 minutes side by side on the machine shared at a load average of 23 to 40 | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to four per unit, deliberate test bugs applied to copies. In the last run, stopped before its report, 28 rows ended: 22 killed and 6 survived, of which m003, m017 and m026 have recorded passing eqy proofs, m012 a recorded Yosys induction proof, and m004 and m029 are waived with reasons. m015's test stopped advancing after three of its nine tests had failed, so the row would end on the wall-clock limit, which is no kill, and m019 had not ended when the run was stopped | `make mutants` |
-| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 98.2% of 4,339 lines and 94.4% of 13,081 branches over both builds, with 151 of 152 tests passing under Verilator (*Test plan*, section *Line and branch coverage*). The run took 29 minutes with `JOBS=3` on the shared machine | `make coverage` |
+| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 98.2% of 4,339 lines and 94.4% of 13,081 branches over both builds, with 151 of 152 tests passing under Verilator (*Test plan*, section *Line and branch coverage*). The run took 29 minutes with `JOBS=3` on the shared machine. The cover point check has not run on a whole suite (see the known issues) | `make coverage` |
 
 `make test` runs 268 pytest items (both builds). In the last full run, on
 eight cores that other work shared for part of the time, 266 passed, the two
