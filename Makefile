@@ -20,9 +20,9 @@ endif
 # Simulator, synthesis and layout tools are named only in tools/
 include tools/flow.mk
 
-.PHONY: all lint elab test coverage formal $(addprefix formal-,$(PROOFS)) mutants mutant-proofs clean
-
 PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+
+.PHONY: all lint elab test coverage formal $(addprefix formal-,$(PROOFS)) mutants mutant-proofs clean
 
 all: lint elab test
 
