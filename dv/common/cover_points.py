@@ -38,6 +38,7 @@ def main():
     failures = []
     waived = []
     bins = 0
+    at_goal = 0
     for name, item in sorted(database.items()):
         hits = item.get("bins:_hits")
         if hits is None:
@@ -46,6 +47,7 @@ def main():
         for bin_name, count in hits.items():
             bins += 1
             key = (name, str(bin_name))
+            at_goal += count >= goal
             if count >= goal and key in waivers:
                 failures.append(f"{name} {bin_name}: hit {count} times but listed as missed")
             elif count < goal and key in waivers:
@@ -61,7 +63,7 @@ def main():
         if name not in database or bin_name not in map(str, database[name].get("bins:_hits", {})):
             failures.append(f"{name} {bin_name}: listed as missed but not in the data")
 
-    print(f"cover points: {bins - len(failures) - len(waived)} of {bins} bins at their goal, "
+    print(f"cover points: {at_goal} of {bins} bins at their goal, "
           f"{len(waived)} listed as missed, {len(failures)} failing, from {len(files)} runs")
     for line in waived:
         print(f"  missed (listed): {line}")
