@@ -264,8 +264,13 @@ reason.
   are from the earlier full run. `TIMEOUT_SCALE` stretches the wall-clock
   limit for runs on a loaded machine.
 - The cover point check has not run on a whole suite, so no list of bins
-  known to be missed exists. Its first full run may fail `make coverage` on
-  bins, crosses above all, that no test reaches.
+  known to be missed exists. Its first full run will fail `make coverage`:
+  `top.point.flag` returns a list of flag names per point while its bins
+  are single names compared for equality, so none of its eight bins can be
+  hit (tried by sampling the cover point directly). On the coverage files of
+  the 27 top-level tests that ended in the stopped `make test` run, 88 of
+  144 bins were at their goal, with most misses in the crosses and the
+  event and point-flag cover points.
 - The longest tests, `test_targets` DipTargetsFirstHalf and
   DipTargetsSecondHalf of the large build, took 684 and 741 seconds in the
   last full run against a wall-clock limit of 900 seconds, so a slower CI
