@@ -448,12 +448,14 @@ slot of the run. The tests start longest first as in ``make test``, by
 The same target merges the ``coverage.yml`` files of every test with
 cocotb-coverage's own merge and checks each bin of every cover point and
 cross of section *Cover points* against its goal, cocotb-coverage's
-``at_least``, which is one hit for all of them. A bin under its goal fails the target. A
-bin known to be missed can be listed with its reason in
+``at_least``, which is one hit for all of them. A bin under its goal fails
+the target. A bin known to be missed can be listed with its reason in
 ``dv/cover_waivers.tsv`` (cover point, bin and reason, separated by tabs),
 and a listed bin that is hit fails the target too, so that the list stays
 current. No such list exists yet, because the check has not run on a whole
-suite.
+suite. Its first full run will fail on ``top.point.flag``, whose sampled
+value is a list of flag names while its bins are single names compared for
+equality, so that none of them can be hit.
 
 We measured 98.2% of 4,339 lines and 94.4% of 13,081 branches over both
 builds, with 151 of the 152 tests passing (the failure is listed in the
@@ -461,6 +463,7 @@ README's known issues). The exclusions were committed while the run was
 going, so that run still counts their 30 lines and 304 branches as missed.
 Removed from the same data, they leave 98.9% of the lines and 96.6% of the
 branches.
+
 That run handed the tests out in file order and took 29 minutes with
 ``JOBS=3``. A run with the longest-first order, the shared build slots and
 the cover point check was started with ``JOBS=4`` on the shared machine at a
