@@ -159,10 +159,14 @@ eight cores that other work shared for part of the time, 266 passed, the two
 near-noise detection measurements failed as expected, and the run took 40
 minutes with the tests handed out in file order. Their times add up to 146
 minutes, 18.3 minutes for each of eight cores, and the longest test takes
-12.4 minutes. Replayed through pytest-xdist's scheduling with the same
-per-test times, eight workers take 37.2 minutes in file order and 18.3
-minutes longest first. This is a calculation, not a run: the longest-first
-order has not been timed on a whole suite yet (see the known issues).
+12.4 minutes. We replayed the run through pytest-xdist with eight workers
+and 268 stand-in tests that each sleep a twentieth of the real test's time
+from that run, once in file order and once with this repository's ordering
+and scheduling. They took 116 and 60 seconds, that is 38.7 and 19.9 minutes
+at full scale, against 37.2 and 18.3 minutes calculated from the same times.
+The difference is the per-test hand-over, about 4 seconds over the whole
+replay with sleeps of zero. The longest-first order has not been timed on a
+whole suite of real tests yet (see the known issues).
 
 ## CI time
 
@@ -185,7 +189,7 @@ task, which adds up to about two and a half times the longest task alone.
 | --- | --- | --- |
 | `make lint` | about 1 minute | 68 seconds, niced, at a load average of 31 |
 | `make elab` | under a minute | 4 seconds, at a load average of 31 |
-| `make test` | 18 to 20 minutes | 40 minutes in the last full run, file order (see above). Not timed longest first |
+| `make test` | 18 to 20 minutes | 40 minutes in the last full run, file order. Not timed longest first with real tests, 19.9 minutes in the replay with stand-in tests (see above) |
 | `make formal` | about 4 minutes, the longest task | 28 minutes side by side, niced, at a load average of 23 to 40, all 14 tasks as expected. 9 minutes in sequence in the last landing |
 | `make mutants` | about 5 minutes, 30 minutes while a row hangs | not run in this work. The rows that ended in its last run add up to 22 core-minutes |
 | `make coverage` | about 15 minutes | 29 minutes with `JOBS=3` in its last full run, file order. Not run in full since |
