@@ -464,8 +464,8 @@ going, so that run still counts their 30 lines and 304 branches as missed.
 Removed from the same data, they leave 98.9% of the lines and 96.6% of the
 branches.
 
-That run handed the tests out in file order and took 29 minutes with
-``JOBS=3``. A run with the longest-first order, the shared build slots and
+That run handed the tests out in the old order, target tests first and the
+rest in file order, and took 29 minutes with ``JOBS=3``. A run with the longest-first order, the shared build slots and
 the cover point check was started with ``JOBS=4`` on the shared machine at a
 load average of 30 to 45 and stopped after 39 minutes with four tests ended,
 so it gave no figures.

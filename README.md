@@ -157,12 +157,13 @@ named with it. The targets are the requirements' figures.
 `make test` runs 268 pytest items (both builds). In the last full run, on
 eight cores that other work shared for part of the time, 266 passed, the two
 near-noise detection measurements failed as expected, and the run took 40
-minutes with the tests handed out in file order. Their times add up to 146
-minutes, 18.3 minutes for each of eight cores, and the longest test takes
-12.4 minutes. We replayed the run through pytest-xdist with eight workers
-and 268 stand-in tests that each sleep a twentieth of the real test's time
-from that run, once in file order and once with this repository's ordering
-and scheduling. They took 116 and 60 seconds, that is 38.7 and 19.9 minutes
+minutes with the tests handed out in the old order (the `test_targets`
+tests first, the rest in file order). Their times add up to 146 minutes,
+18.3 minutes for each of eight cores, and the longest test takes 12.4
+minutes. We replayed the run through pytest-xdist with eight workers and
+268 stand-in tests that each sleep a twentieth of their time in
+`dv/durations.txt`, once in the old order and once with this repository's
+ordering and scheduling. They took 116 and 60 seconds, that is 38.7 and 19.9 minutes
 at full scale, against 37.2 and 18.3 minutes calculated from the same times.
 The difference is the per-test hand-over, about 4 seconds over the whole
 replay with sleeps of zero. The longest-first order has not been timed on a
@@ -189,10 +190,10 @@ task, which adds up to about two and a half times the longest task alone.
 | --- | --- | --- |
 | `make lint` | about 1 minute | 68 seconds, niced, at a load average of 31 |
 | `make elab` | under a minute | 4 seconds, at a load average of 31 |
-| `make test` | 18 to 20 minutes | 40 minutes in the last full run, file order. Not timed longest first with real tests, 19.9 minutes in the replay with stand-in tests (see above) |
+| `make test` | 18 to 20 minutes | 40 minutes in the last full run, old order. Not timed longest first with real tests, 19.9 minutes in the replay with stand-in tests (see above) |
 | `make formal` | about 4 minutes, the longest task | 28 minutes side by side, niced, at a load average of 23 to 40, all 14 tasks as expected. 9 minutes in sequence in the last landing |
 | `make mutants` | about 5 minutes, 30 minutes while a row hangs | not run in this work. The rows that ended in its last run add up to 22 core-minutes |
-| `make coverage` | about 15 minutes | 29 minutes with `JOBS=3` in its last full run, file order. Not run in full since |
+| `make coverage` | about 15 minutes | 29 minutes with `JOBS=3` in its last full run, old order. Not run in full since |
 
 ## Known issues
 
