@@ -263,9 +263,11 @@ reason.
   `make coverage` with `JOBS=4`, at a load average of 30 to 45, built the
   large build's model in 27 minutes and was stopped after 39 minutes with
   four tests ended, one of them `test_targets` DipTargetsSecondHalf (small
-  build) on its 900-second wall-clock limit. A niced `make test` with
-  `JOBS=8` beside it ran its tests 2 to 25 times slower than the last full
-  run and was stopped after 22 minutes. The line and branch figures above
+  build) on its 900-second wall-clock limit. A niced `make test` in the old
+  order with `JOBS=8` beside it ran its tests 2 to 25 times slower than the
+  last full run and was stopped after 22 minutes with 45 tests ended, one
+  of them `test_targets` DipTargetsFirstHalf (large build) on the same
+  limit. The line and branch figures above
   are from the earlier full run. `TIMEOUT_SCALE` stretches the wall-clock
   limit for runs on a loaded machine.
 - The cover point check has not run on a whole suite, so no list of bins
@@ -273,7 +275,7 @@ reason.
   `top.point.flag` returns a list of flag names per point while its bins
   are single names compared for equality, so none of its eight bins can be
   hit (tried by sampling the cover point directly). On the coverage files of
-  the 27 top-level tests that ended in the stopped `make test` run, 88 of
+  the 27 top-level tests that the stopped `make test` run left, 88 of
   144 bins were at their goal, with most misses in the crosses and the
   event and point-flag cover points.
 - The longest tests, `test_targets` DipTargetsFirstHalf and
