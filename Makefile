@@ -20,9 +20,9 @@ endif
 # Simulator, synthesis and layout tools are named only in tools/
 include tools/flow.mk
 
-.PHONY: all lint elab test coverage formal mutants mutant-proofs clean
-
 PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+
+.PHONY: all lint elab test coverage formal $(addprefix formal-,$(PROOFS)) mutants mutant-proofs clean
 
 all: lint elab test
 
@@ -47,16 +47,20 @@ test:
 # COVERAGE
 # Line and branch coverage of the design (checkers and SRAM models left out)
 # over the whole test suite in Verilator. Exclusions are marked in the RTL
-# with verilator coverage_off and a written reason.
+# with verilator coverage_off and a written reason. The cover points that the
+# tests write to coverage.yml are merged and every bin checked against its goal.
 COVERAGE_DIR := $(abspath $(BUILD_DIR))/coverage
 COVERAGE_MIN := 90
+COVER_WAIVERS := dv/cover_waivers.tsv
 LCOV := lcov --branch-coverage --quiet --ignore-errors unused
 
+# Every test that needs a model waits for its one shared build, so the build
+# takes all the job slots
 coverage:
 	rm -rf $(COVERAGE_DIR)
 	mkdir -p $(COVERAGE_DIR)
 	status=0; \
-	(cd dv && SIM=verilator HDL_COVERAGE=$(COVERAGE_DIR)/data TEST_BUILD_ROOT=$(COVERAGE_DIR)/runs \
+	(cd dv && SIM=verilator HDL_COVERAGE=$(COVERAGE_DIR)/data TEST_BUILD_ROOT=$(COVERAGE_DIR)/runs BUILD_JOBS=$(JOBS) \
 	  $(PYTHON) -m pytest -n $(JOBS) $(PYTEST_ARGS)) || status=1; \
 	verilator_coverage --write-info $(COVERAGE_DIR)/all.info $(COVERAGE_DIR)/data/*.dat; \
 	$(LCOV) --extract $(COVERAGE_DIR)/all.info '$(abspath rtl)/*' -o $(COVERAGE_DIR)/design.info; \
@@ -65,18 +69,25 @@ coverage:
 	lcov --branch-coverage --summary $(COVERAGE_DIR)/design.info 2>&1 | grep -E 'lines|branches' | tee $(COVERAGE_DIR)/summary.txt; \
 	awk -v least=$(COVERAGE_MIN) '{ sub("%", "", $$2); if ($$2 + 0 < least) low = 1 } \
 	  END { if (NR < 2 || low) { print "coverage below " least "%"; exit 1 } }' $(COVERAGE_DIR)/summary.txt || status=1; \
+	$(PYTHON) dv/common/cover_points.py $(COVERAGE_DIR)/runs $(COVERAGE_DIR)/cover_points.yml \
+	  $(if $(wildcard $(COVER_WAIVERS)),--waivers $(COVER_WAIVERS)) || status=1; \
 	exit $$status
 
 # FORMAL
-# Every task of every proof runs, and any failed or undecided task fails the target.
+# Every task of every proof runs, and any failed or undecided task fails the
+# target. The proofs run side by side and their tasks share $(JOBS) slots
+# through make's job server, which SymbiYosys takes part in.
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
-	@cd formal && status=0 && for proof in *.sby; do \
-	  sby -f -j $(JOBS) --prefix ../$(BUILD_DIR)/formal/$${proof%.sby} $$proof \
-	    > ../$(BUILD_DIR)/formal/$${proof%.sby}.log 2>&1 || status=1; \
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(PROOFS)) || status=1; \
+	for proof in $(PROOFS); do \
 	  sed -nE 's#^SBY .*/([^]/]+)\] DONE \(([A-Z]+), rc=([0-9]+)\)#\1: engine result \2, exit code \3#p' \
-	    ../$(BUILD_DIR)/formal/$${proof%.sby}.log; \
+	    $(BUILD_DIR)/formal/$$proof.log || status=1; \
 	done; exit $$status
+
+formal-%:
+	@cd formal && sby -f --prefix ../$(BUILD_DIR)/formal/$* $*.sby > ../$(BUILD_DIR)/formal/$*.log 2>&1
 
 # CI takes the recorded result of each survivor's equivalence proof, and
 # mutant-proofs runs every recorded proof again.

@@ -550,12 +550,35 @@ written above it. The exclusions are the elaboration-only functions of
 ``lr_pkg`` and of the RAM wrappers, and the default arm of the DMA read
 engine's state machine, whose four states fill its register.
 
+Each distinct model is built once and shared by the tests that use it. The
+tests of a model all wait for its build, so the build is given every job
+slot of the run. The tests start longest first as in ``make test``, by
+``dv/durations-verilator.txt`` where it exists.
+
+The same target merges the ``coverage.yml`` files of every test with
+cocotb-coverage's own merge and checks each bin of every cover point and
+cross of section *Cover points* against its goal, cocotb-coverage's
+``at_least``, which is one hit for all of them. A bin under its goal fails
+the target. A bin known to be missed can be listed with its reason in
+``dv/cover_waivers.tsv`` (cover point, bin and reason, separated by tabs),
+and a listed bin that is hit fails the target too, so that the list stays
+current. No such list exists yet, because the check has not run on a whole
+suite. Its first full run will fail on ``top.point.flag``, whose sampled
+value is a list of flag names while its bins are single names compared for
+equality, so that none of them can be hit.
+
 We measured 98.2% of 4,339 lines and 94.4% of 13,081 branches over both
 builds, with 151 of the 152 tests passing (the failure is listed in the
 README's known issues). The exclusions were committed while the run was
 going, so that run still counts their 30 lines and 304 branches as missed.
 Removed from the same data, they leave 98.9% of the lines and 96.6% of the
 branches.
+
+That run handed the tests out in the old order, target tests first and the
+rest in file order, and took 29 minutes with ``JOBS=3``. A run with the longest-first order, the shared build slots and
+the cover point check was started with ``JOBS=4`` on the shared machine at a
+load average of 30 to 45 and stopped after 39 minutes with four tests ended,
+so it gave no figures.
 
 .. list-table::
    :header-rows: 1
@@ -630,8 +653,10 @@ The largest areas left uncovered:
   planner, such as a window offset below the start of the grid. We have not
   read every one of these branches.
 
-The cover points of ``coverage.yml`` are sampled in every run but are not
-yet merged or checked against a goal.
+``test_readout`` FullReadoutRing, the one failure of that run, passes under
+Verilator in both builds since the two-port RAM's collision check starts at
+the second clock edge. It was run alone under ``SIM=verilator`` without
+coverage counters, on the fixed seeds that every run of these tests takes.
 
 Known failures
 --------------

@@ -103,21 +103,35 @@ listed in `tools/README.rst`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test formal
+make -k lint elab test formal mutants coverage
 ```
 
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
 synthesis reads the design with no latch, loop, undriven or multiply driven
 net, `make test` runs the unit and top-level tests under pytest,
-`make formal` runs the proofs. `make mutants`, which is not yet part of CI
-(see the known issues), applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the tree and runs only the
+`make formal` runs the proofs. `make mutants` applies each deliberate test
+bug of `dv/mutants/mutants.tsv` to a copy of the tree and runs only the
 test named in its row. A surviving mutant is accepted when its equivalence
 proof is recorded as passed in `formal/mutants/proofs.tsv`, or when it is
 one of the two waived in `dv/mutants/waivers.tsv`. It takes the recorded
 proof results, because one proof runs for over an hour, and
-`make mutant-proofs` runs every recorded proof again. Python packages are
-listed in `dv/requirements.txt`. Other targets: `make coverage` and
+`make mutant-proofs` runs every recorded proof again. `make coverage` runs
+the whole suite again under Verilator for line and branch coverage and
+checks the cover points (*Test plan*, section *Line and branch coverage*).
+Python packages are listed in `dv/requirements.txt`. Another target is
 `make synth`.
+
+Every target takes `JOBS` (the number of cores by default). The tests run
+on that many pytest-xdist workers, longest first, in the order of the
+expected durations in `dv/durations.txt`. A run under `SIM=verilator`
+takes `dv/durations-verilator.txt` instead where it exists. Each worker
+gets one long and one short test at the start and one test at a time after
+that, because a long test queued behind another on a busy worker would set
+the wall time. The table only orders the run. Tests missing from it count
+as 60 seconds, and
+`make test PYTEST_ARGS=--write-durations=durations.txt` merges the times of
+a run into it. The formal proofs run side by side and share the `JOBS`
+slots through make's job server.
 
 ## Measured results
 
@@ -136,15 +150,51 @@ named with it. The targets are the requirements' figures.
 | Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | missed: large build -1.21 ns (total -510 ns), small build -0.78 ns (total -54 ns) by static timing of the unplaced netlist, with synthesis aimed at 70% of the period and the clock in the constraints unchanged | `make synth` |
 | Cells after synthesis | none given | 1,641,186 (large), 791,586 (small) | `make synth` |
-| Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The target took 9 minutes on eight cores | `make formal` |
+| Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The target took 9 minutes on eight cores with the proofs in sequence, and 28 minutes side by side on the machine shared at a load average of 23 to 40 | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to four per unit, deliberate test bugs applied to copies. In the last run, stopped before its report, 28 rows ended: 22 killed and 6 survived, of which m003, m017 and m026 have recorded passing eqy proofs, m012 a recorded Yosys induction proof, and m004 and m029 are waived with reasons. m015's test stopped advancing after three of its nine tests had failed, so the row would end on the wall-clock limit, which is no kill, and m019 had not ended when the run was stopped | `make mutants` |
-| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 98.2% of 4,339 lines and 94.4% of 13,081 branches over both builds, with 151 of 152 tests passing under Verilator (*Test plan*, section *Line and branch coverage*). The run took 29 minutes with `JOBS=3` on the shared machine | `make coverage` |
+| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 98.2% of 4,339 lines and 94.4% of 13,081 branches over both builds, with 151 of 152 tests passing under Verilator (*Test plan*, section *Line and branch coverage*). The run took 29 minutes with `JOBS=3` on the shared machine. The cover point check has not run on a whole suite (see the known issues) | `make coverage` |
 
 `make test` runs 276 pytest items (both builds). In the last full run, of
 the 268 items there were then, on eight cores that other work shared for
 part of the time, 266 passed, the two
 near-noise detection measurements failed as expected, and the run took 40
-minutes.
+minutes with the tests handed out in the old order (the `test_targets`
+tests first, the rest in file order). Their times add up to 146 minutes,
+18.3 minutes for each of eight cores, and the longest test takes 12.4
+minutes. We replayed the run through pytest-xdist with eight workers and
+268 stand-in tests that each sleep a twentieth of their time in
+`dv/durations.txt`, once in the old order and once with this repository's
+ordering and scheduling. They took 116 and 60 seconds, that is 38.7 and 19.9 minutes
+at full scale, against 37.2 and 18.3 minutes calculated from the same times.
+The difference is the per-test hand-over, about 4 seconds over the whole
+replay with sleeps of zero. The longest-first order has not been timed on a
+whole suite of real tests yet (see the known issues).
+
+## CI time
+
+The requirements aim CI at half an hour on eight cores, with its targets run
+in sequence. We expect about 45 minutes on eight free cores once
+`make mutants` no longer runs into its 30-minute row limit, so the half
+hour is not met with the present suite. `make test` and `make coverage`
+each run the whole suite, one under the simulator (146 core-minutes) and
+one under Verilator (at most 87 core-minutes in its last run), so these two
+alone need 29 minutes on eight cores however well the tests are packed.
+
+The formal tasks' own times, from the side-by-side run in the table below, are 369 and
+361 seconds of processor time for the sweep sequencer's retry reachability
+and the bin assigner's ownership proof, 183 and 152 seconds for the sweep
+sequencer's one-point proof and the record merge, and under 45 seconds for
+each of the other ten. In sequence, each proof waits for its own longest
+task, which adds up to about two and a half times the longest task alone.
+
+| Target | Expected on eight free cores | Measured |
+| --- | --- | --- |
+| `make lint` | about 1 minute | 68 seconds, niced, at a load average of 31 |
+| `make elab` | under a minute | 4 seconds, at a load average of 31 |
+| `make test` | 18 to 20 minutes | 40 minutes in the last full run, old order. Not timed longest first with real tests, 19.9 minutes in the replay with stand-in tests (see above) |
+| `make formal` | about 4 minutes, the longest task | 28 minutes side by side, niced, at a load average of 23 to 40, all 14 tasks as expected. 9 minutes in sequence in the last landing |
+| `make mutants` | about 5 minutes, 30 minutes while a row hangs | not run in this work. The rows that ended in its last run add up to 22 core-minutes |
+| `make coverage` | about 15 minutes | 29 minutes with `JOBS=3` in its last full run, old order. Not run in full since |
 
 ## Known issues
 
@@ -203,14 +253,35 @@ reason.
   and no records. A job with the watchdog off hangs until reset, because a
   host abort after the normal end is ignored and a ring init is refused
   while the side is active.
-- `make coverage` met its floor in its one run but failed it, because
-  `test_readout` FullReadoutRing (large build) failed under Verilator: the
-  two-port RAM wrapper's collision check fired at the first clock edge on
-  Verilator's random start state. The check now starts at the second edge,
-  which has not been run again under Verilator. `make coverage` is not part
-  of CI, because with `make test` it does not fit the half-hour budget.
-  Coverage of the test plan's cover points is sampled but not checked
-  against a goal.
+- `make coverage` has not been run in full since its tests were ordered
+  longest first, its model builds given every job slot and its cover point
+  check added, and `make test` has not been timed longest first. A niced
+  `make coverage` with `JOBS=4`, at a load average of 30 to 45, built the
+  large build's model in 27 minutes and was stopped after 39 minutes with
+  four tests ended, one of them `test_targets` DipTargetsSecondHalf (small
+  build) on its 900-second wall-clock limit. A niced `make test` in the old
+  order with `JOBS=8` beside it ran its tests 2 to 25 times slower than the
+  last full run and was stopped after 22 minutes with 45 tests ended, one
+  of them `test_targets` DipTargetsFirstHalf (large build) on the same
+  limit. The line and branch figures above
+  are from the earlier full run. `TIMEOUT_SCALE` stretches the wall-clock
+  limit for runs on a loaded machine.
+- The cover point check has not run on a whole suite, so no list of bins
+  known to be missed exists. Its first full run will fail `make coverage`:
+  `top.point.flag` returns a list of flag names per point while its bins
+  are single names compared for equality, so none of its eight bins can be
+  hit (tried by sampling the cover point directly). On the coverage files of
+  the 27 top-level tests that the stopped `make test` run left, 88 of
+  144 bins were at their goal, with most misses in the crosses and the
+  event and point-flag cover points.
+- The longest tests, `test_targets` DipTargetsFirstHalf and
+  DipTargetsSecondHalf of the large build, took 684 and 741 seconds in the
+  last full run against a wall-clock limit of 900 seconds, so a slower CI
+  machine can fail them on time alone.
+- `test_readout` FullReadoutRing, which failed the earlier coverage run at
+  the two-port RAM's first clock edge, passes under Verilator in both builds
+  since the collision check starts at the second edge (run alone with
+  `SIM=verilator`, without coverage counters).
 - `make mutants` is not part of CI. In its last run the DMA testbench under
   mutant m015 stopped advancing in simulated time after three of its nine
   tests had failed, so the row can only end on the wall-clock limit, which
