@@ -77,8 +77,9 @@ def sample_segment(word):
 @CoverPoint(
     "top.point.flag",
     xf=lambda flags: [name for bit, name in POINT_FLAGS if flags >> bit & 1] or ["none"],
+    rel=lambda names, flag: flag in names,
     bins=["none", "adc_over", "dac_clip", "gap", "unlock", "clamp", "retried", "flagged"],
-    inj=True,
+    inj=False,
 )
 def sample_point(flags):
     pass
