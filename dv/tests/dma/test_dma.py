@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiResp, AxiSlave
 
 from common.runner import ROOT, run, simulator
@@ -567,7 +567,8 @@ class Bench:
             if condition():
                 return
             await self.cycles(1)
-        self.fail(f"timed out waiting for {what}")
+        self.fail(f"timed out after {limit} cycles waiting for {what}")
+        self.check()
 
     def drained(self):
         idle = int(self.dut.ring_idle.value)
@@ -585,10 +586,16 @@ class Bench:
         assert not self.errors, "\n".join(self.errors[:20])
 
 
-async def start(dut, config, backpressure=0.3):
+async def watchdog(dut, limit):
+    await ClockCycles(dut.clk, limit)
+    raise AssertionError(f"cycle watchdog: test still running after {limit} cycles")
+
+
+async def start(dut, config, limit, backpressure=0.3):
     dut.rst_n.value = 0
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(watchdog(dut, limit))
     bench = Bench(dut, config)
     bench.set_backpressure(backpressure)
     bench.drive_config()
@@ -624,9 +631,9 @@ def plan(base, rec_slots, rec_points, first_pos, first_step, count, window):
 
 # TESTS
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.test()
 async def records_wrap_under_backpressure(dut):
-    bench = await start(dut, CONFIG)
+    bench = await start(dut, CONFIG, 25000)
     bench.reorder.chance = 0.3
     # An access in the first cycle after reset
     bench.record(REPORT, REC_SEGMENT, 2)
@@ -636,8 +643,8 @@ async def records_wrap_under_backpressure(dut):
     for _ in range(300):
         ring = random.randrange(RINGS)
         bench.random_record(ring)
-    await bench.until(bench.drained, 60000, "all rings drained")
-    await bench.until(lambda: not bench.entries and not bench.plans, 20000, "reference entries")
+    await bench.until(bench.drained, 20000, "all rings drained")
+    await bench.until(lambda: not bench.entries and not bench.plans, 5000, "reference entries")
     for ring in range(RINGS):
         assert bench.read_records[ring], f"ring {ring} carried nothing"
         assert not bench.expected[ring].queue, f"ring {ring} has records left"
@@ -651,9 +658,9 @@ async def records_wrap_under_backpressure(dut):
     bench.check()
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.test()
 async def shot_records_dropped_on_full_ring(dut):
-    bench = await start(dut, CONFIG, backpressure=0.1)
+    bench = await start(dut, CONFIG, 10000, backpressure=0.1)
     bench.host_pause[READOUT] = True
     size = bench.config[READOUT][1]
 
@@ -666,7 +673,7 @@ async def shot_records_dropped_on_full_ring(dut):
         else:
             expected_drops += 1
         bench.record(READOUT, REC_SHOT, 4, droppable=True)
-    await bench.until(lambda: not bench.producers[READOUT].busy() and int(dut.ring_idle.value) & 4, 20000,
+    await bench.until(lambda: not bench.producers[READOUT].busy() and int(dut.ring_idle.value) & 4, 5000,
                       "shots taken")
     assert int(dut.shot_drops.value) == expected_drops, f"{int(dut.shot_drops.value)} drops, model {expected_drops}"
 
@@ -678,7 +685,7 @@ async def shot_records_dropped_on_full_ring(dut):
     await bench.cycles(500)
     assert int(dut.shot_drops.value) == expected_drops, "a record behind a waiting record was dropped"
     bench.host_pause[READOUT] = False
-    await bench.until(bench.drained, 60000, "readout ring drained")
+    await bench.until(bench.drained, 5000, "readout ring drained")
     assert any(words[1:] == acq[1:] for words in bench.read_records[READOUT]), "acquisition record lost"
     shots_read = sum(1 for words in bench.read_records[READOUT] if words[0] & 0xFF == REC_SHOT)
     assert shots_read + int(dut.shot_drops.value) == 45
@@ -693,7 +700,7 @@ async def write_error_case(bench, ring, resp):
     base, size = bench.config[ring]
     for _ in range(6):
         bench.random_record(ring)
-    await bench.until(bench.drained, 20000, "drain before the fault")
+    await bench.until(bench.drained, 5000, "drain before the fault")
 
     # Fail the first beat written at the next placement
     placement = bench.placement[ring]
@@ -703,7 +710,7 @@ async def write_error_case(bench, ring, resp):
     for _ in range(4):
         bench.random_record(ring)
         bench.random_record(other)
-    await bench.until(lambda: len(bench.events) > first_events, 20000, "error event")
+    await bench.until(lambda: len(bench.events) > first_events, 5000, "error event")
     event = bench.events[first_events]
     assert event[1] == side, f"error raised on side {event[1]}"
     assert event[2] == resp, f"error response {event[2]}"
@@ -721,7 +728,7 @@ async def write_error_case(bench, ring, resp):
     await bench.cycles(1)
     error_record = bench.record(ring, REC_ERROR, 4)
     bench.record(ring, REC_DONE, 2)
-    await bench.until(bench.drained, 30000, "drain after the fault")
+    await bench.until(bench.drained, 5000, "drain after the fault")
     assert bench.read_records[ring][-1][0] & 0xFF == REC_DONE
     assert bench.read_records[ring][-2][1:] == error_record[1:]
     assert all(e[1] == side for e in bench.events[first_events:]), "other side saw an error"
@@ -729,9 +736,9 @@ async def write_error_case(bench, ring, resp):
     bench.check()
 
 
-@cocotb.test(timeout_time=40, timeout_unit="ms")
+@cocotb.test()
 async def write_errors_stay_on_their_side(dut):
-    bench = await start(dut, CONFIG)
+    bench = await start(dut, CONFIG, 10000)
     bench.reorder.chance = 0.3
     for ring in (TRACE, REPORT, READOUT):
         for resp in (SLVERR, DECERR):
@@ -739,17 +746,22 @@ async def write_errors_stay_on_their_side(dut):
     bench.check()
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.test()
 async def pad_error_and_init_in_flight(dut):
-    bench = await start(dut, CONFIG)
+    bench = await start(dut, CONFIG, 10000)
     base, size = bench.config[REPORT]
 
     # Walk the report ring to one word before its end
-    while bench.placement[REPORT].alloc != size - 8:
+    for _ in range(size // 8):
         alloc = bench.placement[REPORT].alloc
+        if alloc == size - 8:
+            break
         words = (size - 8 - alloc) // 8
         bench.record(REPORT, REC_DIP, words if words >= 2 else (size - alloc) // 8)
         await bench.until(bench.drained, 5000, "report ring drained")
+    else:
+        bench.fail("report ring never reached its last word")
+        bench.check()
 
     # The pad of the next record fails
     bench.target.rules.append(FaultRule(base + size - 8, base + size, DECERR))
@@ -787,14 +799,14 @@ async def pad_error_and_init_in_flight(dut):
     bench.set_backpressure(0.3)
     for _ in range(12):
         bench.random_record(READOUT)
-    await bench.until(bench.drained, 20000, "drain after the init")
+    await bench.until(bench.drained, 5000, "drain after the init")
     assert not bench.expected[READOUT].queue
     bench.check()
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.test()
 async def read_errors_and_restart(dut):
-    bench = await start(dut, CONFIG)
+    bench = await start(dut, CONFIG, 10000)
     for resp in (SLVERR, DECERR):
         base = 0x5000_0000 if resp == SLVERR else 0x5100_0FA0
         bench.target.rules.append(FaultRule(base + 8 * 70, base + 8 * 71, resp))
@@ -803,7 +815,7 @@ async def read_errors_and_restart(dut):
         bench.plans.append(plan(base, 4, 50, 0, 0, 200, 0))
         for _ in range(10):
             bench.random_record(READOUT)
-        await bench.until(lambda: len(bench.events) > first_events, 20000, "read error event")
+        await bench.until(lambda: len(bench.events) > first_events, 5000, "read error event")
         event = bench.events[first_events]
         assert event[1] == 0 and event[2] == resp
         assert event[3] <= base + 8 * 70 < event[3] + 8 * 16, f"error address 0x{event[3]:08x}"
@@ -814,19 +826,19 @@ async def read_errors_and_restart(dut):
         await bench.cycles(1)
         bench.entries.clear()
         bench.plans.append(plan(base + 0x800, 3, 30, 1, 3, 50, 1))
-        await bench.until(lambda: not bench.entries and not bench.plans, 20000, "entries after restart")
-        await bench.until(bench.drained, 20000, "readout drain")
+        await bench.until(lambda: not bench.entries and not bench.plans, 5000, "entries after restart")
+        await bench.until(bench.drained, 5000, "readout drain")
         assert all(e[1] == 0 for e in bench.events[first_events:])
     bench.check()
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.test()
 async def bus_timeout_sets_fault(dut):
-    bench = await start(dut, CONFIG)
+    bench = await start(dut, CONFIG, 10000)
     bench.bus_timeout = 100
     for _ in range(5):
         bench.random_record(REPORT)
-    await bench.until(bench.drained, 20000, "drain")
+    await bench.until(bench.drained, 5000, "drain")
     base, _ = bench.config[REPORT]
     offset = bench.placement[REPORT].alloc
     bench.target.rules.append(FaultRule(base + offset, base + offset + 8, OKAY, hang=True))
@@ -860,7 +872,7 @@ async def bus_timeout_sets_fault(dut):
     assert int(dut.bus_fault.value) == 0
     for _ in range(10):
         bench.random_record(REPORT)
-    await bench.until(bench.drained, 20000, "drain after reset")
+    await bench.until(bench.drained, 5000, "drain after reset")
 
     # A read that never returns faults the bus as well
     bench.target.rules.append(FaultRule(0x4700_0000 + 8 * 40, 0x4700_0000 + 8 * 41, OKAY, hang=True))
@@ -870,9 +882,9 @@ async def bus_timeout_sets_fault(dut):
     bench.check()
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.test()
 async def reset_in_the_middle_of_a_burst(dut):
-    bench = await start(dut, CONFIG, backpressure=0.5)
+    bench = await start(dut, CONFIG, 10000, backpressure=0.5)
     for _ in range(40):
         bench.random_record(TRACE)
     bench.plans.append(plan(0x4500_0000, 1, 300, 0, 0, 300, 0))
@@ -897,15 +909,15 @@ async def reset_in_the_middle_of_a_burst(dut):
         bench.random_record(TRACE)
         bench.random_record(READOUT)
     bench.plans.append(plan(0x4600_0FC0, 3, 20, 0, 0, 60, 0))
-    await bench.until(bench.drained, 30000, "drain after reset")
-    await bench.until(lambda: not bench.entries and not bench.plans, 20000, "entries after reset")
+    await bench.until(bench.drained, 5000, "drain after reset")
+    await bench.until(lambda: not bench.entries and not bench.plans, 5000, "entries after reset")
     assert int(dut.ring_idle.value) == 0b111
     bench.check()
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.test()
 async def halt_drops_partial_records(dut):
-    bench = await start(dut, CONFIG)
+    bench = await start(dut, CONFIG, 10000)
     bench.host_pause[TRACE] = True
     for _ in range(30):
         bench.random_record(TRACE)
@@ -918,7 +930,7 @@ async def halt_drops_partial_records(dut):
     bench.host_pause[TRACE] = False
     for _ in range(10):
         bench.random_record(TRACE)
-    await bench.until(bench.drained, 30000, "drain after halt")
+    await bench.until(bench.drained, 5000, "drain after halt")
     assert bench.dropped[TRACE] > 0, "nothing was dropped"
     assert not bench.expected[TRACE].queue
 
@@ -933,7 +945,7 @@ async def halt_drops_partial_records(dut):
     await bench.cycles(1)
     for _ in range(10):
         bench.random_record(TRACE)
-    await bench.until(bench.drained, 30000, "drain after the cut record")
+    await bench.until(bench.drained, 5000, "drain after the cut record")
     assert not bench.expected[TRACE].queue
 
     # Ring init returns head and sequence to zero
@@ -946,13 +958,13 @@ async def halt_drops_partial_records(dut):
     assert field(int(dut.ring_head.value), TRACE, 24) == 0
     for _ in range(10):
         bench.random_record(TRACE)
-    await bench.until(bench.drained, 30000, "drain after init")
+    await bench.until(bench.drained, 5000, "drain after init")
     bench.check()
 
 
-@cocotb.test(timeout_time=2, timeout_unit="ms")
+@cocotb.test()
 async def latency_on_an_idle_bus(dut):
-    bench = await start(dut, CONFIG, backpressure=0.0)
+    bench = await start(dut, CONFIG, 1000, backpressure=0.0)
     await bench.cycles(5)
     marks = {}
     bench.record(REPORT, REC_SEGMENT, 2)

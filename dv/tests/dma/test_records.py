@@ -6,7 +6,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 from common.runner import ROOT, run, simulator
 
@@ -14,10 +14,16 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from ring_model import REC_TRACE, pack_header  # noqa: E402
 
 
-async def reset(dut):
+async def watchdog(dut, limit):
+    await ClockCycles(dut.clk, limit)
+    raise AssertionError(f"cycle watchdog: test still running after {limit} cycles")
+
+
+async def reset(dut, limit):
     dut.rst_n.value = 0
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(watchdog(dut, limit))
     for _ in range(3):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -87,10 +93,10 @@ def make_rows(count, row_points, first_step=0):
     return [(first_step + n, [random.getrandbits(64) for _ in range(row_points)]) for n in range(count)]
 
 
-@cocotb.test(timeout_time=2, timeout_unit="ms")
+@cocotb.test()
 async def trace_rows_become_records(dut):
     num_slots = int(dut.NUM_SLOTS.value)
-    await reset(dut)
+    await reset(dut, 40000)
     dut.point_valid.value = 0
     dut.rec_ready.value = 0
     dut.halt.value = 0
@@ -127,8 +133,11 @@ async def trace_rows_become_records(dut):
     await bench.start_job(1, 1, 0x000F, 0x21)
     bench.out.clear()
     bench.queue_rows(make_rows(3, 4))
-    while len(bench.points) > 6:
+    for _ in range(1000):
+        if len(bench.points) <= 6:
+            break
         await bench.cycle()
+    assert len(bench.points) <= 6, "points not taken before the halt"
     bench.points.clear()
     bench.holding = False
     bench.halt = True
@@ -239,10 +248,10 @@ def split_records(beats):
     return records, current
 
 
-@cocotb.test(timeout_time=4, timeout_unit="ms")
+@cocotb.test()
 async def records_merge_whole_and_in_turn(dut):
     inputs = int(dut.INPUTS.value)
-    await reset(dut)
+    await reset(dut, 20000)
     dut.in_valid.value = 0
     dut.out_ready.value = 0
     dut.flush.value = 0
