@@ -2,8 +2,11 @@
 import argparse
 import os
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -14,9 +17,20 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
 PROOFS = ROOT / "formal" / "mutants" / "proofs.tsv"
 PROVE = ROOT / "formal" / "mutants" / "prove.py"
 COPIED = ["rtl", "dv", "tools", "lint", "Makefile"]
+SOURCES = ["rtl", "dv", "tools"]
+MAX_WAIVERS = 2
 
-# Wall-clock limit of one row; the watchdogs in the testbenches are the only timing kill
-ROW_SECONDS = 1800
+SECONDS = ROOT / "dv" / "mutants" / "seconds.tsv"
+
+# Wall-clock limit of one test run. The testbenches' cycle watchdogs end a
+# failing test long before it, and reaching it is never a kill.
+ROW_SECONDS = 900
+
+# Settings that would send a copy's simulations to another tree or folder,
+# or change their seeds from the ones make test used
+CLEARED = ("TEST_BUILD_ROOT", "HDL_COVERAGE", "LR_RTL_ROOT", "SEED", "COCOTB_TEST_FILTER", "PYTEST_ADDOPTS")
+
+ACCEPTED = ("killed", "equivalent", "equivalent (recorded)", "waived")
 
 
 def read_table(path, columns):
@@ -45,128 +59,315 @@ def make_copy(target):
             shutil.copy2(source, target / name)
 
 
+def locate(row, lines):
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    # Edits above the line move it. It still counts when its text stands
+    # exactly once in the file.
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply(row, tree):
     path = tree / row["file"]
+    if not path.exists():
+        return False
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Edits above the line move it. It still counts when its text stands
-        # exactly once in the file.
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return False
-        index = matches[0]
+    index = locate(row, lines)
+    if index is None:
+        return False
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return True
 
 
-def run_test(tree, test):
-    """Run one pytest node in a tree and classify what its simulations reported."""
-    node = test.removeprefix("dv/")
-    log = tree / "build" / "pytest.log"
-    log.parent.mkdir(parents=True, exist_ok=True)
-    env = dict(os.environ)
-    try:
-        with open(log, "w") as output:
-            subprocess.run(
-                [sys.executable, "-m", "pytest", "-p", "no:xdist", "-q", "-x", node],
-                cwd=tree / "dv",
-                stdout=output,
-                stderr=subprocess.STDOUT,
-                env=env,
-                timeout=ROW_SECONDS,
-            )
-    except subprocess.TimeoutExpired:
-        return "timeout"
+def simulator():
+    sys.path.insert(0, str(ROOT / "dv"))
+    from common.runner import simulator as chosen
 
-    outcomes = [path.read_text().strip() for path in (tree / "build").rglob("outcome.txt")]
+    return chosen()
+
+
+# TEST RUNS
+
+class Run:
+    def __init__(self, outcome, outcomes, seconds, log):
+        self.outcome = outcome  # pass, fail, build_error, timeout, no run or error
+        self.outcomes = outcomes  # outcome file relative to the tree -> its text
+        self.seconds = seconds
+        self.log = log
+
+
+def worst(outcomes):
     if not outcomes:
         return "no run"
-    for outcome in ("build_error", "fail", "timeout"):
+    for outcome in ("build_error", "timeout", "fail"):
         if outcome in outcomes:
             return outcome
-    return "pass"
+    if all(outcome == "pass" for outcome in outcomes):
+        return "pass"
+    return "error"
 
 
-def run_row(row):
+def run_test(tree, test, limit=ROW_SECONDS):
+    """Run one pytest node in a tree and classify what its simulations reported."""
+    node = test.removeprefix("dv/")
+    build = tree / "build"
+    if build.exists():
+        shutil.rmtree(build)
+    build.mkdir(parents=True)
+    log = build / "pytest.log"
+    env = {name: value for name, value in os.environ.items() if name not in CLEARED}
+    start = time.monotonic()
+    timed_out = False
+    with open(log, "w") as output:
+        # A session of its own, so that a time-out also ends the simulator
+        process = subprocess.Popen(
+            [sys.executable, "-m", "pytest", "-p", "no:xdist", "-q", "-x", node],
+            cwd=tree / "dv",
+            stdout=output,
+            stderr=subprocess.STDOUT,
+            env=env,
+            start_new_session=True,
+        )
+        try:
+            returncode = process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            timed_out = True
+            os.killpg(process.pid, signal.SIGKILL)
+            returncode = process.wait()
+    seconds = time.monotonic() - start
+
+    outcomes = {
+        path.relative_to(tree): path.read_text().strip() for path in build.rglob("outcome.txt")
+    }
+    if timed_out:
+        return Run("timeout", outcomes, seconds, log)
+    outcome = worst(list(outcomes.values()))
+    # Every simulation passed but pytest did not: the log tells why
+    if outcome == "pass" and returncode != 0:
+        outcome = "error"
+    if outcome == "no run" and returncode not in (0, 5):
+        outcome = "error"
+    return Run(outcome, outcomes, seconds, log)
+
+
+# BASELINE
+# A mutant counts only where its test passes on the unchanged tree. CI has
+# just run make test, which leaves each simulation's outcome in this tree's
+# build folder at the same place as the copy's. Those are taken when they
+# are newer than every source and come from the same simulator; otherwise the
+# test runs again on an unchanged copy.
+
+def newest_source():
+    newest = 0.0
+    for name in SOURCES:
+        for path in (ROOT / name).rglob("*"):
+            if path.is_file() and "__pycache__" not in path.parts:
+                newest = max(newest, path.stat().st_mtime)
+    return newest
+
+
+def recorded(paths, sim, newest):
+    found = []
+    for relative in paths:
+        path = ROOT / relative
+        if not path.exists() or path.stat().st_mtime < newest:
+            return None
+        outcome = path.read_text().strip()
+        if outcome == "pass":
+            summary = path.parent / "summary.txt"
+            if not summary.exists() or f"simulator {sim}" not in summary.read_text().splitlines():
+                return None
+        found.append(outcome)
+    return worst(found) if found else None
+
+
+class Baseline:
+    def __init__(self, limit):
+        self.sim = simulator()
+        self.newest = newest_source()
+        self.limit = limit
+        self.lock = threading.Lock()
+        self.started = {}
+        self.outcomes = {}
+
+    def rerun(self, test):
+        # One run per test, which every row naming it waits for
+        with self.lock:
+            first = test not in self.started
+            if first:
+                self.started[test] = threading.Event()
+        if first:
+            tree = WORK / "baseline" / test.replace("/", "_").replace(":", "_")
+            make_copy(tree)
+            self.outcomes[test] = run_test(tree, test, self.limit).outcome
+            self.started[test].set()
+        self.started[test].wait()
+        return self.outcomes[test]
+
+    def outcome(self, test, mutant):
+        """Outcome of the test on the unchanged tree, and where it came from."""
+        taken = recorded(mutant.outcomes, self.sim, self.newest) if mutant.outcomes else None
+        if taken is not None:
+            return taken, "make test"
+        return self.rerun(test), "rerun"
+
+
+# ROWS
+
+def run_row(row, baseline):
     tree = WORK / row["id"]
     make_copy(tree)
     if not apply(row, tree):
-        return row["id"], "line gone"
-    outcome = run_test(tree, row["test"])
-    return row["id"], {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
+        return row["id"], (None, None)
+    run = run_test(tree, row["test"], baseline.limit)
+    return row["id"], (run, baseline.outcome(row["test"], run))
 
 
-def run_baseline(test):
-    tree = WORK / "baseline" / test.replace("/", "_").replace(":", "_")
-    make_copy(tree)
-    return test, run_test(tree, test)
+def read_seconds(path):
+    times = {}
+    for row in read_table(path, ["id", "seconds"]):
+        try:
+            times[row["id"]] = float(row["seconds"])
+        except ValueError:
+            pass
+    return times
+
+
+def write_seconds(path, times):
+    lines = [
+        "# Wall-clock seconds of each row in the last full run, written by",
+        "# scripts/mutants/run.py --write-seconds. It sets the run order only.",
+        "id\tseconds",
+    ]
+    lines += [f"{ident}\t{seconds:.0f}" for ident, seconds in sorted(times.items())]
+    path.write_text("\n".join(lines) + "\n")
 
 
 def main():
     parser = argparse.ArgumentParser(description="Apply each mutant to a copy of the tree and run its test.")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--table", type=Path, default=TABLE, help="mutant table, with waivers.tsv beside it")
+    parser.add_argument("--table", type=Path, default=TABLE, help="mutant table, with waivers.tsv and gone.tsv beside it")
     parser.add_argument(
         "--recorded-proofs",
         action="store_true",
         help="take a survivor's recorded proof result instead of proving it again",
     )
+    parser.add_argument("--row-seconds", type=float, default=ROW_SECONDS, help="wall-clock limit of one test run")
+    parser.add_argument("--write-seconds", action="store_true", help=f"record the row times in {SECONDS.name}")
     parser.add_argument("ids", nargs="*", help="rows to run (all by default)")
     args = parser.parse_args()
+    start = time.monotonic()
 
+    if not args.table.exists():
+        print(f"mutant table missing: {args.table}", file=sys.stderr)
+        return 1
     rows = read_table(args.table, COLUMNS)
+    if not rows:
+        print(f"mutant table has no rows: {args.table}", file=sys.stderr)
+        return 1
+    unknown = sorted(set(args.ids) - {row["id"] for row in rows})
+    if unknown:
+        print(f"rows not in the table: {' '.join(unknown)}", file=sys.stderr)
+        return 1
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
-    if not rows:
-        print("no mutants drawn", file=sys.stderr)
-        return 1
     waivers = {row["id"]: row["reason"] for row in read_table(args.table.parent / "waivers.tsv", ["id", "reason"])}
+    gone = {row["id"]: row["reason"] for row in read_table(args.table.parent / "gone.tsv", ["id", "reason"])}
+    proofs = {row["id"]: row for row in read_table(PROOFS, ["id", "script", "method", "result"])}
+    failures = 0
+    if len(waivers) > MAX_WAIVERS:
+        print(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed", file=sys.stderr)
+        failures += 1
 
-    # Every test must pass on the unchanged tree first
-    tests = sorted({row["test"] for row in rows})
+    # Longest first, so that the last rows to start are short. Rows without
+    # a recorded time go first.
+    WORK.mkdir(parents=True, exist_ok=True)
+    times = read_seconds(SECONDS)
+    times.update(read_seconds(WORK / "seconds.tsv"))
+    live = sorted(rows, key=lambda row: -times.get(row["id"], float("inf")))
+    baseline = Baseline(args.row_seconds)
     with ThreadPoolExecutor(args.jobs) as pool:
-        baseline = dict(pool.map(run_baseline, tests))
-    broken = [test for test, outcome in baseline.items() if outcome != "pass"]
-    for test in broken:
-        print(f"baseline {test}: {baseline[test]}", file=sys.stderr)
-    if broken:
-        return 1
+        runs = dict(pool.map(lambda row: run_row(row, baseline), live))
+    times.update({ident: run.seconds for ident, (run, _) in runs.items() if run})
+    write_seconds(WORK / "seconds.tsv", times)
+    if args.write_seconds:
+        write_seconds(SECONDS, times)
 
-    with ThreadPoolExecutor(args.jobs) as pool:
-        results = dict(pool.map(run_row, rows))
+    results = {}
+    for row in rows:
+        ident = row["id"]
+        run, unchanged = runs[ident]
+        if run is None:
+            results[ident] = ("line gone", f"{row['old']} not found in {row['file']}", None)
+            continue
+        before, source = unchanged
+        if before in ("no run", "error"):
+            results[ident] = (f"baseline {before}", f"{row['test']} on the unchanged tree ({source})", run.seconds)
+            continue
+        if before != "pass":
+            results[ident] = ("skipped", f"{row['test']} gives {before} on the unchanged tree ({source})", run.seconds)
+            continue
+        status = {"fail": "killed", "pass": "survived", "build_error": "build error"}.get(run.outcome, run.outcome)
+        detail = f"baseline from {source}"
+        if status == "timeout":
+            detail = f"wall-clock limit reached, which is no kill, see {run.log.relative_to(ROOT)}"
+        elif status in ("no run", "error"):
+            detail = f"see {run.log.relative_to(ROOT)}"
+        results[ident] = (status, detail, run.seconds)
+
+    # A row listed as gone must neither apply nor build
+    for ident, reason in gone.items():
+        if ident not in results:
+            continue
+        status, detail, seconds = results[ident]
+        if status in ("line gone", "build error"):
+            results[ident] = ("gone", f"{status}: {reason}", seconds)
+        elif status != "skipped":
+            results[ident] = ("listed as gone", f"but {status}", seconds)
 
     # A survivor with an equivalence proof is accepted when the proof passes
     # again now, or, with --recorded-proofs, when its recorded result is a
     # pass. Some proofs take over an hour, so CI takes the record and
     # make mutant-proofs runs them again.
-    proofs = {row["id"]: row for row in read_table(PROOFS, ["id", "script", "method", "result"])}
     for row in rows:
-        proof_row = proofs.get(row["id"])
-        if results[row["id"]] != "survived" or not proof_row:
+        ident = row["id"]
+        status, detail, seconds = results[ident]
+        if status != "survived":
             continue
-        if args.recorded_proofs:
-            if proof_row["result"] == "pass":
-                results[row["id"]] = "equivalent (recorded)"
-            continue
-        proof = subprocess.run([sys.executable, str(PROVE), row["id"]], cwd=ROOT)
-        results[row["id"]] = "equivalent" if proof.returncode == 0 else "survived"
+        proof_row = proofs.get(ident)
+        if proof_row and args.recorded_proofs and proof_row["result"] == "pass":
+            results[ident] = ("equivalent (recorded)", f"{proof_row['method']} ({proof_row['script']})", seconds)
+        elif proof_row and not args.recorded_proofs:
+            proof = subprocess.run([sys.executable, str(PROVE), ident], cwd=ROOT)
+            if proof.returncode == 0:
+                results[ident] = ("equivalent", f"{proof_row['method']} ({proof_row['script']})", seconds)
+        if results[ident][0] == "survived" and ident in waivers:
+            results[ident] = ("waived", waivers[ident], seconds)
 
-    failures = 0
-    report = ["id\tunit\tstatus\twaiver"]
+    # REPORT
+    report = ["id\tunit\tstatus\tseconds\tdetail"]
+    counts = {}
     for row in rows:
-        status = results[row["id"]]
-        waiver = waivers.get(row["id"], "")
-        ok = status in ("killed", "equivalent", "equivalent (recorded)") or (status == "survived" and waiver)
+        ident = row["id"]
+        status, detail, seconds = results[ident]
+        ok = status in ACCEPTED or status in ("gone", "skipped")
         failures += not ok
-        report.append(f"{row['id']}\t{row['unit']}\t{status}\t{waiver}")
-        print(f"{row['id']:6} {row['unit']:16} {status:12} {'waived: ' + waiver if waiver else ''}")
+        counts[status] = counts.get(status, 0) + 1
+        shown = "" if seconds is None else f"{seconds:.0f}"
+        report.append(f"{ident}\t{row['unit']}\t{status}\t{shown}\t{detail}")
+        mark = "" if ok else "NOT ACCEPTED "
+        print(f"{ident:6} {row['unit']:11} {status:22} {shown:>5} s  {mark}{detail}")
+        if status == "killed" and (ident in waivers or ident in proofs):
+            print(f"{ident:6} is killed now, so its waiver or proof can go")
     (WORK / "report.tsv").write_text("\n".join(report) + "\n")
 
-    killed = sum(results[row["id"]] == "killed" for row in rows)
-    print(f"{killed} killed, {len(rows) - killed} not killed, {failures} not accepted")
+    total = time.monotonic() - start
+    summary = ", ".join(f"{count} {status}" for status, count in sorted(counts.items()))
+    print(f"mutants: {len(rows)} rows, {summary}; {failures} not accepted; {total:.0f} s with {args.jobs} jobs")
     return 1 if failures else 0
 
 
