@@ -281,6 +281,48 @@ of the sweep. On the development machine the end was reached at cycle 126
 and the bounded check found no failure, in about 4 minutes for both tasks
 together.
 
+Surviving mutants
+-----------------
+
+A deliberate test bug that no test kills (*Test plan*, section *Mutants*)
+is accepted only when it is proved equal to the unchanged RTL.
+``formal/mutants/prove.py <id>`` copies ``rtl/`` twice, applies the row to
+the second copy and runs the row's eqy job, or its Yosys script where eqy's
+partitions did not close. Wrappers in ``formal/mutants/`` put every
+interface member on a flat port, and the SRAM macros stay black boxes in
+both designs. ``make mutant-proofs`` runs
+every recorded proof again, and ``formal/mutants/proofs.tsv`` records the
+results that ``make mutants`` takes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Method
+     - Result
+   * - m003
+     - normalizer ramp angle taken one bit wider
+     - eqy, SAT on every partition
+     - equal
+   * - m004
+     - normalizer reference delay chain built 72 bits wide
+     - eqy, SAT, delay chain unmatched
+     - equal on the shorter chain at depth 10, the run on the 12-stage
+       chain did not finish (waived)
+   * - m012
+     - DMA ring's ``burst_last`` reset to one
+     - Yosys ``equiv_induct`` over two cycles
+     - equal
+   * - m017
+     - absent fourth ring's busy bit tied high
+     - eqy, SAT, register file at 4 slots
+     - equal
+   * - m026
+     - segment record retry field written one bit wider
+     - eqy, SAT, segment state at 4 slots
+     - equal
+
 What is not proved
 ------------------
 
