@@ -78,8 +78,9 @@ formal:
 	    ../$(BUILD_DIR)/formal/$${proof%.sby}.log; \
 	done; exit $$status
 
-# CI takes the recorded result of each survivor's equivalence proof, and
-# mutant-proofs runs every recorded proof again.
+# Mutants run after make test, whose outcomes in build/ stand for the
+# unchanged tree. CI takes the recorded result of each survivor's
+# equivalence proof, and mutant-proofs runs every recorded proof again.
 mutants:
 	$(PYTHON) scripts/mutants/run.py --jobs $(JOBS) --recorded-proofs
 
