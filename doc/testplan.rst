@@ -521,6 +521,235 @@ The largest areas left uncovered:
 The cover points of ``coverage.yml`` are sampled in every run but are not
 yet merged or checked against a goal.
 
+Mutants
+-------
+
+We test the tests with deliberate test bugs. ``dv/mutants/mutants.tsv``
+holds 30 one-line faults in the RTL, one to six per unit, each with the one
+pytest item (one build) that should catch it. ``make mutants`` applies each
+row to its own copy of the tree under ``build/mutants/<id>`` and runs only
+that item. The design never carries a mutant.
+
+A row is killed when a simulation of its item fails: a scoreboard or model
+check, a bound assertion or the testbench's cycle watchdog. The DMA unit
+tests stop at a cycle watchdog set to ten to fifty times the cycles they
+take on the unchanged design, and every wait of theirs fails at its own
+limit. A build error, a run that reaches the runner's wall-clock limit
+of 15 minutes and an item that runs no simulation are no kill and fail the
+target. So does a row whose line is no longer found, unless it is listed
+with its reason in ``dv/mutants/gone.tsv`` (empty now). A row that
+survives is accepted only with a passing equivalence proof recorded in
+``formal/mutants/proofs.tsv`` (*Formal proofs*, section *Surviving
+mutants*) or as one of at most two waivers in ``dv/mutants/waivers.tsv``.
+
+A kill means something only where the same item passes on the unchanged
+tree. The target reads that outcome from the simulation folders that
+``make test`` left in ``build/``, at the same places the mutant's run wrote
+its own, when they are newer than every file of ``rtl/``, ``dv/`` and
+``tools/`` and come from the same simulator. Otherwise it runs the item on
+an unchanged copy. The rows of an item that fails there are printed as
+skipped with the reason.
+
+Rows run longest first, in the order of ``dv/mutants/seconds.tsv``. Every
+run leaves that file in ``build/mutants/``, and ``--write-seconds`` writes
+it to ``dv/mutants/``. The committed one is from the run below. The results
+below are from one
+``make mutants`` with ``JOBS=4`` on the shared 8-core machine, right after
+the items themselves had run on the unchanged tree, as ``make test`` runs
+them in CI. It took 6 minutes: 24 rows killed, 4 survivors accepted on
+their recorded proofs and 2 waived, none skipped, timed out or gone. The
+times are each row's wall clock, copy and build included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Fault (file)
+     - Test item
+     - Result
+     - Time
+   * - m001
+     - normalizer
+     - divisor range test one bit lower (``lr_norm_divisor.sv``)
+     - ``normalizer/test_normalizer.py::test_normalizer[8]``
+     - killed
+     - 10 s
+   * - m002
+     - normalizer
+     - result pointer counts down (``lr_norm_buffer.sv``)
+     - ``normalizer/test_normalizer.py::test_normalizer[8]``
+     - killed
+     - 8 s
+   * - m003
+     - normalizer
+     - ramp angle taken one bit wider (``lr_normalizer.sv``)
+     - ``normalizer/test_normalizer.py::test_normalizer[8]``
+     - survived, recorded proof
+     - 8 s
+   * - m004
+     - normalizer
+     - reference delay chain 72 bits wide (``lr_normalizer.sv``)
+     - ``normalizer/test_normalizer.py::test_normalizer[8]``
+     - survived, waived
+     - 10 s
+   * - m005
+     - dip_detect
+     - stage F valid set on reset and flush (``lr_dip_detect.sv``)
+     - ``dip_detect/test_dip_detect.py::test_dip_detect[0]``
+     - killed
+     - 128 s
+   * - m006
+     - dip_detect
+     - stage B valid set on reset and flush (``lr_dip_detect.sv``)
+     - ``dip_detect/test_dip_detect.py::test_dip_detect[1]``
+     - killed
+     - 92 s
+   * - m007
+     - dip_detect
+     - slot state reset test inverted (``lr_dip_detect.sv``)
+     - ``dip_detect/test_dip_detect.py::test_dip_detect[1]``
+     - killed
+     - 61 s
+   * - m008
+     - dip_detect
+     - derivative slot loop runs one slot too far (``lr_deriv_filter.sv``)
+     - ``dip_detect/test_dip_detect.py::test_dip_detect[0]``
+     - killed
+     - 140 s
+   * - m009
+     - dip_detect
+     - decision loop skips slot 0 (``lr_dip_detect.sv``)
+     - ``dip_detect/test_dip_detect.py::test_dip_detect[1]``
+     - killed
+     - 207 s
+   * - m010
+     - dip_detect
+     - stage 6 sum written to the wrong lane (``lr_deriv_filter.sv``)
+     - ``dip_detect/test_dip_detect.py::test_dip_detect[1]``
+     - killed
+     - 73 s
+   * - m011
+     - dma
+     - error event reset test inverted (``lr_dma.sv``)
+     - ``dma/test_dma.py::test_dma``
+     - killed
+     - 19 s
+   * - m012
+     - dma
+     - ``burst_last`` resets to one (``lr_dma_ring.sv``)
+     - ``dma/test_dma.py::test_dma``
+     - survived, recorded proof
+     - 14 s
+   * - m013
+     - dma
+     - ``awvalid`` ORed with reset (``lr_dma_write.sv``)
+     - ``dma/test_dma.py::test_dma``
+     - killed
+     - 4 s
+   * - m014
+     - dma
+     - halt keeps the record active (``lr_dma_ring.sv``)
+     - ``dma/test_dma.py::test_dma``
+     - killed
+     - 15 s
+   * - m015
+     - dma
+     - free-space check subtracts the record (``lr_dma_ring.sv``)
+     - ``dma/test_dma.py::test_dma``
+     - killed
+     - 30 s
+   * - m016
+     - common
+     - pointers clear only on reset and flush together (``lr_fifo.sv``)
+     - ``common/test_fifo.py::test_fifo[16-3]``
+     - killed
+     - 2 s
+   * - m017
+     - regs
+     - absent fourth ring reported busy (``lr_regs.sv``)
+     - ``top/test_apb.py::test_apb[1]``
+     - survived, recorded proof
+     - 13 s
+   * - m018
+     - regs
+     - job queue reset test inverted (``lr_job_queue.sv``)
+     - ``top/test_apb.py::test_apb[1]``
+     - killed
+     - 11 s
+   * - m019
+     - regs
+     - command and memory registers decoded as unmapped (``lr_regs.sv``)
+     - ``top/test_apb.py::test_apb[1]``
+     - killed
+     - 10 s
+   * - m020
+     - err_mon
+     - done beat test inverted (``lr_err_side.sv``)
+     - ``top/test_corners.py::test_corners[0-OverrangeMidDwell]``
+     - killed
+     - 143 s
+   * - m021
+     - err_mon
+     - halted flag cleared on a cause (``lr_err_side.sv``)
+     - ``top/test_corners.py::test_corners[0-BusTimeout]``
+     - killed
+     - 138 s
+   * - m022
+     - sweep
+     - record unit flushed only on flush and start together (``lr_sweep_seq.sv``)
+     - ``top/test_corners.py::test_corners[0-HaltWithSegmentRecordWaiting]``
+     - killed
+     - 81 s
+   * - m023
+     - sweep
+     - record ``pending`` set on reset (``lr_sweep_record.sv``)
+     - ``top/test_corners.py::test_corners[0-OverrangeMidDwell]``
+     - killed
+     - 22 s
+   * - m024
+     - sweep
+     - ``step_first`` set on reset (``lr_sweep_timer.sv``)
+     - ``top/test_sequence.py::test_sequence[0-QuietBesideSearch]``
+     - killed
+     - 35 s
+   * - m025
+     - sweep
+     - attenuation steps down (``lr_sweep_segment.sv``)
+     - ``top/test_corners.py::test_corners[0-OverrangeMidDwell]``
+     - killed
+     - 43 s
+   * - m026
+     - sweep
+     - retry field written one bit wider (``lr_sweep_segment.sv``)
+     - ``top/test_corners.py::test_corners[0-OverrangeMidDwell]``
+     - survived, recorded proof
+     - 29 s
+   * - m027
+     - bin_assign
+     - sorter inserts only when full (``lr_assign_sort.sv``)
+     - ``bin_assign/test_bin_assign.py::test_bin_assign[8]``
+     - killed
+     - 9 s
+   * - m028
+     - bin_assign
+     - design item never takes its slot (``lr_bin_assign.sv``)
+     - ``bin_assign/test_bin_assign.py::test_bin_assign[8]``
+     - killed
+     - 3 s
+   * - m029
+     - readout
+     - bank register loaded without a read (``lr_readout_mem.sv``)
+     - ``top/test_readout.py::test_readout[0-LoopbackDiscrimination]``
+     - survived, waived
+     - 13 s
+   * - m030
+     - fb_seq
+     - shot period loaded two cycles long (``lr_fb_seq.sv``)
+     - ``top/test_sequence.py::test_sequence[0-ReadoutShots]``
+     - killed
+     - 32 s
+
 Known failures
 --------------
 

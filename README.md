@@ -109,13 +109,22 @@ make lint elab test formal
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
 synthesis reads the design with no latch, loop, undriven or multiply driven
 net, `make test` runs the unit and top-level tests under pytest,
-`make formal` runs the proofs. `make mutants`, which is not yet part of CI
-(see the known issues), applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the tree and runs only the
-test named in its row. A surviving mutant is accepted when its equivalence
-proof is recorded as passed in `formal/mutants/proofs.tsv`, or when it is
-one of the two waived in `dv/mutants/waivers.tsv`. It takes the recorded
-proof results, because one proof runs for over an hour, and
-`make mutant-proofs` runs every recorded proof again. Python packages are
+`make formal` runs the proofs. `make mutants` applies each deliberate
+test bug of `dv/mutants/mutants.tsv` to its own copy of the tree and runs
+only the pytest item named in its row. It runs after `make test` in the
+same call, for example `make -k lint elab test formal mutants coverage`,
+because it takes the unchanged tree's outcome of each item from the
+simulations that `make test` left in `build/`. Where none is found, it runs
+the item again on an unchanged copy. A mutant is killed only by a failing
+simulation, the testbenches' cycle watchdogs included. A build error or the
+runner's wall-clock limit fails the target. A surviving mutant is accepted
+when its equivalence proof is recorded as passed in
+`formal/mutants/proofs.tsv`, or when it is one of the two waived in
+`dv/mutants/waivers.tsv`. The target takes the recorded proof results,
+because one proof runs for over an hour, and `make mutant-proofs` runs
+every recorded proof again. The rows of a unit whose own test fails are
+printed as skipped and do not fail the target, since `make test` fails
+already. Python packages are
 listed in `dv/requirements.txt`. Other targets: `make coverage` and
 `make synth`.
 
@@ -137,7 +146,7 @@ named with it. The targets are the requirements' figures.
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | missed: large build -1.21 ns (total -510 ns), small build -0.78 ns (total -54 ns) by static timing of the unplaced netlist, with synthesis aimed at 70% of the period and the clock in the constraints unchanged | `make synth` |
 | Cells after synthesis | none given | 1,641,186 (large), 791,586 (small) | `make synth` |
 | Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The target took 9 minutes on eight cores | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to four per unit, deliberate test bugs applied to copies. In the last run, stopped before its report, 28 rows ended: 22 killed and 6 survived, of which m003, m017 and m026 have recorded passing eqy proofs, m012 a recorded Yosys induction proof, and m004 and m029 are waived with reasons. m015's test stopped advancing after three of its nine tests had failed, so the row would end on the wall-clock limit, which is no kill, and m019 had not ended when the run was stopped | `make mutants` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The run took 6 minutes with `JOBS=4` on the shared machine, with the unchanged tree's outcomes taken from a run of the named items just before it (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 98.2% of 4,339 lines and 94.4% of 13,081 branches over both builds, with 151 of 152 tests passing under Verilator (*Test plan*, section *Line and branch coverage*). The run took 29 minutes with `JOBS=3` on the shared machine | `make coverage` |
 
 `make test` runs 268 pytest items (both builds). In the last full run, on
@@ -215,12 +224,20 @@ reason.
   of CI, because with `make test` it does not fit the half-hour budget.
   Coverage of the test plan's cover points is sampled but not checked
   against a goal.
-- `make mutants` is not part of CI. In its last run the DMA testbench under
-  mutant m015 stopped advancing in simulated time after three of its nine
-  tests had failed, so the row can only end on the wall-clock limit, which
-  does not count as a kill. The DMA testbench needs a watchdog that ends a
-  test whose simulated time stops, and the run must be repeated to settle
-  m019.
+- Each mutant row runs one pytest item, so a fault is tried on one build
+  only. The dip detector's rows m005 and m008 survive on the small build
+  and are killed on the large one.
+- `make mutants` reads the unchanged tree's outcome per simulation, not per
+  pytest item. An item that failed in Python after its simulations passed
+  would count as passing. None of the items the table names checks
+  anything after its simulation.
+- Row m019's line (`addr_mapped = 1'b1;`) stands twice in
+  `rtl/regs/lr_regs.sv`, so the row applies only at its recorded line. An
+  edit above it makes the row fail as a line not found, and the line number
+  must then be followed by hand.
+- The DMA unit tests' cycle watchdogs are set from the cycles the unchanged
+  design takes (ten to fifty times as many). A design change that
+  makes the engine much slower trips them.
 - Mutant m004 (the reference delay chain built wider) and m029 (the readout
   memory's bank register loaded in idle cycles) are waived as equivalent by
   reasoning: m004's eqy proof passed on the shorter chain and its run on
