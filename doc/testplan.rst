@@ -545,8 +545,8 @@ mutants*) or as one of at most two waivers in ``dv/mutants/waivers.tsv``.
 A kill means something only where the same item passes on the unchanged
 tree. The target reads that outcome from the simulation folders that
 ``make test`` left in ``build/``, at the same places the mutant's run wrote
-its own, when they are newer than every file of ``rtl/``, ``dv/`` and
-``tools/`` and come from the same simulator. Otherwise it runs the item on
+its own, when they are newer than every file of ``rtl/``, ``dv/`` (the mutant tables
+left out) and ``tools/`` and come from the same simulator. Otherwise it runs the item on
 an unchanged copy. The rows of an item that fails there are printed as
 skipped with the reason.
 

@@ -162,10 +162,11 @@ def run_test(tree, test, limit=ROW_SECONDS):
 # test runs again on an unchanged copy.
 
 def newest_source():
+    # The mutant tables feed no simulation
     newest = 0.0
     for name in SOURCES:
         for path in (ROOT / name).rglob("*"):
-            if path.is_file() and "__pycache__" not in path.parts:
+            if path.is_file() and "__pycache__" not in path.parts and TABLE.parent not in path.parents:
                 newest = max(newest, path.stat().st_mtime)
     return newest
 
