@@ -27,8 +27,9 @@ SECONDS = ROOT / "dv" / "mutants" / "seconds.tsv"
 ROW_SECONDS = 900
 
 # Settings that would send a copy's simulations to another tree or folder,
-# or change their seeds from the ones make test used
-CLEARED = ("TEST_BUILD_ROOT", "HDL_COVERAGE", "LR_RTL_ROOT", "SEED", "COCOTB_TEST_FILTER", "PYTEST_ADDOPTS")
+# or run only part of the named item. SEED stays, so that the copy runs
+# with the seeds make test used.
+CLEARED = ("TEST_BUILD_ROOT", "HDL_COVERAGE", "LR_RTL_ROOT", "COCOTB_TEST_FILTER", "PYTEST_ADDOPTS")
 
 ACCEPTED = ("killed", "equivalent", "equivalent (recorded)", "waived")
 
