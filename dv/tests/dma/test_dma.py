@@ -302,8 +302,11 @@ class Bench:
         valid = 0
         data = 0
         last = 0
+        # Producers and the plan source share the engine's reset, so they offer
+        # nothing while it is low. A beat offered in reset is sampled by the ring
+        # checker at the edge on which reset is released.
         for ring, producer in enumerate(self.producers):
-            beat = producer.current()
+            beat = producer.current() if self.rst_level else None
             if beat is not None and (producer.holding or random.random() < producer.chance):
                 producer.holding = True
                 valid |= 1 << ring
@@ -317,7 +320,7 @@ class Bench:
         dut.ring_init.value = pack_fields([int(x) for x in self.init_pulse], 1)
         dut.sweep_halt.value = int(self.halt_pulse[0])
         dut.pulse_halt.value = int(self.halt_pulse[1])
-        if self.plans:
+        if self.plans and self.rst_level:
             plan = self.plans[0]
             dut.plan_valid.value = 1
             dut.plan_base.value = plan["base"]
