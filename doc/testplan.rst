@@ -552,13 +552,14 @@ skipped with the reason.
 
 Rows run longest first, in the order of ``dv/mutants/seconds.tsv``. Every
 run leaves that file in ``build/mutants/``, and ``--write-seconds`` writes
-it to ``dv/mutants/``. The committed one is from the run below. The results
-below are from one
-``make mutants`` with ``JOBS=4`` on the shared 8-core machine, right after
-the items themselves had run on the unchanged tree, as ``make test`` runs
-them in CI. It took 6 minutes: 24 rows killed, 4 survivors accepted on
-their recorded proofs and 2 waived, none skipped, timed out or gone. The
-times are each row's wall clock, copy and build included.
+it to ``dv/mutants/``. The committed one is from the run below.
+
+The results below are from one ``make mutants`` with ``JOBS=4`` on the
+shared 8-core machine, right after the named items had run on the
+unchanged tree, as ``make test`` runs them before it in CI. It took 6
+minutes and 25 seconds. 24 rows were killed, 4 survivors were accepted on
+their recorded proofs and 2 were waived. None was skipped, timed out or
+gone. The times are each row's wall clock, copy and build included.
 
 .. list-table::
    :header-rows: 1
@@ -574,61 +575,61 @@ times are each row's wall clock, copy and build included.
      - divisor range test one bit lower (``lr_norm_divisor.sv``)
      - ``normalizer/test_normalizer.py::test_normalizer[8]``
      - killed
-     - 10 s
+     - 12 s
    * - m002
      - normalizer
      - result pointer counts down (``lr_norm_buffer.sv``)
      - ``normalizer/test_normalizer.py::test_normalizer[8]``
      - killed
-     - 8 s
+     - 10 s
    * - m003
      - normalizer
      - ramp angle taken one bit wider (``lr_normalizer.sv``)
      - ``normalizer/test_normalizer.py::test_normalizer[8]``
      - survived, recorded proof
-     - 8 s
+     - 10 s
    * - m004
      - normalizer
      - reference delay chain 72 bits wide (``lr_normalizer.sv``)
      - ``normalizer/test_normalizer.py::test_normalizer[8]``
      - survived, waived
-     - 10 s
+     - 8 s
    * - m005
      - dip_detect
      - stage F valid set on reset and flush (``lr_dip_detect.sv``)
      - ``dip_detect/test_dip_detect.py::test_dip_detect[0]``
      - killed
-     - 128 s
+     - 122 s
    * - m006
      - dip_detect
      - stage B valid set on reset and flush (``lr_dip_detect.sv``)
      - ``dip_detect/test_dip_detect.py::test_dip_detect[1]``
      - killed
-     - 92 s
+     - 96 s
    * - m007
      - dip_detect
      - slot state reset test inverted (``lr_dip_detect.sv``)
      - ``dip_detect/test_dip_detect.py::test_dip_detect[1]``
      - killed
-     - 61 s
+     - 63 s
    * - m008
      - dip_detect
      - derivative slot loop runs one slot too far (``lr_deriv_filter.sv``)
      - ``dip_detect/test_dip_detect.py::test_dip_detect[0]``
      - killed
-     - 140 s
+     - 166 s
    * - m009
      - dip_detect
      - decision loop skips slot 0 (``lr_dip_detect.sv``)
      - ``dip_detect/test_dip_detect.py::test_dip_detect[1]``
      - killed
-     - 207 s
+     - 205 s
    * - m010
      - dip_detect
      - stage 6 sum written to the wrong lane (``lr_deriv_filter.sv``)
      - ``dip_detect/test_dip_detect.py::test_dip_detect[1]``
      - killed
-     - 73 s
+     - 62 s
    * - m011
      - dma
      - error event reset test inverted (``lr_dma.sv``)
@@ -640,7 +641,7 @@ times are each row's wall clock, copy and build included.
      - ``burst_last`` resets to one (``lr_dma_ring.sv``)
      - ``dma/test_dma.py::test_dma``
      - survived, recorded proof
-     - 14 s
+     - 11 s
    * - m013
      - dma
      - ``awvalid`` ORed with reset (``lr_dma_write.sv``)
@@ -652,13 +653,13 @@ times are each row's wall clock, copy and build included.
      - halt keeps the record active (``lr_dma_ring.sv``)
      - ``dma/test_dma.py::test_dma``
      - killed
-     - 15 s
+     - 17 s
    * - m015
      - dma
      - free-space check subtracts the record (``lr_dma_ring.sv``)
      - ``dma/test_dma.py::test_dma``
      - killed
-     - 30 s
+     - 33 s
    * - m016
      - common
      - pointers clear only on reset and flush together (``lr_fifo.sv``)
@@ -670,7 +671,7 @@ times are each row's wall clock, copy and build included.
      - absent fourth ring reported busy (``lr_regs.sv``)
      - ``top/test_apb.py::test_apb[1]``
      - survived, recorded proof
-     - 13 s
+     - 12 s
    * - m018
      - regs
      - job queue reset test inverted (``lr_job_queue.sv``)
@@ -682,73 +683,73 @@ times are each row's wall clock, copy and build included.
      - command and memory registers decoded as unmapped (``lr_regs.sv``)
      - ``top/test_apb.py::test_apb[1]``
      - killed
-     - 10 s
+     - 9 s
    * - m020
      - err_mon
      - done beat test inverted (``lr_err_side.sv``)
      - ``top/test_corners.py::test_corners[0-OverrangeMidDwell]``
      - killed
-     - 143 s
+     - 183 s
    * - m021
      - err_mon
      - halted flag cleared on a cause (``lr_err_side.sv``)
      - ``top/test_corners.py::test_corners[0-BusTimeout]``
      - killed
-     - 138 s
+     - 182 s
    * - m022
      - sweep
      - record unit flushed only on flush and start together (``lr_sweep_seq.sv``)
      - ``top/test_corners.py::test_corners[0-HaltWithSegmentRecordWaiting]``
      - killed
-     - 81 s
+     - 76 s
    * - m023
      - sweep
      - record ``pending`` set on reset (``lr_sweep_record.sv``)
      - ``top/test_corners.py::test_corners[0-OverrangeMidDwell]``
      - killed
-     - 22 s
+     - 27 s
    * - m024
      - sweep
      - ``step_first`` set on reset (``lr_sweep_timer.sv``)
      - ``top/test_sequence.py::test_sequence[0-QuietBesideSearch]``
      - killed
-     - 35 s
+     - 37 s
    * - m025
      - sweep
      - attenuation steps down (``lr_sweep_segment.sv``)
      - ``top/test_corners.py::test_corners[0-OverrangeMidDwell]``
      - killed
-     - 43 s
+     - 41 s
    * - m026
      - sweep
      - retry field written one bit wider (``lr_sweep_segment.sv``)
      - ``top/test_corners.py::test_corners[0-OverrangeMidDwell]``
      - survived, recorded proof
-     - 29 s
+     - 39 s
    * - m027
      - bin_assign
      - sorter inserts only when full (``lr_assign_sort.sv``)
      - ``bin_assign/test_bin_assign.py::test_bin_assign[8]``
      - killed
-     - 9 s
+     - 6 s
    * - m028
      - bin_assign
      - design item never takes its slot (``lr_bin_assign.sv``)
      - ``bin_assign/test_bin_assign.py::test_bin_assign[8]``
      - killed
-     - 3 s
+     - 4 s
    * - m029
      - readout
      - bank register loaded without a read (``lr_readout_mem.sv``)
      - ``top/test_readout.py::test_readout[0-LoopbackDiscrimination]``
      - survived, waived
-     - 13 s
+     - 11 s
    * - m030
      - fb_seq
      - shot period loaded two cycles long (``lr_fb_seq.sv``)
      - ``top/test_sequence.py::test_sequence[0-ReadoutShots]``
      - killed
-     - 32 s
+     - 30 s
 
 Known failures
 --------------
