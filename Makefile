@@ -89,8 +89,9 @@ formal:
 formal-%:
 	@cd formal && sby -f --prefix ../$(BUILD_DIR)/formal/$* $*.sby > ../$(BUILD_DIR)/formal/$*.log 2>&1
 
-# CI takes the recorded result of each survivor's equivalence proof, and
-# mutant-proofs runs every recorded proof again.
+# Mutants run after make test, whose outcomes in build/ stand for the
+# unchanged tree. CI takes the recorded result of each survivor's
+# equivalence proof, and mutant-proofs runs every recorded proof again.
 mutants:
 	$(PYTHON) scripts/mutants/run.py --jobs $(JOBS) --recorded-proofs
 
