@@ -358,6 +358,8 @@ module lr_vna_top
       .window       (track_windows),
       .tone_table   (track_table),
       .records      (track_records),
+      .report_idle  (dma_csr.ring_idle[RING_REPORT]),
+      .report_head  (dma_csr.ring_head[RING_REPORT]),
       .done         (track_done)
   );
 

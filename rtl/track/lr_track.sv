@@ -2,22 +2,25 @@
 module lr_track
   import lr_pkg::*;
 #(
-    parameter  int unsigned NUM_SLOTS = 16,
+    parameter int unsigned NUM_SLOTS = 16,
     localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS),
-    localparam int unsigned COUNT_W   = 7
+    localparam int unsigned COUNT_W = 7,
+    localparam int unsigned OFFSET_W = 24  // ring offsets in bytes
 ) (
     input logic clk,
     input logic rst_n,
 
-           lr_job_if.unit          job,
-           lr_stream_if.monitor    cands,
-           lr_stream_if.monitor    points,
-    input  logic                   cand_overflow,
-    input  logic                   chain_done,
-           lr_window_if.requester  window,
-           lr_tone_table_if.writer tone_table,
-           lr_stream_if.source     records,
-    output logic                   done
+           lr_job_if.unit                         job,
+           lr_stream_if.monitor                   cands,
+           lr_stream_if.monitor                   points,
+    input  logic                                  cand_overflow,
+    input  logic                                  chain_done,
+           lr_window_if.requester                 window,
+           lr_tone_table_if.writer                tone_table,
+           lr_stream_if.source                    records,
+    input  logic                                  report_idle,
+    input  logic                   [OFFSET_W-1:0] report_head,
+    output logic                                  done
 );
 
   typedef enum logic [1:0] {
@@ -36,6 +39,7 @@ module lr_track
     TRACK_REQUEST,
     TRACK_RECORD_FORM,
     TRACK_RECORD,
+    TRACK_LANDING,
     TRACK_DONE,
     TRACK_END
   } track_state_e;
@@ -184,17 +188,19 @@ module lr_track
   assign window.data  = request;
 
   // RECORD
-  logic        [       1:0] beat;
-  logic        [      63:0] word1;
-  logic        [      63:0] word2;
-  logic        [      15:0] record_info;
-  logic        [FREQ_W-1:0] new_freq;
-  logic        [      15:0] new_angle;
-  outcome_e                 record_outcome;
-  rec_header_t              header;
-  logic                     record_valid;
-  logic                     record_last;
-  logic                     record_take;
+  logic        [         1:0] beat;
+  logic        [        63:0] word1;
+  logic        [        63:0] word2;
+  logic        [        15:0] record_info;
+  logic        [  FREQ_W-1:0] new_freq;
+  logic        [        15:0] new_angle;
+  outcome_e                   record_outcome;
+  rec_header_t                header;
+  logic                       record_valid;
+  logic                       record_last;
+  logic                       record_take;
+  logic        [OFFSET_W-1:0] head_mark;  // report ring head before the record
+  logic                       landed;
 
   always_comb begin
     header        = '0;
@@ -205,8 +211,11 @@ module lr_track
     header.info   = record_info;
   end
 
-  assign record_last   = (beat == 2'(REC_TRACK_WORDS - 1));
-  assign record_take   = record_valid && records.ready;
+  // The head moves only after the record's last OKAY, and never by zero bytes
+  assign landed = (state == TRACK_LANDING) && report_idle && (report_head != head_mark);
+
+  assign record_last = (beat == 2'(REC_TRACK_WORDS - 1));
+  assign record_take = record_valid && records.ready;
   assign records.valid = record_valid;
   always_comb begin
     records.data.last = record_last;
@@ -218,8 +227,11 @@ module lr_track
   end
 
   // COMMIT
+  // A retune is committed once its record is in memory. The halt cycle is
+  // excluded as well, because the report ring drops a record it has not yet
+  // issued in that cycle.
   always_comb begin
-    tone_table.commit = record_take && record_last && (record_outcome == OUTCOME_RETUNE);
+    tone_table.commit = landed && !job.halt && (record_outcome == OUTCOME_RETUNE);
     tone_table.commit_slot = walk;
     tone_table.commit_entry = '0;
     tone_table.commit_entry.freq = new_freq;
@@ -260,6 +272,7 @@ module lr_track
       new_angle      <= '0;
       record_outcome <= OUTCOME_HOLD;
       record_valid   <= 1'b0;
+      head_mark      <= '0;
       done           <= 1'b0;
     end else if (job.start) begin
       state        <= (job.desc.kind == JOB_TRACK) ? TRACK_SPAN : TRACK_IDLE;
@@ -402,6 +415,7 @@ module lr_track
           end
         end
 
+        // One record at a time, each presented to an idle report ring
         TRACK_RECORD_FORM: begin
           if (!job_slots[slot_index]) begin
             if (any_later_slot) begin
@@ -409,10 +423,11 @@ module lr_track
             end else begin
               state <= TRACK_DONE;
             end
-          end else begin
+          end else if (report_idle) begin
             state <= TRACK_RECORD;
             beat <= '0;
             record_valid <= 1'b1;
+            head_mark <= report_head;
             record_outcome <= outcome[slot_index];
             record_info <= '0;
             record_info[1:0] <= 2'(outcome[slot_index]);
@@ -436,13 +451,20 @@ module lr_track
             beat <= beat + 1'b1;
             if (record_last) begin
               record_valid <= 1'b0;
-              if (any_later_slot) begin
-                state <= TRACK_RECORD_FORM;
-                walk  <= next_slot;
-              end else begin
-                state <= TRACK_END;
-                done  <= 1'b1;
-              end
+              state        <= TRACK_LANDING;
+            end
+          end
+        end
+
+        // A failed write leaves the head in place, and the halt that follows ends the wait
+        TRACK_LANDING: begin
+          if (landed) begin
+            if (any_later_slot) begin
+              state <= TRACK_RECORD_FORM;
+              walk  <= next_slot;
+            end else begin
+              state <= TRACK_END;
+              done  <= 1'b1;
             end
           end
         end
