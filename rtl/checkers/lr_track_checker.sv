@@ -24,6 +24,8 @@ module lr_track_checker
     input logic                        commit,
     input logic        [   SLOT_W-1:0] commit_slot,
     input tone_entry_t                 commit_entry,
+    input logic                        report_idle,
+    input logic        [         23:0] report_head,
     input logic                        done
 );
 
@@ -61,12 +63,18 @@ module lr_track_checker
   logic        [   SLOT_W-1:0]      record_slot;
   logic        [         15:0]      info;
   logic        [         31:0]      drift;
+  logic        [         15:0]      angle;
+  logic        [         23:0]      head_mark;  // report ring head at the record's first beat
+  logic                             landing;  // the last record is not in memory yet
+  logic                             landed;
+  logic                             halted;
 
   assign record_take = record_valid && record_ready;
   assign window_take = window_valid && window_ready;
   assign record_end = record_take && record_data.last;
   assign beat_header = rec_header_t'(record_data.data);
   assign drift = record_data.data[31:0];
+  assign landed = landing && report_idle && (report_head != head_mark);
 
   always_ff @(posedge clk) begin
     if (!rst_n || halt || start) begin
@@ -84,6 +92,9 @@ module lr_track_checker
       record_slot       <= '0;
       info              <= '0;
       word1             <= '0;
+      angle             <= '0;
+      head_mark         <= '0;
+      landing           <= 1'b0;
     end else begin
       if (chain_done) begin
         pass_open   <= 1'b0;
@@ -100,16 +111,30 @@ module lr_track_checker
         if (beat == '0) begin
           record_slot <= beat_header.aux[SLOT_W-1:0];
           info        <= beat_header.info;
+          head_mark   <= report_head;
         end
         if (beat == 2'd1) begin
           word1 <= record_data.data;
         end
       end
+      if (landed) begin
+        landing <= 1'b0;
+      end
       if (record_end) begin
+        landing <= 1'b1;
+        angle <= record_data.data[63:48];
         recorded[record_slot[SLOT_BITS-1:0]] <= 1'b1;
         any_record <= 1'b1;
         last_record_slot <= record_slot;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      halted <= 1'b0;
+    end else if (halt) begin
+      halted <= 1'b1;
     end
   end
 
@@ -142,7 +167,19 @@ module lr_track_checker
       rst_n
   ) || $sampled(
       halt
-  )) done |-> in_track && (recorded == job_slots));
+  )) done |-> in_track && (recorded == job_slots) && !landing);
+
+  // One record at a time, the next only once the last is in memory
+  a_record_on_idle_ring :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) record_valid |-> !landing && (!$rose(
+      record_valid
+  ) || $past(
+      report_idle
+  )));
 
   // OUTCOMES
   a_outcome_code :
@@ -202,22 +239,21 @@ module lr_track_checker
       rst_n
   ) || $sampled(
       halt
-  )) commit |-> record_end && (info[1:0] == 2'd1) && (commit_slot == record_slot));
+  )) commit |-> landed && (info[1:0] == 2'd1) && (commit_slot == record_slot));
 
   a_retune_commits :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
-  )) record_end && (info[1:0] == 2'd1) |-> commit);
+  )) landed && (info[1:0] == 2'd1) |-> commit);
 
   a_commit_entry :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
-  )) commit |-> (commit_entry.freq == word1[63:32]) &&
-      (commit_entry.angle == record_data.data[63:48]) &&
+  )) commit |-> (commit_entry.freq == word1[63:32]) && (commit_entry.angle == angle) &&
       (commit_entry.amp == start_entry[commit_slot[SLOT_BITS-1:0]].amp) &&
       (commit_entry.threshold == start_entry[commit_slot[SLOT_BITS-1:0]].threshold));
 
@@ -263,6 +299,16 @@ module lr_track_checker
       rst_n
   )) halt |=> !window_valid && !record_valid && !commit && !done);
 
+  // HALT
+  // Nothing of the job follows its halt, and no commit is made in the halt cycle
+  a_halt_no_commit :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(rst_n)) halt |-> !commit);
+
+  a_halt_ends_records :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  )) halted |-> !record_valid && !commit && !done && !window_valid);
+
 endmodule
 
 bind lr_track lr_track_checker #(
@@ -288,5 +334,7 @@ bind lr_track lr_track_checker #(
     .commit      (tone_table.commit),
     .commit_slot (tone_table.commit_slot),
     .commit_entry(tone_table.commit_entry),
+    .report_idle (report_idle),
+    .report_head (report_head),
     .done        (done)
 );
