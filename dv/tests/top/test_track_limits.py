@@ -470,9 +470,8 @@ CASES = [
 ]
 
 
-HALT_IGNORED = "design fault: a halt while a TRACK record waits for report ring space is ignored, the job writes every TRACK record and ends with status 0"
 QUIET_START = "design fault: the sweep sequencer checker's a_quiet_start fires as a shot gap's quiet time ends for the ring-down, with a track window step starting"
-EXPECTED_FAILURES = {"TrackAbortInRecords": HALT_IGNORED, "TrackWatchdogInRecords": HALT_IGNORED, "TrackRetuneBesideReadout": QUIET_START}
+EXPECTED_FAILURES = {"TrackRetuneBesideReadout": QUIET_START}
 
 
 @pytest.mark.parametrize("case", [pytest.param(case, marks=pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[case])) if case in EXPECTED_FAILURES else case for case in CASES])
