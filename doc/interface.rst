@@ -863,11 +863,24 @@ a candidate.
 
 When the last pass leaves no slot that needs a window, the job writes one
 TRACK record per masked slot below ``NUM_SLOTS`` on the report ring, in
-ascending slot order. A retune's entry is committed in the cycle in which
-the last word of its record is taken towards the ring. The error and done
-records follow the last TRACK record. A job that ends abnormally before
-then writes no further TRACK record and makes no further commit. Records
-and commits already made stand.
+ascending slot order. A TRACK record is handed to the ring only when the
+ring holds no record that is not yet in memory, so the next TRACK record
+waits until the last one is in memory. A retune's entry is committed in the
+first cycle in which the report ring's head has moved past its record. The
+error and done records follow the last TRACK record. The job's normal end,
+after which a host abort or the watchdog is ignored, comes only once the
+last TRACK record is in memory, so a job whose TRACK record waits for ring
+space can still be aborted.
+
+A job that ends abnormally (``halt``) hands no further TRACK record to the
+ring and makes no commit from the halt cycle on. Records in memory and the
+commits made with them stand. A TRACK record handed to the ring but not yet
+in memory at the halt is dropped with the job's other unwritten records,
+and its retune is not committed. If the DMA engine had already issued the
+record's write, the record still reaches memory, but its retune is not
+committed either. Only the last TRACK record of a halted job can report a
+retune that was not made, and the host reads the slot's entry back when it
+needs to know.
 
 Pulse-side jobs
 ~~~~~~~~~~~~~~~
@@ -1641,8 +1654,12 @@ Requests that meet
    * - LO unlock during a track window
      - The window is measured again once after relock and gives no retune.
        An unlocked point in a later window of the slot makes it lost.
-   * - Halt during tracking decisions or TRACK records
-     - No further TRACK record or commit, earlier ones stand
+   * - Halt during tracking decisions or TRACK records, also while a TRACK
+       record waits for report ring space
+     - The job ends abnormally. No further TRACK record or commit. Records
+       in memory and their commits stand. The record on its way is dropped
+       and its retune not committed, or, if its write was already issued,
+       written without the commit (*Tracking decisions*)
    * - ``MEM_DATA`` write to the envelope, weight or program memory while a
        pulse job is active, or in the cycle one is dispatched
      - ``pslverr``, nothing is written and ``MEM_ADDR`` is unchanged

@@ -320,8 +320,7 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_track_limits`` TrackAbortInRecords, TrackWatchdogInRecords
      - A report ring that holds the first two TRACK records of four. The
        records already written, their commits, no further record or commit,
-       the abort or watchdog end records, and a normal job after it.
-       Expected failures, see *Known failures*
+       the abort or watchdog end records, and a normal job after it
    * - Tracking retune beside a readout job on other slots
      - ``test_track_limits`` TrackRetuneBesideReadout
      - The retune's own commit lands during the shots. Every DAC beat and
@@ -592,17 +591,12 @@ TrackWindowTones) after the tracking fixes and a model correction, because
 track windows walk no grid. The dip detector's ``detection_near_noise``
 measures a missed target.
 
-Three tracking limit tests run as expected failures on both builds:
-
-- ``test_track_limits`` TrackAbortInRecords and TrackWatchdogInRecords. A
-  host abort or a watchdog expiry while a TRACK record waits for report ring
-  space is ignored. When the host frees the ring, the job writes every
-  TRACK record, commits the rest of its retunes and ends with status 0.
-- ``test_track_limits`` TrackRetuneBesideReadout. The sweep sequencer's own
-  checker (``a_quiet_start``) fires as a shot gap's quiet time ends for the
-  ring-down, with a window step starting. The DAC port still shows
-  no sweep tone outside the model's quiet time, and every other check of the
-  test passes.
+One tracking limit test runs as an expected failure on both builds.
+In ``test_track_limits`` TrackRetuneBesideReadout the sweep sequencer's own
+checker (``a_quiet_start``) fires as a shot gap's quiet time ends for the
+ring-down, with a window step starting. The DAC port still shows no sweep
+tone outside the model's quiet time, and every other check of the test
+passes.
 
 Not covered yet
 ---------------
@@ -654,10 +648,6 @@ open. The tests take the reading given with each.
   re-search (the model gives it one).
 - Whether the owner's ASSIGN record of a merged pair also carries the merged
   flag (the model and the design both set it).
-- Whether a retune keeps its commit when its TRACK record was taken towards
-  the ring but was still held in the DMA engine when a halt dropped it
-  (*Errors and job end*). The halt tests let a hold record wait, and
-  expect every slot without a written record to keep its entry.
 - The bin assigner rounds the crossing fraction with a signed step and
   tracking with an unsigned one. The two differ only for steps of
   2\ :sup:`31` and above.

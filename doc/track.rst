@@ -49,6 +49,12 @@ Ports
    * - ``records``
      - ``lr_stream_if.source`` (``rec_beat_t``)
      - TRACK records to the report ring
+   * - ``report_idle``
+     - input
+     - The DMA engine holds no report record and has none in flight
+   * - ``report_head``
+     - input, 24 bits
+     - Head of the report ring (byte offset)
    * - ``done``
      - output, pulse
      - Every decision is made, recorded and committed
@@ -133,14 +139,35 @@ Records and commits
 -------------------
 
 After a pass that marks no slot, the unit writes the TRACK records in
-ascending slot order, each of three beats held until taken. In the cycle in
-which the last beat of a retune's record is taken, the unit raises
-``tone_table.commit`` for one cycle with the slot and the entry
-``{fc, amplitude, a_new, threshold}``, where ``fc`` is ``f0 + d``. ``done``
-pulses for one cycle in the cycle after the last beat of the last record is
-taken. In the top level it replaces the dip detector's ``chain_done`` as the
-error monitor's end of the chain in a track job, so the error and done
-records follow the TRACK records on the report ring.
+ascending slot order, one at a time. A record is presented only while
+``report_idle`` is high, and the unit keeps the report ring's head of that
+cycle. Its three beats are held until taken. The unit then waits until the
+record is in memory, which it takes to be the first cycle with
+``report_idle`` high and ``report_head`` different from the kept head. The
+DMA engine moves the head only after the record's last OKAY response, and a
+record always moves it by at least one word, so the test is exact. In that
+cycle a retune raises ``tone_table.commit`` for one cycle with the slot and
+the entry ``{fc, amplitude, a_new, threshold}``, where ``fc`` is ``f0 + d``,
+and the unit goes on to the next slot of the job.
+
+``done`` pulses for one cycle in the cycle after the last record is in
+memory. In the top level it replaces the dip detector's ``chain_done`` as
+the error monitor's end of the chain in a track job, so the error and done
+records follow the TRACK records on the report ring. Because ``done`` waits
+for memory, a host abort or a watchdog expiry while a TRACK record waits for
+ring space still finds the job running and ends it abnormally.
+
+We wait for an idle report ring before the first record too, because a
+record of another unit still on its way would move the head. The record
+formatter takes a candidate only with the last beat of its DIP record, so
+every DIP record of the last pass has left for the report ring by
+``chain_done``. The first TRACK record is presented ``NUM_SLOTS + 5`` cycles
+after ``chain_done``, by which time those beats have passed the
+multiplexer's two-beat queue into the DMA engine and hold ``report_idle``
+low until they are in memory.
+
+A failed write leaves the head in place. The unit then keeps waiting, and
+the halt that the AXI error causes ends the wait without a commit.
 
 Timing and size
 ---------------
@@ -154,9 +181,16 @@ Halt and job end
 ----------------
 
 ``job.halt``, and the end of the job, clear every register of the unit in
-the next clock edge. From the cycle after the halt no request, record,
-commit or ``done`` is presented. Records already taken, and the commits
-made with them, stand.
+the next clock edge. From the cycle after the halt no request, record or
+``done`` is presented, and no commit is made from the halt cycle on. Records
+in memory, and the commits made with them, stand.
+
+A TRACK record that was taken but is not yet in memory at the halt is
+dropped by the report ring, unless the DMA engine had already issued its
+write, and its retune is never committed. A record whose write was issued
+before the halt still reaches memory without its commit. Only the last TRACK
+record of a halted job can be in that state, since the next record waits
+for the last one to be in memory.
 
 Assertions
 ----------
@@ -166,9 +200,14 @@ halt cycle. It checks:
 
 - Every masked slot gets exactly one TRACK record per job, in ascending
   slot order, and ``done`` comes only after the last one.
-- A commit comes only with the last beat of a record whose outcome is
-  retune, for that record's slot, and with the amplitude and threshold
-  taken at the job's start.
+- A record is presented only after the previous one is in memory and while
+  the report ring is idle. A commit comes only in the cycle in which a
+  retune's record is found in memory, for that record's slot, and every
+  such cycle outside a halt has one. The committed entry has the record's
+  new frequency and angle, and the amplitude and threshold taken at the
+  job's start.
+- No commit in the halt cycle, and no request, record, commit or ``done``
+  from then until the next job starts.
 - A record's outcome and flags agree: a retune has a chosen candidate, no
   unlock or drop flag, and a new frequency ``f0 + d``. Hold and lost keep
   ``f0``. A lost without an unlock or drop flag follows a wide re-search,
