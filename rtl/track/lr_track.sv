@@ -227,9 +227,9 @@ module lr_track
   end
 
   // COMMIT
-  // A retune is committed once its record is in memory. The halt cycle is
-  // excluded as well, because the report ring drops a record it has not yet
-  // issued in that cycle.
+  // A retune is committed once its record is in memory. A halt in that same
+  // cycle still cancels it, so that no commit of a halted job comes after the
+  // halt begins.
   always_comb begin
     tone_table.commit = landed && !job.halt && (record_outcome == OUTCOME_RETUNE);
     tone_table.commit_slot = walk;
