@@ -320,8 +320,7 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_track_limits`` TrackAbortInRecords, TrackWatchdogInRecords
      - A report ring that holds the first two TRACK records of four. The
        records already written, their commits, no further record or commit,
-       the abort or watchdog end records, and a normal job after it.
-       Expected failures, see *Known failures*
+       the abort or watchdog end records, and a normal job after it
    * - Tracking retune beside a readout job on other slots
      - ``test_track_limits`` TrackRetuneBesideReadout
      - The retune's own commit lands during the shots. Every DAC beat and
@@ -907,10 +906,6 @@ These tests run as expected failures for design faults:
   dispatched while a track job measures. The DAC stream shows no sweep tone
   outside quiet time. The large build's seed does not meet that timing and
   passes.
-- ``test_track_limits`` TrackAbortInRecords and TrackWatchdogInRecords, both
-  builds. A host abort or a watchdog expiry while a TRACK record waits for
-  report ring space is ignored. When the host frees the ring, the job writes
-  every TRACK record, commits the rest of its retunes and ends with status 0.
 - ``test_track_limits`` TrackRetuneBesideReadout, both builds. The sweep
   sequencer's own checker (``a_quiet_start``) fires as a shot gap's quiet
   time ends for the ring-down, with a window step starting. The DAC port
@@ -976,10 +971,6 @@ open. The tests take the reading given with each.
   re-search (the model gives it one).
 - Whether the owner's ASSIGN record of a merged pair also carries the merged
   flag (the model and the design both set it).
-- Whether a retune keeps its commit when its TRACK record was taken towards
-  the ring but was still held in the DMA engine when a halt dropped it
-  (*Errors and job end*). The halt tests let a hold record wait, and
-  expect every slot without a written record to keep its entry.
 - The bin assigner rounds the crossing fraction with a signed step and
   tracking with an unsigned one. The two differ only for steps of
   2\ :sup:`31` and above.
