@@ -45,6 +45,7 @@ sweep/lr_sweep_seq.sv
 norm/lr_norm_mul.sv
 norm/lr_norm_delay.sv
 norm/lr_norm_align.sv
+norm/lr_norm_split_add.sv
 norm/lr_norm_rotate.sv
 norm/lr_norm_vector.sv
 norm/lr_norm_divisor.sv

@@ -1,6 +1,7 @@
 norm/lr_norm_mul.sv
 norm/lr_norm_delay.sv
 norm/lr_norm_align.sv
+norm/lr_norm_split_add.sv
 norm/lr_norm_rotate.sv
 norm/lr_norm_vector.sv
 norm/lr_norm_divisor.sv

@@ -39,22 +39,20 @@ module lr_norm_rotate #(
     logic signed [31:0]       rest;  // angle still to turn
   } vector_t;
 
-  function automatic vector_t micro_rotate(vector_t v, int unsigned n);
-    vector_t result;
-    if (!v.rest[31]) begin
-      result.x    = v.x - (v.y >>> n);
-      result.y    = v.y + (v.x >>> n);
-      result.rest = v.rest - $signed(ATAN[n]);
-    end else begin
-      result.x    = v.x + (v.y >>> n);
-      result.y    = v.y - (v.x >>> n);
-      result.rest = v.rest + $signed(ATAN[n]);
-    end
-    return result;
-  endfunction
+  // DIRECTION COPIES
+  // The sign of the rest picks add or subtract for every bit of x, y and the
+  // rest. Each stage keeps its own copy of that sign for each half of each
+  // word, and synthesis keeps the copies apart, because one register cannot
+  // drive all three words in time.
+  typedef struct packed {
+    logic [1:0] for_x;
+    logic [1:0] for_y;
+    logic [1:0] for_rest;
+  } turn_t;
 
   logic        [       1:0] quadrant;
   vector_t                  pipe     [ITERATIONS+1];
+  turn_t                    turn     [ITERATIONS];
   logic signed [DATA_W-1:0] wide_i;
   logic signed [DATA_W-1:0] wide_q;
 
@@ -87,12 +85,54 @@ module lr_norm_rotate #(
     pipe[0].rest <= 32'($signed(angle[29:0]));
   end
 
+  (* keep = "true" *)
+  always_ff @(posedge clk) begin
+    turn[0] <= {6{angle[29]}};
+  end
+
   // CORDIC STAGES
   // One iteration per stage, because two shift-and-add iterations in a row
-  // do not fit the clock at the slow corner.
+  // do not fit the clock at the slow corner. Each add is split by a carry
+  // select so that no carry chain spans the word.
   for (genvar stage = 0; stage < ITERATIONS; stage++) begin : g_stage
+    vector_t next;
+
+    lr_norm_split_add #(
+        .WIDTH(DATA_W)
+    ) u_add_x (
+        .a       (pipe[stage].x),
+        .b       (pipe[stage].y >>> stage),
+        .subtract(~turn[stage].for_x),
+        .sum     (next.x)
+    );
+
+    lr_norm_split_add #(
+        .WIDTH(DATA_W)
+    ) u_add_y (
+        .a       (pipe[stage].y),
+        .b       (pipe[stage].x >>> stage),
+        .subtract(turn[stage].for_y),
+        .sum     (next.y)
+    );
+
+    lr_norm_split_add #(
+        .WIDTH(32)
+    ) u_add_rest (
+        .a       (pipe[stage].rest),
+        .b       (ATAN[stage]),
+        .subtract(~turn[stage].for_rest),
+        .sum     (next.rest)
+    );
+
     always_ff @(posedge clk) begin
-      pipe[stage+1] <= micro_rotate(pipe[stage], stage);
+      pipe[stage+1] <= next;
+    end
+
+    if (stage < ITERATIONS - 1) begin : g_turn
+      (* keep = "true" *)
+      always_ff @(posedge clk) begin
+        turn[stage+1] <= {6{next.rest[31]}};
+      end
     end
   end
 
