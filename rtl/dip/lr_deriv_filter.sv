@@ -345,6 +345,7 @@ module lr_deriv_filter
   logic [HEAD_TAPS/4-1:0][MAG_W-1:0] s3_head_min4;
   logic [HEAD_TAPS/8-1:0][MAG_W-1:0] s4_head_min2;
   logic [MAG_W-1:0] s5_head_min;
+  logic [MAG_W-1:0] s6_head_min;
 
   always_comb begin
     head_row = {HEAD_TAPS{NO_MAG}};
@@ -367,6 +368,7 @@ module lr_deriv_filter
       s4_head_min2[index] <= smaller(s3_head_min4[2*index], s3_head_min4[2*index+1]);
     end
     s5_head_min <= smaller(s4_head_min2[0], s4_head_min2[1]);
+    s6_head_min <= s5_head_min;
   end
 
   // STAGE 3 DIFFERENCES
@@ -389,109 +391,154 @@ module lr_deriv_filter
     s3_meta <= s2_meta;
   end
 
-  // STAGES 4 AND 5 PRODUCTS
+  // STAGES 4 TO 6 PRODUCTS
   // The coefficient is split into a signed high byte and an unsigned low
   // byte, and the difference into a signed high half and an unsigned low
-  // half. Stage 4 forms the four partial products, stage 5 adds them. The
-  // unsigned low-low product ends where the high-high product starts, so the
-  // two are joined without an adder.
+  // half. Each byte is split again into two nibbles. Stage 4 forms the eight
+  // nibble products, stage 5 joins each pair into one of the four partial
+  // products and stage 6 adds those. The unsigned low-low product ends where
+  // the high-high product starts, so the two are joined without an adder.
   localparam int unsigned DIFF_LO_W = DIFF_W / 2;
   localparam int unsigned DIFF_HI_W = DIFF_W - DIFF_LO_W;
   localparam int unsigned PART_LO_W = DIFF_LO_W + 10;
   localparam int unsigned PART_HI_W = DIFF_HI_W + 9;
   localparam int unsigned CORNER_LO_W = DIFF_LO_W + 8;
   localparam int unsigned CORNER_HI_W = PROD_W - CORNER_LO_W;  // modulo the product width
+  localparam int unsigned NIBBLE_LO_W = DIFF_LO_W + 5;
+  localparam int unsigned NIBBLE_HI_W = DIFF_HI_W + 5;
 
+  // nibble products, index 1 for the upper nibble of the byte
   logic                          s4_valid;
-  logic                          s5_valid;
-  logic signed [  PART_LO_W-1:0] s4_low_high [MAX_HALF_TAPS];
-  logic        [CORNER_LO_W-1:0] s4_low_low  [MAX_HALF_TAPS];
-  logic signed [CORNER_HI_W-1:0] s4_high_high[MAX_HALF_TAPS];
-  logic signed [  PART_HI_W-1:0] s4_high_low [MAX_HALF_TAPS];
-  logic signed [     PROD_W-1:0] s5_prod     [MAX_HALF_TAPS];
+  logic signed [NIBBLE_LO_W-1:0] s4_low_high [MAX_HALF_TAPS][2];
+  logic signed [NIBBLE_LO_W-1:0] s4_low_low  [MAX_HALF_TAPS][2];
+  logic signed [NIBBLE_HI_W-1:0] s4_high_high[MAX_HALF_TAPS][2];
+  logic signed [NIBBLE_HI_W-1:0] s4_high_low [MAX_HALF_TAPS][2];
   meta_t                         s4_meta;
+
+  // partial products
+  logic                          s5_valid;
+  logic signed [  PART_LO_W-1:0] s5_low_high [MAX_HALF_TAPS];
+  logic        [CORNER_LO_W-1:0] s5_low_low  [MAX_HALF_TAPS];
+  logic signed [CORNER_HI_W-1:0] s5_high_high[MAX_HALF_TAPS];
+  logic signed [  PART_HI_W-1:0] s5_high_low [MAX_HALF_TAPS];
   meta_t                         s5_meta;
+
+  logic                          s6_valid;
+  logic signed [     PROD_W-1:0] s6_prod     [MAX_HALF_TAPS];
+  meta_t                         s6_meta;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       s4_valid <= 1'b0;
       s5_valid <= 1'b0;
+      s6_valid <= 1'b0;
     end else begin
       s4_valid <= s3_valid;
       s5_valid <= s4_valid;
+      s6_valid <= s5_valid;
     end
+  end
+
+  // Each coefficient bit drives the products of both difference halves, too
+  // many loads for one register, so each half has its own copy. Synthesis
+  // keeps the copies apart. The coefficients hold still for the whole job,
+  // so the copies may lag them by a cycle.
+  logic [MAX_HALF_TAPS-1:0][COEF_W-1:0] coef_for_low;
+  logic [MAX_HALF_TAPS-1:0][COEF_W-1:0] coef_for_high;
+
+  (* keep = "true" *)
+  always_ff @(posedge clk) begin
+    coef_for_low  <= coef;
+    coef_for_high <= coef;
   end
 
   logic signed [DIFF_LO_W:0] diff_low[MAX_HALF_TAPS];
   logic signed [DIFF_HI_W-1:0] diff_high[MAX_HALF_TAPS];
-  logic signed [7:0] coef_high[MAX_HALF_TAPS];
-  logic signed [8:0] coef_low[MAX_HALF_TAPS];
+  logic signed [4:0] nibble_low[MAX_HALF_TAPS][4];  // nibble 3 signed, the others unsigned
+  logic signed [4:0] nibble_high[MAX_HALF_TAPS][4];
 
   always_comb begin
     for (int k = 0; k < MAX_HALF_TAPS; k++) begin
       diff_low[k]  = $signed({1'b0, s3_diff[k][DIFF_LO_W-1:0]});
       diff_high[k] = s3_diff[k][DIFF_W-1:DIFF_LO_W];
-      coef_high[k] = coef[k][COEF_W-1:8];
-      coef_low[k]  = $signed({1'b0, coef[k][7:0]});
+      for (int n = 0; n < 3; n++) begin
+        nibble_low[k][n]  = $signed({1'b0, coef_for_low[k][4*n+:4]});
+        nibble_high[k][n] = $signed({1'b0, coef_for_high[k][4*n+:4]});
+      end
+      nibble_low[k][3]  = 5'($signed(coef_for_low[k][COEF_W-1-:4]));
+      nibble_high[k][3] = 5'($signed(coef_for_high[k][COEF_W-1-:4]));
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < MAX_HALF_TAPS; k++) begin
-      s4_low_high[k] <= PART_LO_W'(diff_low[k] * coef_high[k]);
-      s4_low_low[k] <= s3_diff[k][DIFF_LO_W-1:0] * coef[k][7:0];
-      s4_high_high[k] <= CORNER_HI_W'(diff_high[k] * coef_high[k]);
-      s4_high_low[k] <= PART_HI_W'(diff_high[k] * coef_low[k]);
-      s5_prod[k] <= {s4_high_high[k], s4_low_low[k]} + (PROD_W'(s4_low_high[k]) <<< 8)
-                  + (PROD_W'(s4_high_low[k]) <<< DIFF_LO_W);
+      for (int n = 0; n < 2; n++) begin
+        s4_low_high[k][n]  <= NIBBLE_LO_W'(diff_low[k] * nibble_low[k][n+2]);
+        s4_low_low[k][n]   <= NIBBLE_LO_W'(diff_low[k] * nibble_low[k][n]);
+        s4_high_high[k][n] <= NIBBLE_HI_W'(diff_high[k] * nibble_high[k][n+2]);
+        s4_high_low[k][n]  <= NIBBLE_HI_W'(diff_high[k] * nibble_high[k][n]);
+      end
     end
     s4_meta <= s3_meta;
-    s5_meta <= s4_meta;
   end
 
-  // STAGES 6 TO 8 ADDER TREE
-  logic                    s6_valid;
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < MAX_HALF_TAPS; k++) begin
+      s5_low_high[k] <= (PART_LO_W'(s4_low_high[k][1]) <<< 4) + PART_LO_W'(s4_low_high[k][0]);
+      s5_low_low[k] <= (CORNER_LO_W'(s4_low_low[k][1]) << 4) + CORNER_LO_W'(s4_low_low[k][0]);
+      s5_high_high[k] <= (CORNER_HI_W'(s4_high_high[k][1]) <<< 4)
+                       + CORNER_HI_W'(s4_high_high[k][0]);
+      s5_high_low[k] <= (PART_HI_W'(s4_high_low[k][1]) <<< 4) + PART_HI_W'(s4_high_low[k][0]);
+      s6_prod[k] <= {s5_high_high[k], s5_low_low[k]} + (PROD_W'(s5_low_high[k]) <<< 8)
+                  + (PROD_W'(s5_high_low[k]) <<< DIFF_LO_W);
+    end
+    s5_meta <= s4_meta;
+    s6_meta <= s5_meta;
+  end
+
+  // STAGES 7 TO 9 ADDER TREE
   logic                    s7_valid;
   logic                    s8_valid;
-  logic signed [SUM_W-1:0] s6_sum   [4];
-  logic signed [SUM_W-1:0] s7_sum   [2];
-  logic signed [SUM_W-1:0] s8_sum;
-  meta_t                   s6_meta;
+  logic                    s9_valid;
+  logic signed [SUM_W-1:0] s7_sum   [4];
+  logic signed [SUM_W-1:0] s8_sum   [2];
+  logic signed [SUM_W-1:0] s9_sum;
   meta_t                   s7_meta;
-  // The first-centre mark is used up in stage 6
-  /* verilator lint_off UNUSEDSIGNAL */
   meta_t                   s8_meta;
+  // The first-centre mark is used up in stage 7
+  /* verilator lint_off UNUSEDSIGNAL */
+  meta_t                   s9_meta;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      s6_valid <= 1'b0;
       s7_valid <= 1'b0;
       s8_valid <= 1'b0;
+      s9_valid <= 1'b0;
     end else begin
-      s6_valid <= s5_valid;
       s7_valid <= s6_valid;
       s8_valid <= s7_valid;
+      s9_valid <= s8_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s6_sum[0] <= SUM_W'(s5_prod[0]) + SUM_W'(s5_prod[1]);
-    s6_sum[1] <= SUM_W'(s5_prod[2]) + SUM_W'(s5_prod[3]);
-    s6_sum[2] <= SUM_W'(s5_prod[4]) + SUM_W'(s5_prod[5]);
-    s6_sum[3] <= SUM_W'(s5_prod[6]);
-    s7_sum[0] <= s6_sum[0] + s6_sum[1];
-    s7_sum[1] <= s6_sum[2] + s6_sum[3];
-    s8_sum    <= s7_sum[0] + s7_sum[1];
-    s6_meta   <= s5_meta;
+    s7_sum[0] <= SUM_W'(s6_prod[0]) + SUM_W'(s6_prod[1]);
+    s7_sum[1] <= SUM_W'(s6_prod[2]) + SUM_W'(s6_prod[3]);
+    s7_sum[2] <= SUM_W'(s6_prod[4]) + SUM_W'(s6_prod[5]);
+    s7_sum[3] <= SUM_W'(s6_prod[6]);
+    s8_sum[0] <= s7_sum[0] + s7_sum[1];
+    s8_sum[1] <= s7_sum[2] + s7_sum[3];
+    s9_sum    <= s8_sum[0] + s8_sum[1];
     s7_meta   <= s6_meta;
     s8_meta   <= s7_meta;
-    if (s5_meta.first) begin
-      s6_meta.mag <= s5_head_min;
+    s9_meta   <= s8_meta;
+    if (s6_meta.first) begin
+      s7_meta.mag <= s6_head_min;
     end
   end
 
-  // STAGE 9 SCALE AND SATURATE
+  // STAGE 10 SCALE AND SATURATE
   localparam int unsigned SCALED_W = SUM_W - (COEF_W - 1);
   localparam logic signed [SCALED_W-1:0] DERIV_MAX = SCALED_W'((64'sd1 <<< (DERIV_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] DERIV_MIN = -DERIV_MAX - 1;
@@ -501,7 +548,7 @@ module lr_deriv_filter
   deriv_point_t                result;
   deriv_point_t                out_word;
 
-  assign scaled = SCALED_W'(s8_sum >>> (COEF_W - 1));
+  assign scaled = SCALED_W'(s9_sum >>> (COEF_W - 1));
 
   always_comb begin
     if (scaled > DERIV_MAX) begin
@@ -511,20 +558,20 @@ module lr_deriv_filter
     end else begin
       deriv = DERIV_W'(scaled);
     end
-    result.mag        = s8_meta.mag;
-    result.deriv      = s8_meta.zero ? '0 : deriv;
-    result.flags      = s8_meta.flags;
-    result.slot       = s8_meta.slot;
-    result.slot_pos   = s8_meta.slot_pos;
-    result.step       = s8_meta.step;
-    result.freq       = s8_meta.freq;
-    result.last       = s8_meta.last;
-    result.sweep_last = s8_meta.sweep_last;
-    result.stitch     = s8_meta.stitch;
+    result.mag        = s9_meta.mag;
+    result.deriv      = s9_meta.zero ? '0 : deriv;
+    result.flags      = s9_meta.flags;
+    result.slot       = s9_meta.slot;
+    result.slot_pos   = s9_meta.slot_pos;
+    result.step       = s9_meta.step;
+    result.freq       = s9_meta.freq;
+    result.last       = s9_meta.last;
+    result.sweep_last = s9_meta.sweep_last;
+    result.stitch     = s9_meta.stitch;
   end
 
   // OUTPUT QUEUE
-  assign out_push = s8_valid;
+  assign out_push = s9_valid;
   assign out_pop  = out.valid && out.ready;
 
   // The credit count keeps the queue from overflowing, so its ready and count
