@@ -409,10 +409,10 @@ module lr_deriv_filter
 
   // nibble products, index 1 for the upper nibble of the byte
   logic                          s4_valid;
-  logic signed [NIBBLE_LO_W-1:0] s4_low_high [MAX_HALF_TAPS][2];
-  logic signed [NIBBLE_LO_W-1:0] s4_low_low  [MAX_HALF_TAPS][2];
-  logic signed [NIBBLE_HI_W-1:0] s4_high_high[MAX_HALF_TAPS][2];
-  logic signed [NIBBLE_HI_W-1:0] s4_high_low [MAX_HALF_TAPS][2];
+  logic signed [NIBBLE_LO_W-1:0] s4_low_high [MAX_HALF_TAPS] [2];
+  logic signed [NIBBLE_LO_W-1:0] s4_low_low  [MAX_HALF_TAPS] [2];
+  logic signed [NIBBLE_HI_W-1:0] s4_high_high[MAX_HALF_TAPS] [2];
+  logic signed [NIBBLE_HI_W-1:0] s4_high_low [MAX_HALF_TAPS] [2];
   meta_t                         s4_meta;
 
   // partial products

@@ -52,7 +52,7 @@ module lr_norm_rotate #(
 
   logic        [       1:0] quadrant;
   vector_t                  pipe     [ITERATIONS+1];
-  turn_t                    turn     [ITERATIONS];
+  turn_t                    turn     [  ITERATIONS];
   logic signed [DATA_W-1:0] wide_i;
   logic signed [DATA_W-1:0] wide_q;
 

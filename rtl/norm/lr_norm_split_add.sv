@@ -13,9 +13,9 @@ module lr_norm_split_add #(
   // The three partial sums are kept as written. Synthesis would otherwise
   // merge them back into one ripple chain across the word, which its own
   // layout estimate passes and the static timing of the netlist fails.
-  logic [ LOW_W-1:0] low_operand;
+  logic [LOW_W-1:0] low_operand;
   logic [HIGH_W-1:0] high_operand;
-  (* keep = "true" *) logic [ LOW_W:0] low;
+  (* keep = "true" *) logic [LOW_W:0] low;
   (* keep = "true" *) logic [HIGH_W-1:0] high_zero;
   (* keep = "true" *) logic [HIGH_W-1:0] high_one;
 

@@ -29,7 +29,7 @@ module lr_norm_vector #(
   } turn_t;
 
   vector_t pipe[ITERATIONS+1];
-  turn_t   turn[ITERATIONS];
+  turn_t   turn[  ITERATIONS];
 
   assign pipe[0].x = $signed({{(DATA_W - IN_W - GUARD) {1'b0}}, in_x, {GUARD{1'b0}}});
   assign pipe[0].y = $signed({{(DATA_W - IN_W - GUARD) {1'b0}}, in_y, {GUARD{1'b0}}});
