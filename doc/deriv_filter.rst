@@ -92,29 +92,48 @@ Structure
   Both are read in parallel when a point is accepted. The count is cleared
   at ``job.start`` and after the slot's last point.
 - The minimum of ``m[0]`` to ``m[h]`` for the first centre is a four-level
-  tree over the taps, one level per stage from stage 2 to stage 5, and
-  replaces the centre magnitude in stage 6.
-- The pipeline has eight register stages: tap capture, tap selection,
-  differences, two product stages and a three-level adder tree with one
+  tree over the taps, one level per stage from stage 2 to stage 5, is held
+  for one more stage and replaces the centre magnitude in stage 7.
+- The pipeline has nine register stages: tap capture, tap selection,
+  differences, three product stages and a three-level adder tree with one
   adder per stage. The shift and saturation feed an 8-entry output queue.
 - The half width is decoded once into a one-hot select, and the taps are
   picked with an AND-OR. The subtraction has its own stage because the
   select lines fan out to every tap.
 - The 33 x 16 bit product is formed as four partial products, from the
   signed high byte and the unsigned low byte of the coefficient times the
-  signed high 17 bits and the unsigned low 16 bits of the difference. The
-  multiply stage holds no adder beyond the partial product arrays. The next
-  stage joins the low-low and high-high parts, which do not overlap, and adds
-  the other two to them.
+  signed high 17 bits and the unsigned low 16 bits of the difference. Each
+  partial product is itself the sum of two nibble products, so the first
+  product stage forms eight 17 x 4 products and holds no adder beyond their
+  arrays. The second stage adds each pair of nibble products. The third
+  joins the low-low and high-high parts, which do not overlap, and adds the
+  other two to them.
+- The coefficients hold still for the whole job. Each difference half reads
+  its own registered copy of them, which synthesis keeps apart, so that no
+  coefficient bit drives the products of both halves. The copies lag the
+  configuration by a cycle, long before the first point.
 - The pipeline never stalls. Every point that will produce an output takes
   one credit of the output queue when it is accepted and returns it when
   its output leaves the queue, so input ready falls when eight outputs are
   in flight or queued.
 
-The output appears 9 cycles after the point that completes the window is
-accepted, when the queue is empty. Because a credit is held for ten cycles,
-the filter sustains eight points in ten cycles. The input rule of at most
-one point per slot every 32 cycles is the tighter limit in practice.
+The output appears 10 cycles after the point that completes the window is
+accepted, when the queue is empty. Because a credit is held for eleven
+cycles, the filter sustains eight points in eleven cycles. The input rule
+of at most one point per slot every 32 cycles is the tighter limit in
+practice.
+
+The third product stage was added for timing. In a full-design run of ``make
+synth`` on the version before it, the 17 x 8 partial products missed the
+10.42 ns clock by up to 0.53 ns (large build, 31 endpoints) and 0.06 ns
+(small build, two endpoints). In the run on this version under the same
+settings the nibble products missed it by 0.03 ns (large, one endpoint) and
+0.21 ns (small, two endpoints), the product sum by 0.08 ns (large) and the
+span of the head window, which settles from the configuration, by 0.39 ns
+(large). Synthesis missed its own 8.0 ns target in both runs on a path of
+the readout engine (see *Readout engine*, section *Timing*), so these
+figures move from run to run by more than the change, and the small build
+came out worse than before.
 
 Errors and flush
 ----------------

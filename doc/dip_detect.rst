@@ -339,6 +339,27 @@ Static timing before placement misses the clock in both versions (by
 1.56 ns after and 2.14 ns before, 16 slots), as the README states for the
 whole design.
 
+In the full-design run of ``make synth`` on this version the detector was
+left unchanged and still misses the 10.42 ns clock on these paths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Large build
+     - Small build
+   * - Window state to the decision registers (the negated and the
+       differenced derivatives, ``f_old_decision``, ``f_new_decision``)
+     - -0.62 ns
+     - -0.32 ns
+   * - Remainder of the fraction divider (``u_cand_out``)
+     - -0.47 ns
+     - met
+
+A run of the version before the derivative filter's timing change, under the
+same settings, gave -0.66 ns and -0.25 ns for them in the large build and
+-0.57 ns and met in the small build.
+
 Errors and flush
 ----------------
 

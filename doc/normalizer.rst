@@ -103,6 +103,15 @@ its only carry chain is the final add in the third stage. The squared
 magnitude of the reference is the real part of the same complex multiply of
 the reference by its own conjugate.
 
+Each CORDIC iteration adds and subtracts whole words, with the direction
+taken from the sign of the previous stage's result. Every add of both
+CORDICs is split into a lower and an upper half (``lr_norm_split_add``). The
+upper half is formed for both carries and picked by the carry of the lower
+half, and the three partial sums are kept as written, so no carry chain spans
+the word. Each stage also registers its own copies of the direction bit, one
+for each half of each word, so that no single register drives a whole word.
+Neither change adds a stage.
+
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -116,21 +125,47 @@ Timing
 
 We time the unit in the full-chip synthesis (``make synth``) at the slow
 corner (1.08 V, 125 C) with the 10.42 ns clock, by the static timing of the
-unplaced netlist (ideal clocks, wires by fan-out, no repair), with synthesis
-aimed at 70% of the period. The small build meets the clock in this unit.
-The large build misses it by up to 0.61 ns on these paths:
+unplaced netlist (ideal clocks, wires estimated from the area, no repair).
+Synthesis builds the netlist for a shorter period of its own (8.0 ns) and
+trades every bit of slack that its own layout estimate shows for area, so an
+add that it may build as one ripple chain across a word ends up late in the
+static timing. The carry select above bounds the CORDIC's chains.
 
-- the scaling multipliers' partial products after the reciprocal's delay
-  chain (-0.61 ns),
-- one iteration of the vectoring CORDIC (-0.61 ns) and of the rotation
-  (-0.55 ns),
-- the ramp multiplier's partial products (-0.43 ns),
-- the threshold square's partial products (-0.17 ns).
+Neither build has a failing endpoint in the CORDIC stages (``u_vector``,
+``u_rotate``) in the full-design run of ``make synth`` on this version. A run
+of the version before the change, under the same settings, had them miss
+the clock by 0.87 ns and 0.68 ns (large build) and by 0.68 ns and 0.50 ns
+(small build). Synthesis missed its own
+8.0 ns target in both runs on a path of the readout engine (see *Readout
+engine*, section *Timing*), and the slack of other paths moved by several
+tenths of a nanosecond between them. These paths of the unit missed the
+clock in the run on this version:
 
-The magnitude rounding and the three-term product sums now meet the clock.
-Synthesis builds the remaining adders and product arrays small because its
-own layout estimate shows slack there, so they need to be split further.
-No layout of the unit has been run.
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Large build
+     - Small build
+   * - Reference square's partial products (``u_divisor.u_square``)
+     - -1.00 ns
+     - -0.05 ns
+   * - Scaling multipliers' partial products (``u_scale_i``, ``u_scale_q``)
+     - -0.78 ns
+     - -0.34 ns
+   * - Last vectoring stage to the gain correction's partial products
+       (``u_fixed.u_gain``)
+     - -0.72 ns
+     - met
+   * - Complex multiply's partial products (``u_cmul``)
+     - -0.66 ns
+     - -0.09 ns
+   * - Threshold square (``u_divisor.u_threshold_square``)
+     - -0.42 ns
+     - -0.20 ns
+
+The ramp multiplier is timed with the ramp's own changes and is left out
+here. No layout of the unit has been run.
 
 Numeric rules
 -------------

@@ -147,8 +147,10 @@ Feedback latency
 The feedback output follows the last window beat by 14 cycles: 8 in the
 demodulator and 6 in the engine. The specification's limit is 24, which
 leaves 10 cycles for register stages that may be added to the demodulator's
-mixing path, because the engine starts from the demodulator's
-``result_valid`` rather than from a fixed count. The top-level tests measure
+mixing path or to the rotation, because the engine starts from the
+demodulator's ``result_valid`` rather than from a fixed count. Each stage
+added to the rotation costs the budget one cycle, and the rotation has none
+added so far (see *Timing*). The top-level tests measure
 the latency cycle by cycle on both builds (see *Tests*).
 
 Shot records
@@ -171,35 +173,42 @@ flushed by the pulse side's halt.
 Timing
 ------
 
-One synthesis of each build at the slow corner (1.08 V, 125 C) with a
-10.42 ns clock, by the synthesis script of ``make synth`` with the timing
-report extended to 3,000 paths, gives these figures for the engine. They are
-static timing of the unplaced netlist, the same measure by which the whole
-design misses the clock. The worst paths of the design were outside the
-engine (-2.66 ns small, -5.14 ns large, the latter in the demodulator's
-weight multipliers, which synthesis builds now that the engine drives the
-weights). The tool's own layout estimate met the clock for the whole small
-build with 0.26 ns to spare and missed it for the large build by 1.61 ns.
+We time the engine in the full-design run of ``make synth`` at the slow
+corner (1.08 V, 125 C) with the 10.42 ns clock, by the static timing of the
+unplaced netlist. Synthesis builds the netlist for an 8.0 ns period of its
+own and trades the slack that its own layout estimate shows for area.
+
+In that estimate the worst path of the whole design runs from an envelope
+macro's read data to the play multiplier's partial products
+(``u_play.partial_low``). It missed the 8.0 ns target by 0.83 ns in a run of
+the large build before the changes listed below, and by 1.10 ns (large) and
+0.82 ns (small) in the run on this version. The play path itself meets the
+clock in the static timing, but the slack of every other path moves by
+several tenths of a nanosecond from run to run while the target is missed.
+
+The rotation's 50 x 8 partial products miss the clock:
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 50 25 25
 
-   * - Path
-     - Slack
-     - Run
-   * - Held integral to the 50 x 8 partial products
-     - -2.21 ns (small), -2.86 ns (large)
-     - ``make synth``
-   * - Shared angle lane, table lookup and correction
-     - -1.38 ns (small), -1.94 ns (large)
-     - ``make synth``
+   * - Run
+     - Large build
+     - Small build
+   * - Before the changes of the normalizer and derivative filter
+     - -0.57 ns
+     - -0.09 ns
+   * - This version, rotation unchanged
+     - -0.48 ns
+     - -0.17 ns
 
-Splitting the partial products into 25 x 8 quarters formed in the cycle of
-the demodulator's result, with the selected angle registered before the
-lookup, was tried and timed worse (-3.15 ns and -1.44 ns), so it was taken
-back (small build). The whole design had 690,518 cells in the small build
-and 1,509,270 in the large one.
+Two changes to the rotation were tried and taken back, because both timed
+worse in the full design. Copies of the phasor and of the held integral for
+each product, registered in one more stage (15 cycles of feedback latency),
+gave -0.79 ns (large). The same copies taken with the load, which adds no
+stage, gave -1.06 ns (small). Synthesis gave the saved time back for area,
+so these paths need a change that it cannot undo, such as a split of each
+50 x 8 array over two stages, at one cycle of the feedback budget each.
 
 Assertions
 ----------
