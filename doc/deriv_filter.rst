@@ -123,8 +123,8 @@ cycles, the filter sustains eight points in eleven cycles. The input rule
 of at most one point per slot every 32 cycles is the tighter limit in
 practice.
 
-The third product stage was added for timing. In a full-design run of ``make
-synth`` on the version before it, the 17 x 8 partial products missed the
+The third product stage was added for timing. In a full-design run of
+``make synth`` on the version before it, the 17 x 8 partial products missed the
 10.42 ns clock by up to 0.53 ns (large build, 31 endpoints) and 0.06 ns
 (small build, two endpoints). In the run on this version under the same
 settings the nibble products missed it by 0.03 ns (large, one endpoint) and
