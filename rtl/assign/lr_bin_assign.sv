@@ -77,23 +77,26 @@ module lr_bin_assign
   end
 
   // CANDIDATE INPUT
-  // Stage 0 takes the candidate, stages 1 and 2 hold the fraction product,
-  // stage 3 holds the rounded frequency word and stage 4 its distance to
-  // every design frequency, which decides whether a re-search candidate is
-  // inserted.
+  // Stage 0 takes the candidate, stage 1 holds the two partial products of
+  // the fraction and the step, stage 2 their sum, stage 3 the rounded
+  // frequency word and stage 4 its distance to every design frequency, which
+  // decides whether a re-search candidate is inserted.
   localparam int unsigned FRAC_PRODUCT_W = FRAC_W + FREQ_W;  // modulo 2^48 is enough
+  localparam int unsigned STEP_HALF_W = FREQ_W / 2;
 
   logic                               collecting;
   logic                               research;  // collecting the re-search pass
   logic          [               4:0] in_valid;
-  cand_t                              in_cand                                    [        3];
+  cand_t                              in_cand                                     [        3];
+  logic          [        FREQ_W-1:0] step_held;
+  logic          [        FREQ_W-1:0] frac_low;  // times the low half of the step
+  logic signed   [          FREQ_W:0] frac_high;  // times the high half
   logic signed   [FRAC_PRODUCT_W-1:0] frac_product;
-  logic signed   [FRAC_PRODUCT_W-1:0] frac_product_held;
   logic          [        FREQ_W-1:0] rounded;
   assign_entry_t                      entry_cf;
   assign_entry_t                      entry_test;
   assign_entry_t                      entry_insert;
-  logic          [        DIST_W-1:0] distance                                   [NUM_SLOTS];
+  logic          [        DIST_W-1:0] distance                                    [NUM_SLOTS];
   logic          [     NUM_SLOTS-1:0] missing_first;
   logic          [     NUM_SLOTS-1:0] near_missing;
   logic                               keep;
@@ -110,14 +113,24 @@ module lr_bin_assign
     end
   end
 
-  assign rounded = FREQ_W'(({entry_cf.freq, 16'h8000} + frac_product_held) >> FRAC_W);
+  assign rounded = FREQ_W'(({entry_cf.freq, 16'h8000} + frac_product) >> FRAC_W);
+
+  // The step is held from the job start, so the multiplier does not start at
+  // the descriptor register, whose bits fan out over the whole side. A copy
+  // loaded every cycle would be merged with the other units' copies.
+  always_ff @(posedge clk) begin
+    if (job.start) begin
+      step_held <= job.desc.step;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    in_cand[0]        <= cands.data;
-    in_cand[1]        <= in_cand[0];
-    in_cand[2]        <= in_cand[1];
-    frac_product      <= $signed({1'b0, in_cand[0].frac}) * $signed(job.desc.step);
-    frac_product_held <= frac_product;
+    in_cand[0]   <= cands.data;
+    in_cand[1]   <= in_cand[0];
+    in_cand[2]   <= in_cand[1];
+    frac_low     <= in_cand[0].frac * step_held[STEP_HALF_W-1:0];
+    frac_high    <= $signed({1'b0, in_cand[0].frac}) * $signed(step_held[FREQ_W-1:STEP_HALF_W]);
+    frac_product <= (FRAC_PRODUCT_W'(frac_high) <<< STEP_HALF_W) + FRAC_PRODUCT_W'(frac_low);
   end
 
   always_comb begin
