@@ -15,18 +15,20 @@ module lr_assign_commit
 );
 
   localparam int unsigned DELAY_W = 24;
+  localparam int unsigned DELAY_HALF_W = DELAY_W / 2;
   localparam int unsigned ROUND_W = 40;  // angle bits 39:24 and the carry into them
   localparam int unsigned ANGLE_LSB = 24;
   localparam int unsigned STAGES = 5;
 
   logic        [ STAGES-1:0] valid;
-  logic        [ SLOT_W-1:0] slot                              [STAGES];
-  logic        [ FREQ_W-1:0] new_freq                          [STAGES];
-  tone_entry_t               old_entry                         [STAGES];
+  logic        [ SLOT_W-1:0] slot                                  [STAGES];
+  logic        [ FREQ_W-1:0] new_freq                              [STAGES];
+  tone_entry_t               old_entry                             [STAGES];
   logic        [DELAY_W-1:0] delay_held;
   logic signed [ FREQ_W-1:0] delta;
+  logic signed [ROUND_W-1:0] product_low;  // low half of the delay
+  logic signed [ROUND_W-1:0] product_high;
   logic signed [ROUND_W-1:0] product;  // modulo 2^40 is enough
-  logic signed [ROUND_W-1:0] product_held;
   logic        [       15:0] rotation;
   tone_entry_t               active_entry;
 
@@ -47,7 +49,6 @@ module lr_assign_commit
     slot[0]      <= feed_slot;
     new_freq[0]  <= feed_freq;
     old_entry[0] <= active_entry;
-    delay_held   <= delay;
     for (int stage = 1; stage < STAGES; stage++) begin
       slot[stage]      <= slot[stage-1];
       new_freq[stage]  <= new_freq[stage-1];
@@ -56,12 +57,23 @@ module lr_assign_commit
   end
 
   // ANGLE CORRECTION
-  // The multiplier has registered operands and two product registers.
+  // The delay is taken only with a feed. A copy loaded every cycle would be
+  // merged by synthesis with the normalizer's own copy of the same field and
+  // drive both multipliers.
+  always_ff @(posedge clk) begin
+    if (feed) begin
+      delay_held <= delay;
+    end
+  end
+
+  // The multiplier has registered operands, two registered partial products
+  // and a registered sum.
   always_ff @(posedge clk) begin
     delta        <= $signed(new_freq[0] - old_entry[0].freq);
-    product      <= delta * $signed({1'b0, delay_held});
-    product_held <= product;
-    rotation     <= 16'((product_held + ROUND_W'(1 << (ANGLE_LSB - 1))) >> ANGLE_LSB);
+    product_low  <= ROUND_W'(delta * $signed({1'b0, delay_held[DELAY_HALF_W-1:0]}));
+    product_high <= ROUND_W'(delta * $signed({1'b0, delay_held[DELAY_W-1:DELAY_HALF_W]}));
+    product      <= product_low + (product_high <<< DELAY_HALF_W);
+    rotation     <= 16'((product + ROUND_W'(1 << (ANGLE_LSB - 1))) >> ANGLE_LSB);
   end
 
   // COMMIT PORT
