@@ -28,7 +28,7 @@ module lr_demod
   localparam logic signed [LANE_TOTAL_W-1:0] ROUND_BIAS = LANE_TOTAL_W'(1) <<< (DROP - 1);
   localparam int unsigned SWEEP_DELAY = 4;  // port register to the integrator
   localparam int unsigned PULSE_DELAY = 6;
-  localparam int unsigned GROUP_SLOTS = 2;  // slots served by one copy of the ADC port registers
+  localparam int unsigned GROUP_SLOTS = 1;  // slots served by one copy of the ADC port registers
   localparam int unsigned GROUPS = NUM_SLOTS / GROUP_SLOTS;
 
   // PORT REGISTERS
@@ -54,8 +54,9 @@ module lr_demod
   logic [NUM_SLOTS-1:0] pulse_dump;
 
   // Each sample bit drives the mixers of every slot, too many loads for one
-  // register, so each group of two slots has its own copy. Synthesis keeps the
-  // copies apart.
+  // register, so each slot has its own copy. With one copy for two slots the
+  // mixers' partial products missed the clock. Synthesis keeps the copies
+  // apart.
   for (genvar group = 0; group < GROUPS; group++) begin : g_port_copy
     logic signed [LANES-1:0][SAMPLE_W-1:0] copy_i;
     logic signed [LANES-1:0][SAMPLE_W-1:0] copy_q;
