@@ -133,19 +133,23 @@ module lr_tone_gen
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_scale
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      // The last amplitude stage is copied per lane, because one register
-      // cannot drive the multipliers of four lanes in time. Synthesis keeps
-      // the copies apart.
-      logic [AMP_W-1:0] amp_copy;
+      // The last amplitude stage is copied per lane and again for the cosine
+      // and the sine products, because one register cannot drive the
+      // multipliers of four lanes, nor both products of one lane, in time.
+      // Synthesis keeps the copies apart.
+      logic [AMP_W-1:0] amp_cosine;
+      logic [AMP_W-1:0] amp_sine;
 
       (* keep = "true" *)
       always_ff @(posedge clk) begin
-        amp_copy <= amp_pipe[AMP_DELAY-2][slot];
+        amp_cosine <= amp_pipe[AMP_DELAY-2][slot];
+        amp_sine   <= amp_pipe[AMP_DELAY-2][slot];
       end
 
       lr_tone_scale u_scale (
           .clk(clk),
-          .amp(amp_copy),
+          .amp_cosine(amp_cosine),
+          .amp_sine(amp_sine),
           .atten(atten_pipe[AMP_DELAY-1][slot]),
           .cosine(unit_cosine[slot][lane]),
           .sine(unit_sine[slot][lane]),

@@ -5,7 +5,8 @@ module lr_tone_scale
     localparam int unsigned SCALED_W = AMP_W + UNIT_W + MAX_ATTEN
 ) (
     input  logic                       clk,
-    input  logic        [   AMP_W-1:0] amp,
+    input  logic        [   AMP_W-1:0] amp_cosine,  // two copies of the amplitude
+    input  logic        [   AMP_W-1:0] amp_sine,
     input  logic        [ ATTEN_W-1:0] atten,
     input  logic signed [  UNIT_W-1:0] cosine,
     input  logic signed [  UNIT_W-1:0] sine,
@@ -28,10 +29,10 @@ module lr_tone_scale
 
   // PARTIAL PRODUCTS
   always_ff @(posedge clk) begin
-    cosine_low  <= $signed({1'b0, amp[HALF_W-1:0]}) * cosine;
-    cosine_high <= $signed({1'b0, amp[AMP_W-1:HALF_W]}) * cosine;
-    sine_low    <= $signed({1'b0, amp[HALF_W-1:0]}) * sine;
-    sine_high   <= $signed({1'b0, amp[AMP_W-1:HALF_W]}) * sine;
+    cosine_low  <= $signed({1'b0, amp_cosine[HALF_W-1:0]}) * cosine;
+    cosine_high <= $signed({1'b0, amp_cosine[AMP_W-1:HALF_W]}) * cosine;
+    sine_low    <= $signed({1'b0, amp_sine[HALF_W-1:0]}) * sine;
+    sine_high   <= $signed({1'b0, amp_sine[AMP_W-1:HALF_W]}) * sine;
     atten_held  <= atten;
   end
 
