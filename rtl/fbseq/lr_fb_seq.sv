@@ -65,6 +65,7 @@ module lr_fb_seq
   localparam int unsigned LOOP_COUNT_LSB = 0;
 
   localparam int unsigned ADDR_W = $clog2(PROG_DEPTH);
+  localparam int unsigned WAIT_HALF_W = 16;  // lower half of the wait counter
   localparam int unsigned TRIGGER_W = 8;
   localparam int unsigned LOOP_COUNT_W = 16;
   localparam int unsigned STACK_DEPTH = 4;
@@ -438,8 +439,13 @@ module lr_fb_seq
         if (go_result) begin
           state <= STATE_RESULT;
         end
+        // The count steps down in two halves, so the borrow never ripples
+        // through all 32 bits in one cycle.
         if ((state == STATE_COUNT) && (wait_count != '0)) begin
-          wait_count <= wait_count - 1'b1;
+          wait_count[WAIT_HALF_W-1:0] <= wait_count[WAIT_HALF_W-1:0] - 1'b1;
+          if (wait_count[WAIT_HALF_W-1:0] == '0) begin
+            wait_count[31:WAIT_HALF_W] <= wait_count[31:WAIT_HALF_W] - 1'b1;
+          end
         end
         if (go_drain) begin
           state <= STATE_DRAIN;
