@@ -81,8 +81,9 @@ The unit is split into four modules.
   every entry above the insertion point moves up one place in the same
   cycle, so one candidate a cycle is taken with no search loop.
 - The input pipeline of ``lr_bin_assign`` takes a candidate (stage 0),
-  multiplies its fraction by the step (stages 1 and 2, registered
-  operands and two product registers), rounds it into the frequency word
+  multiplies its fraction by the step (two partial products of the
+  fraction and a half of the step in stage 1, their sum in stage 2, with
+  the step held from the job start), rounds it into the frequency word
   (stage 3), and for the re-search pass forms the distance to every design
   frequency in parallel (stage 4) before the insert.
 - The match scan walks the list once per design frequency. Stage A reads
@@ -105,8 +106,9 @@ The unit is split into four modules.
 - ``lr_assign_commit`` then feeds every used slot, in ascending order,
   through a five-stage pipeline that reads the active entry, forms the
   frequency change, multiplies it by the delay (registered operands, two
-  product registers), rounds the rotation and writes the whole entry on
-  the commit port.
+  registered partial products for the halves of the delay, then their
+  registered sum), rounds the rotation and writes the whole entry on the
+  commit port.
 
 The design list is ``NUM_SLOTS`` words of flops written by the register
 file. The unit has no RAM.

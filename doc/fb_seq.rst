@@ -114,7 +114,9 @@ One 32-bit down counter serves every counted interval. A wait of ``K``
 cycles loads ``K - 2`` in its execute cycle, and the last cycle of the wait
 is the one in which the counter is zero, which is also the cycle that fetches
 the next instruction. A readout job reuses the same counter for its shot
-gaps with ``K = T``.
+gaps with ``K = T``. The counter steps down in two 16-bit halves, the upper
+half only when the lower one is zero, because a borrow through all 32 bits
+missed the clock in the full-chip synthesis report.
 
 The loop stack has four entries of an 8-bit return address and a 16-bit
 count, in flops. The program counter carries a ninth bit while it advances,

@@ -112,8 +112,9 @@ The phasors are delayed by four registers to stay aligned with the DAC port.
 The lane offsets ``k * inc`` are registered next to the increment in cycle 1,
 from the same selected frequency word, so each lane phase in cycle 2 is the
 base plus one registered offset. The last amplitude register before the
-scaling multipliers is copied for every slot and lane, because one register
-per slot would drive the multipliers of four lanes.
+scaling multipliers is copied for every slot and lane, and again for the
+cosine and the sine products of a lane, because one register per slot would
+drive the multipliers of four lanes.
 
 ``dac_valid`` and ``phasor.valid`` are low for the first 8 cycles after reset
 and the DAC samples are zero until then, so no value from before reset reaches
@@ -254,8 +255,8 @@ in one cycle missed the clock by 5 ns once the readout engine drove the
 weights. The eight
 mixing partial products are registered before they are paired, because every
 sample register drives the mixers of many slots. The ADC port registers are
-copied once for every two slots, so each copy drives the mixers of two slots
-only. The phasors are registered at the port together with the ADC beat.
+copied once for every slot, so each copy drives the mixers of one slot only.
+The phasors are registered at the port together with the ADC beat.
 
 Flush
 ~~~~~
