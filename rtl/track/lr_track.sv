@@ -72,6 +72,16 @@ module lr_track
     end
   end
 
+  // The cable delay is held from the job start, so the retune angle
+  // multiplier does not start at the configuration register.
+  logic [23:0] cable_delay;
+
+  always_ff @(posedge clk) begin
+    if (job.start) begin
+      cable_delay <= job.cfg.delay;
+    end
+  end
+
   // CANDIDATES
   logic                                     cands_busy;
   logic        [NUM_SLOTS-1:0]              clear;
@@ -90,7 +100,7 @@ module lr_track
       .rst_n     (rst_n),
       .flush     (flush || job.start),
       .step      (job.desc.step),
-      .delay     (job.cfg.delay),
+      .delay     (cable_delay),
       .ref_freq  (ref_freq),
       .ref_angle (ref_angle),
       .cand_valid(tracking && cands.valid && cands.ready),
