@@ -146,7 +146,10 @@ Timing and size
 ---------------
 
 The two products (17 by 32 and 32 by 24 bits) use the normalizer's
-two-stage multiplier, and each is followed by one adder stage. The slot
+two-stage multiplier, and each is followed by one adder stage. The delay
+operand is a copy of the configuration field taken at the job start, because
+the multiplier missed the clock in ``make synth`` when it started at the
+configuration register itself. The slot
 bests, the reference entries and the per-slot state are flops, about 5,000
 in the large build. The unit has not been synthesized yet.
 
