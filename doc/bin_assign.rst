@@ -143,8 +143,10 @@ by hand rather than through ``make synth``. The large build gave 66,886
 cells with 10,746 registers, and the synthesis layout estimate meets the
 10.42 ns clock with 0.06 ns to spare. The latest path runs from a
 descriptor input of the wrapper into the fraction product register. In the
-block the descriptor comes from a register, so that path starts later
-there. The list flops, its read multiplexers and the 16 design distance
+full-chip synthesis (``make synth``) that path, from the job queue's
+descriptor register, was the worst of the large build, so the product now
+starts at a copy of the step taken at the job start and is split into two
+partial products. The list flops, its read multiplexers and the 16 design distance
 units take most of the area. The unit has not been placed or routed.
 
 Verification
