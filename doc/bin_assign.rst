@@ -83,7 +83,7 @@ The unit is split into four modules.
 - The input pipeline of ``lr_bin_assign`` takes a candidate (stage 0),
   multiplies its fraction by the step (two partial products of the
   fraction and a half of the step in stage 1, their sum in stage 2, with
-  the step held from the job start), rounds it into the frequency word
+  a registered copy of the step), rounds it into the frequency word
   (stage 3), and for the re-search pass forms the distance to every design
   frequency in parallel (stage 4) before the insert.
 - The match scan walks the list once per design frequency. Stage A reads
@@ -145,8 +145,8 @@ cells with 10,746 registers, and the synthesis layout estimate meets the
 descriptor input of the wrapper into the fraction product register. In the
 full-chip synthesis (``make synth``) that path, from the job queue's
 descriptor register, was the worst of the large build, so the product now
-starts at a copy of the step taken at the job start and is split into two
-partial products. The list flops, its read multiplexers and the 16 design distance
+starts at a copy of the step of its own and is split into two partial
+products. The list flops, its read multiplexers and the 16 design distance
 units take most of the area. The unit has not been placed or routed.
 
 Verification

@@ -115,13 +115,14 @@ module lr_bin_assign
 
   assign rounded = FREQ_W'(({entry_cf.freq, 16'h8000} + frac_product) >> FRAC_W);
 
-  // The step is held from the job start, so the multiplier does not start at
-  // the descriptor register, whose bits fan out over the whole side. A copy
-  // loaded every cycle would be merged with the other units' copies.
+  // The step is copied here, so the multiplier does not start at the
+  // descriptor register, whose bits fan out over the whole side. The copy is
+  // kept apart from the other units' copies of the same field. It is loaded
+  // in every cycle rather than at the job start, so that the bin assigner's
+  // proof sees a constant step after the first cycle.
+  (* keep = "true" *)
   always_ff @(posedge clk) begin
-    if (job.start) begin
-      step_held <= job.desc.step;
-    end
+    step_held <= job.desc.step;
   end
 
   always_ff @(posedge clk) begin
