@@ -1482,12 +1482,12 @@ and ``v_re > T_s`` as signed numbers, otherwise 0.
 With the last beat of the window in ``c = a + 2 + d + N``:
 
 - the state mask is on ``result_mask`` with ``result_valid`` in cycle
-  ``c + 14``, which is the cycle in which the acquisition ends,
-- ``fb_mask`` carries it with ``fb_valid`` high for one cycle in ``c + 15``,
+  ``c + 13``, which is the cycle in which the acquisition ends,
+- ``fb_mask`` carries it with ``fb_valid`` high for one cycle in ``c + 14``,
   and holds it until the next ``fb_valid`` (zero after reset). The feedback
-  latency is therefore 15 cycles, against the specification's limit of 24.
+  latency is therefore 14 cycles, against the specification's limit of 24.
 
-The acquisition is active (``acq_active``) from ``a + 1`` to ``c + 14``.
+The acquisition is active (``acq_active``) from ``a + 1`` to ``c + 13``.
 
 Ownership and busy
 ~~~~~~~~~~~~~~~~~~
@@ -1495,7 +1495,7 @@ Ownership and busy
 A slot is busy in a cycle when a play on it is issued and accepted in that
 cycle or is active, or an acquisition on it is issued and accepted in that
 cycle or is active. So a play busies its slots from ``p`` to ``p + L + 3``
-and an acquisition from ``a`` to ``c + 14``. ``pulse_state.busy`` carries
+and an acquisition from ``a`` to ``c + 13``. ``pulse_state.busy`` carries
 this mask.
 
 The pulse side owns a slot at the tone generator's input in every cycle
@@ -1520,7 +1520,7 @@ Shot records
 
 Every accepted acquisition with its record bit set produces a shot record
 when it ends. The record enters a queue of two records in the engine in cycle
-``c + 14``. When the queue is full, the record is dropped there and counted
+``c + 13``. When the queue is full, the record is dropped there and counted
 in the auxiliary field of the next shot record that enters the queue. The
 readout ring drops shot records that do not fit and counts them in
 ``SHOT_DROPS`` (*Records and rings*). A full readout ring or a slow bus

@@ -144,9 +144,9 @@ repeat the sign.
 Feedback latency
 ----------------
 
-The feedback output follows the last window beat by 15 cycles: 9 in the
+The feedback output follows the last window beat by 14 cycles: 8 in the
 demodulator and 6 in the engine. The specification's limit is 24, which
-leaves 9 cycles for register stages that may be added to the demodulator's
+leaves 10 cycles for register stages that may be added to the demodulator's
 mixing path, because the engine starts from the demodulator's
 ``result_valid`` rather than from a fixed count. The top-level tests measure
 the latency cycle by cycle on both builds (see *Tests*).
@@ -292,5 +292,5 @@ Known limits
   the imaginary parts, which only the records need, would save a quarter of
   the engine's multipliers at the cost of a longer record path.
 - Timing is not closed (see *Timing*). One more register stage in the
-  rotation would cost one cycle of feedback latency (16 of the 24 allowed)
+  rotation would cost one cycle of feedback latency (15 of the 24 allowed)
   and a change of the specified latencies, which has not been made.

@@ -176,13 +176,13 @@ cycle ``c`` it takes the flags (including those of beat ``c``), ``slots`` and
 ``exp_adjust``. When the integrators have caught up, every slot of ``slots`` is
 copied to hold registers in one cycle, including beat ``c`` if it was a dwell
 beat. The hold registers are serialized one slot per cycle in ascending slot
-order as ``dump_t``. The first transfer is in cycle ``c + 9`` and the last in
-``c + 8 + K`` for ``K`` slots. ``ctrl.busy`` is high from ``c + 1`` through the
+order as ``dump_t``. The first transfer is in cycle ``c + 8`` and the last in
+``c + 7 + K`` for ``K`` slots. ``ctrl.busy`` is high from ``c + 1`` through the
 cycle of the last transfer. The dump stream ignores ``ready``, and the checker
 asserts that ``ready`` is high with every transfer.
 
 Both units take one beat per cycle without a stall. A point of ``K`` slots
-keeps the serializer busy for ``K + 8`` cycles after its dump, well inside the
+keeps the serializer busy for ``K + 7`` cycles after its dump, well inside the
 32-cycle minimum step.
 
 Each point is converted to block floating point on the way out::
@@ -206,7 +206,7 @@ window's signed 16-bit weight before it is accumulated::
 
 ``r`` always fits 24 bits, because ``|y|`` stays below 2^31.
 ``acq.dump[s]`` in port cycle ``c`` raises ``result_valid[s]`` in cycle
-``c + 9``. ``result_i`` and ``result_q`` are the integrators themselves and
+``c + 8``. ``result_i`` and ``result_q`` are the integrators themselves and
 hold the window's result in exactly that cycle, since the next window may
 start to overwrite them in the cycle after.
 
@@ -226,28 +226,27 @@ Latency
 Cycle  Work                                             Adder levels
 =====  ===============================================  ===============
 1      port registers, flag latches                     none
-2      per-slot sample copies, phasor delay             none
-3      mixing partial products (8 x 16 bits)            none
-4      partial product pairs and their sum              two, 26 and 33 bits
-5      lane pairs                                       one, 35 bits
-6      lane total, and the rounded readout lane sum     one, or 3 inputs
-7      sweep integrators                                one, 50 bits
-7      weight partial products (four of 12 x 8 bits)    none
-8      weighted product from the four partial products  one, 40 bits
-9      readout integrators                              one, 50 bits
+2      mixing partial products (8 x 16 bits)            none
+3      partial product pairs and their sum              two, 26 and 33 bits
+4      lane pairs                                       one, 35 bits
+5      lane total, and the rounded readout lane sum     one, or 3 inputs
+6      sweep integrators                                one, 50 bits
+6      weight partial products (four of 12 x 8 bits)    none
+7      weighted product from the four partial products  one, 40 bits
+8      readout integrators                              one, 50 bits
 =====  ===============================================  ===============
 
 A row gives the stage whose registers hold the result in cycle ``c + n`` for
 a beat on the port in cycle ``c``.
 
-The pulse-side result delay is 9 cycles: ``acq.dump`` in port cycle ``c``
-raises ``result_valid`` in cycle ``c + 9``, and the integrators hold the
+The pulse-side result delay is 8 cycles: ``acq.dump`` in port cycle ``c``
+raises ``result_valid`` in cycle ``c + 8``, and the integrators hold the
 window's result in that cycle. This delay is part of the feedback latency,
 whose budget in the specification is 24 cycles from the end of the
-integration window. The per-slot copies of the samples added the second
-stage and one cycle of that latency (from 14 to 15 cycles). Every stage
-added later on the weighted path (mixing, lane sums, weight multiplier or
-integrator) costs the budget one more cycle.
+integration window. The register copies of the ADC port and of the tone
+amplitudes added no stage, so the delay is unchanged. Every stage added later
+on the weighted path (mixing, lane sums, weight multiplier or integrator)
+costs the budget one cycle.
 
 The 16 x 16 mixing multipliers and the 24 x 16 weight multipliers both have
 two register stages, and each is followed by one wide adder only. The weight
@@ -256,14 +255,8 @@ in one cycle missed the clock by 5 ns once the readout engine drove the
 weights. The eight
 mixing partial products are registered before they are paired, because every
 sample register drives the mixers of many slots. The ADC port registers are
-copied once for every two slots, and each of these copies is copied again
-for its two slots in the next cycle, so a register drives the mixers of one
-slot only. A port bit driving a copy for every slot, or a copy driving the
-mixers of two slots, missed the clock in ``make synth``. With a copy for
-every slot, synthesis left the 128 port nets of 16 loads each unbuffered,
-missed its own estimate and built the whole design slower. The phasors are
-registered at the port together with the ADC beat and delayed by one cycle
-to meet the slot copies.
+copied once for every two slots, so each copy drives the mixers of two slots
+only. The phasors are registered at the port together with the ADC beat.
 
 Flush
 ~~~~~

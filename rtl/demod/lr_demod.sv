@@ -26,8 +26,8 @@ module lr_demod
   localparam int unsigned WEIGHTED_W = LANE_SUM_W + WEIGHT_W;
   localparam int unsigned DROP = (LANES == 4) ? 10 : 9;  // readout lane sum rounding
   localparam logic signed [LANE_TOTAL_W-1:0] ROUND_BIAS = LANE_TOTAL_W'(1) <<< (DROP - 1);
-  localparam int unsigned SWEEP_DELAY = 5;  // port register to the integrator
-  localparam int unsigned PULSE_DELAY = 7;
+  localparam int unsigned SWEEP_DELAY = 4;  // port register to the integrator
+  localparam int unsigned PULSE_DELAY = 6;
   localparam int unsigned GROUP_SLOTS = 2;  // slots served by one copy of the ADC port registers
   localparam int unsigned GROUPS = NUM_SLOTS / GROUP_SLOTS;
 
@@ -68,30 +68,6 @@ module lr_demod
 
     assign sample_i[group] = copy_i;
     assign sample_q[group] = copy_q;
-  end
-
-  // SLOT COPIES
-  // The group copies are copied again for every slot, so a sample register
-  // drives the mixers of one slot only. With two slots on one register the
-  // mixers' partial products missed the clock, and a port bit cannot drive
-  // 16 copies in time either, so this costs a stage. The phasors take the
-  // same stage.
-  logic signed [NUM_SLOTS-1:0][LANES-1:0][SAMPLE_W-1:0] slot_sample_i;
-  logic signed [NUM_SLOTS-1:0][LANES-1:0][SAMPLE_W-1:0] slot_sample_q;
-  logic signed [NUM_SLOTS-1:0][LANES-1:0][  UNIT_W-1:0] slot_cosine;
-  logic signed [NUM_SLOTS-1:0][LANES-1:0][  UNIT_W-1:0] slot_sine;
-
-  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_copy
-    (* keep = "true" *)
-    always_ff @(posedge clk) begin
-      slot_sample_i[slot] <= sample_i[slot/GROUP_SLOTS];
-      slot_sample_q[slot] <= sample_q[slot/GROUP_SLOTS];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    slot_cosine <= cosine;
-    slot_sine   <= sine;
   end
 
   always_ff @(posedge clk) begin
@@ -173,10 +149,10 @@ module lr_demod
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       lr_demod_mix u_mix (
           .clk(clk),
-          .x_i(slot_sample_i[slot][lane]),
-          .x_q(slot_sample_q[slot][lane]),
-          .cosine(slot_cosine[slot][lane]),
-          .sine(slot_sine[slot][lane]),
+          .x_i(sample_i[slot/GROUP_SLOTS][lane]),
+          .x_q(sample_q[slot/GROUP_SLOTS][lane]),
+          .cosine(cosine[slot][lane]),
+          .sine(sine[slot][lane]),
           .y_i(mixed_i[slot][lane]),
           .y_q(mixed_q[slot][lane])
       );

@@ -17,8 +17,8 @@ from tests.top.top_runner import run_top
 ROWS = 1024
 PLAY_LATENCY = 12  # play issue to row 0 on the DAC port
 WINDOW_LATENCY = 3  # acquisition issue to the first window beat, plus the delay
-RESULT_LATENCY = 14  # last window beat to result_valid
-FEEDBACK_LATENCY = 15  # last window beat to fb_valid
+RESULT_LATENCY = 13  # last window beat to result_valid
+FEEDBACK_LATENCY = 14  # last window beat to fb_valid
 FEEDBACK_LIMIT = 24  # the specification's limit
 OWNER_LATENCY = 9  # busy cycle to the owned DAC beat
 TYPE_SHOT = 0x10

@@ -78,7 +78,7 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
 - Readout engine: envelope and weight memories of 1,024 rows per slot,
   plays scaled by the tone table amplitude, weighted integration, a
   rotate-and-threshold discriminator on every slot with the angle and
-  threshold captured at the start of the acquisition, the feedback mask 15
+  threshold captured at the start of the acquisition, the feedback mask 14
   cycles after the window, and shot records.
 - Sweep tones sound beside a pulse job only in waits and shot gaps that it
   marks free, and stop a programmable ring-down time before they end. A
@@ -133,7 +133,7 @@ named with it. The targets are the requirements' figures.
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
 | Tracking retune drops no pulse on another tone | no pulse dropped | not measured with a retune's own commit. A host commit of one slot while another slot plays leaves every pulse of the other slot as the model predicts, and a track job beside a readout or sequence job plays no sweep tone outside the free intervals | `make test` (`test_pulse` CommitWhilePlaying, TrackBesideSequence, TrackBesideReadout) |
-| Feedback latency | 24 cycles | 15 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
+| Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | missed: large build -1.21 ns (total -510 ns), small build -0.78 ns (total -54 ns) by static timing of the unplaced netlist, with synthesis aimed at 70% of the period and the clock in the constraints unchanged | `make synth` |
 | Cells after synthesis | none given | 1,641,186 (large), 791,586 (small) | `make synth` |
 | Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The target took 9 minutes on eight cores | `make formal` |
