@@ -195,9 +195,9 @@ reason.
   of the ADC samples, which raised the feedback latency to 15 cycles) made
   `test_sequence` QuietBesideSearch fail on the small build: the sweep
   sequencer's checker saw a step start outside quiet time. The stage was
-  taken out again, so the quiet-time logic still counts on the
-  demodulator's result delay of 8 cycles, and *Readout engine*, section
-  *Feedback latency*, overstates the room for stages on the mixing path.
+  taken out again. The logic that counts on the demodulator's result delay
+  of 8 cycles was not found, so *Readout engine*, section *Feedback
+  latency*, overstates the room for stages on the mixing path.
 - Shot records that the readout engine drops because its two-record queue
   is full are counted only in the auxiliary field of the next shot record,
   not in `SHOT_DROPS`, because that counter sits in the DMA engine.
