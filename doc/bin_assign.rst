@@ -81,8 +81,9 @@ The unit is split into four modules.
   every entry above the insertion point moves up one place in the same
   cycle, so one candidate a cycle is taken with no search loop.
 - The input pipeline of ``lr_bin_assign`` takes a candidate (stage 0),
-  multiplies its fraction by the step (stages 1 and 2, registered
-  operands and two product registers), rounds it into the frequency word
+  multiplies its fraction by the step (two partial products of the
+  fraction and a half of the step in stage 1, their sum in stage 2, with
+  a registered copy of the step), rounds it into the frequency word
   (stage 3), and for the re-search pass forms the distance to every design
   frequency in parallel (stage 4) before the insert.
 - The match scan walks the list once per design frequency. Stage A reads
@@ -105,8 +106,9 @@ The unit is split into four modules.
 - ``lr_assign_commit`` then feeds every used slot, in ascending order,
   through a five-stage pipeline that reads the active entry, forms the
   frequency change, multiplies it by the delay (registered operands, two
-  product registers), rounds the rotation and writes the whole entry on
-  the commit port.
+  registered partial products for the halves of the delay, then their
+  registered sum), rounds the rotation and writes the whole entry on the
+  commit port.
 
 The design list is ``NUM_SLOTS`` words of flops written by the register
 file. The unit has no RAM.
@@ -141,8 +143,10 @@ by hand rather than through ``make synth``. The large build gave 66,886
 cells with 10,746 registers, and the synthesis layout estimate meets the
 10.42 ns clock with 0.06 ns to spare. The latest path runs from a
 descriptor input of the wrapper into the fraction product register. In the
-block the descriptor comes from a register, so that path starts later
-there. The list flops, its read multiplexers and the 16 design distance
+full-chip synthesis (``make synth``) that path, from the job queue's
+descriptor register, was the worst of the large build, so the product now
+starts at a copy of the step of its own and is split into two partial
+products. The list flops, its read multiplexers and the 16 design distance
 units take most of the area. The unit has not been placed or routed.
 
 Verification

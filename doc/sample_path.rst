@@ -112,8 +112,9 @@ The phasors are delayed by four registers to stay aligned with the DAC port.
 The lane offsets ``k * inc`` are registered next to the increment in cycle 1,
 from the same selected frequency word, so each lane phase in cycle 2 is the
 base plus one registered offset. The last amplitude register before the
-scaling multipliers is copied for every slot and lane, because one register
-per slot would drive the multipliers of four lanes.
+scaling multipliers is copied for every slot and lane, and again for the
+cosine and the sine products of a lane, because one register per slot would
+drive the multipliers of four lanes.
 
 ``dac_valid`` and ``phasor.valid`` are low for the first 8 cycles after reset
 and the DAC samples are zero until then, so no value from before reset reaches

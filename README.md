@@ -251,6 +251,13 @@ reason.
   test (*Test plan*, section *Not covered yet*).
 - A full-scale weighted readout window of 1,024 cycles, one of the review's
   accumulator cases, has no test.
+- One more register stage before the demodulator's mixers (a per-slot copy
+  of the ADC samples, which raised the feedback latency to 15 cycles) made
+  `test_sequence` QuietBesideSearch fail on the small build: the sweep
+  sequencer's checker saw a step start outside quiet time. The stage was
+  taken out again. The logic that counts on the demodulator's result delay
+  of 8 cycles was not found, so *Readout engine*, section *Feedback
+  latency*, overstates the room for stages on the mixing path.
 - The feedback sequencer forms the next program address from the program
   SRAM's output and presents it to the SRAM in the same cycle, so that a
   taken branch costs no cycle. The path met the clock in a synthesis of the
