@@ -177,11 +177,17 @@ at the start of the job. While ``pulse_state.quiet`` is low every sweep
 amplitude is zero, and the attenuation of every slot is the attenuation of
 the segment being measured.
 
-A step never starts while ``quiet`` is low. When ``quiet`` is low in any
-settle or integration cycle, the step is dropped (``flag_en`` and ``acc_en``
-go low in the next cycle) and it is started again from cycle 0 one cycle
-after ``quiet`` is seen high. The restarted step clears the demodulator's
-flags and accumulators with its own ``flag_first`` and ``acc_first``.
+A step never starts while ``quiet`` is low. The sequencer launches a step in
+the cycle before its cycle 0, with ``quiet`` high in that cycle, but the
+pulse side gives no notice before quiet time ends, so ``quiet`` can fall in
+cycle 0 itself (a pulse job dispatched in that cycle). The step is then
+dropped at once: ``flag_first``, ``flag_en``, ``acc_first`` and ``acc_en``
+stay low in cycle 0, and only the new frequencies reach ``tone``, muted.
+When ``quiet`` is low in any later settle or integration cycle, the step is
+dropped with ``flag_en`` and ``acc_en`` going low in the next cycle. In both
+cases it is started again from cycle 0 one cycle after ``quiet`` is seen
+high. The restarted step clears the demodulator's flags and accumulators
+with its own ``flag_first`` and ``acc_first``.
 
 Segments and verdicts
 ---------------------

@@ -155,6 +155,9 @@ module lr_sweep_segment
   end
 
   // STEP CONTROL
+  // Quiet drops in a pulse job's first cycle with no notice, so it can fall
+  // in the cycle after a launch. The cancel in that cycle also keeps the
+  // step's first beat from the demodulator, so no step starts outside quiet.
   assign launch = (state == SEG_NEXT_STEP) && quiet;
   assign cancel = (state == SEG_STEP) && timer_measuring && !quiet;
   assign write_en = (state == SEG_NEXT_STEP) || (state == SEG_STEP) || (state == SEG_COLLECT);

@@ -30,10 +30,10 @@ module lr_sweep_timer
   logic                dwell_first;
 
   assign measuring = (state == TIMER_SETTLE) || (state == TIMER_DWELL);
-  assign flag_first = step_first;
-  assign flag_en = measuring;
-  assign acc_en = (state == TIMER_DWELL);
-  assign acc_first = dwell_first;
+  assign flag_first = step_first && !cancel;
+  assign flag_en = measuring && !(step_first && cancel);
+  assign acc_en = (state == TIMER_DWELL) && !(step_first && cancel);
+  assign acc_first = dwell_first && !(step_first && cancel);
   assign dump = (state == TIMER_DUMP);
 
   always_ff @(posedge clk) begin
