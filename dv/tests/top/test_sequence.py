@@ -853,6 +853,122 @@ class QuietBesideSearch(PulseTest):
                 board.check(len(heard) > len(window) // 2, f"{name}: sweep tone sounds in {len(heard)} of {len(window)} quiet cycles from {low}")
 
 
+# PULSE JOB STARTING IN A STEP'S FIRST CYCLE
+@test(timeout_time=30, timeout_unit="ms")
+class PulseStartAtStep(PulseTest):
+    """A sequence job whose first cycle is cycle 0 of a sweep step, and one cycle either side.
+
+    Quiet time drops in a pulse job's first cycle with no notice, so the step aimed at must not
+    start there. Only the sweep sequencer's checker sees a first beat (a_quiet_start), because
+    the tone is muted on the DAC port either way. Each trial runs a fresh search, finds cycle 0
+    of its first step from the first sweep beat on the DAC port, and pushes the pulse job so that
+    it starts in cycle 0 of step ``step_index``, shifted by the offset. The push-to-start delay is
+    not specified, so a probe job measures it first.
+    """
+
+    ringdown = 40
+    step_index = 4  # inside the first segment, where the steps follow each other back to back
+    offsets = (-1, 0, 1)
+
+    async def body(self):
+        board = self.scoreboard
+        await plain_setup(self)
+        await self.apb.write(regs.TONE_STAGE + 0x10 * 2 + 4, 12000)
+        await self.apb.write(regs.TONE_COMMIT, 1 << 2)
+        await self.apb.write(RINGDOWN, self.ringdown)
+        self.program = await self.load_program([trigger(1), wait(100), end()])
+        self.lead = await self.access_lead()
+
+        # PUSH-TO-START DELAY
+        job = PulseJob(kind=JOB_SEQUENCE, tag=0x20, slot_mask=0x1)
+        for index, word in enumerate(job.words()):
+            await self.apb.write(regs.DESC + 4 * index, word)
+        await self.apb.quiet()
+        pushed = await self.write_at(self.now + self.lead + 2, regs.PUSH, 1)
+        records = await self.finish(job)
+        self.check_end(records, job, STATUS_OK, name="probe", points=0)
+        first = self.anchor(pushed, "probe")
+        if first is None:
+            return
+        delay = first - self.ringdown - 1 - pushed
+        self.logger.info(f"pulse job starts {delay} cycles after its PUSH access")
+
+        for number, offset in enumerate(self.offsets):
+            await self.trial(0x22 + 2 * number, offset, delay)
+
+    async def trial(self, tag, offset, delay):
+        board = self.scoreboard
+        build = self.build
+        name = f"offset {offset}"
+        search = beside_sweep_search(build, tag)
+        search.points = 16
+        period = search.step_cycles(build) + 2
+        pushed = self.now
+        await self.host.push(search)
+        job = PulseJob(kind=JOB_SEQUENCE, tag=tag + 1, slot_mask=0x1)
+        for index, word in enumerate(job.words()):
+            await self.apb.write(regs.DESC + 4 * index, word)
+        await self.apb.quiet()
+        while not self.line.audible_cycles(pushed, self.now):
+            if self.now > pushed + 2000:
+                board.check(False, f"{name}: no sweep tone after the search was pushed")
+                return
+            await ClockCycles(self.dut.clk, 1)
+        step_zero = self.line.audible_cycles(pushed, self.now)[0] - D_TONE
+        aim = step_zero + self.step_index * period + offset
+        if not board.check(self.now + self.lead < aim - delay, f"{name}: cycle {aim - delay} for the PUSH access has passed"):
+            return
+        await self.write_at(aim - delay, regs.PUSH, 1)
+        records = await self.finish(job)
+        self.check_end(records, job, STATUS_OK, name=name, points=0)
+
+        first = self.anchor(aim - 1, name)
+        if first is None:
+            return
+        start = first - self.ringdown - 1
+        self.logger.info(f"{name}: pulse job started in {start}, cycle 0 of step {self.step_index} in {step_zero + self.step_index * period}")
+        board.check(start == aim, f"{name}: pulse job started in {start}, aimed at {aim} (cycle 0 of step {self.step_index} is {step_zero + self.step_index * period})")
+        outcome = run_program(self.program, 0, self.ringdown, first, 0x1, build)
+        board.check(self.line.audible(start - 1 + D_TONE), f"{name}: no sweep tone in the cycle before the pulse job")
+        loud = self.line.audible_cycles(start + D_TONE, outcome.end + D_TONE)
+        board.check(not loud, f"{name}: sweep tone on the DAC port in {len(loud)} beats of the pulse job, first {loud[:6]}")
+
+        await self.host.wait_sweep_idle(100_000)
+        await ClockCycles(self.dut.clk, 50)
+        report = await self.host.collect(regs.RING_REPORT)
+        ends = [(record.header.tag, record.done()["status"], record.done()["points"]) for record in report if record.kind == TYPE_DONE]
+        board.check(ends == [(tag, STATUS_OK, search.points)], f"{name}: search ends with {ends}, expected status 0 and {search.points} points")
+
+    async def access_lead(self):
+        """Cycles from the call of an access to its access phase."""
+        await self.apb.quiet()
+        called = self.now
+        access, _ = await self.timed_access(False, regs.ID)
+        return access - called
+
+    async def write_at(self, cycle, address, data):
+        """A write whose access phase falls in the given cycle. Returns that cycle."""
+        while self.now < cycle - self.lead:
+            await ClockCycles(self.dut.clk, 1)
+        access, _ = await self.timed_access(True, address, data)
+        self.scoreboard.check(access == cycle, f"write to {address:#x} aimed at cycle {cycle} fell in {access}")
+        return access
+
+    async def timed_access(self, write, address, data=0):
+        cycle = {}
+
+        async def watch():
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            cycle["access"] = self.now
+
+        watcher = cocotb.start_soon(watch())
+        prdata, error, _ = await raw_access(self.dut, write, address, data)
+        await watcher
+        self.scoreboard.check(not error, f"access to {address:#x} refused")
+        return cycle["access"], prdata
+
+
 # RESET IN MID-PROGRAM
 @test(timeout_time=20, timeout_unit="ms")
 class ResetMidProgram(PulseTest):
@@ -982,7 +1098,7 @@ class LoadAtDispatch(PulseTest):
             board.check(len(pulses) == 1 + 3, f"shift {shift}: trigger_out high in {len(pulses)} cycles, expected 4 (the second program unchanged)")
 
 
-CASES = ["ReadoutShots", "MidCircuitFeedback", "TriggerWaitsAndLoops", "ProgramErrors", "HangsAndRefusals", "QuietBesideSearch", "ResetMidProgram", "MemoryLoadRule", "LoadAtDispatch"]
+CASES = ["ReadoutShots", "MidCircuitFeedback", "TriggerWaitsAndLoops", "ProgramErrors", "HangsAndRefusals", "QuietBesideSearch", "PulseStartAtStep", "ResetMidProgram", "MemoryLoadRule", "LoadAtDispatch"]
 
 
 @pytest.mark.parametrize("case", CASES)
