@@ -358,6 +358,14 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - No sweep tone outside the model's quiet time, sweep tones inside the
        free waits or shot gaps, readout integrals as the model, both jobs
        end normally
+   * - Pulse job starting in a sweep step's first cycle
+     - ``test_sequence`` PulseStartAtStep
+     - Sequence jobs pushed so that they start in cycle 0 of the fifth step
+       of a search and one cycle either side, the step found from the first
+       sweep beat on the DAC port. The start lands where aimed, no sweep
+       tone during the job, the search ends normally with every point, and
+       the sweep checker's ``a_quiet_start`` sees no step start outside
+       quiet time
    * - Long play with an earlier acquisition, beside tracking
      - ``test_pulse`` LongPlayBesideTracking
      - A 600-cycle play whose acquisition ends 440 cycles after the issue.
@@ -580,15 +588,14 @@ Known failures
 Every top-level test that earlier ran as an expected failure for a design
 fault now passes: the comb re-search (``test_assign``
 CombResearchAcrossBoundary, CombResearchRaw) after the trace packer learnt
-to pack window points one to a record, and the wide track windows and
-window changes (``test_tracking`` TrackLostWide, TrackLostOutOfRange,
+to pack window points one to a record, the wide track windows and window
+changes (``test_tracking`` TrackLostWide, TrackLostOutOfRange,
 TrackWindowTones) after the tracking fixes and a model correction, because
-track windows walk no grid. The dip detector's ``detection_near_noise``
-measures a missed target. ``test_pulse_limits`` RandomTrafficIllegal runs as
-an expected failure in the small build for a design fault: the sweep sequencer's assertion
-``a_quiet_start`` fails when a sequence job is dispatched while a track job
-measures. The DAC stream shows no sweep tone outside quiet time. The large
-build's seed does not meet that timing and passes.
+track windows walk no grid, and ``test_pulse_limits`` RandomTrafficIllegal
+(small build) after the sweep sequencer learnt to withhold the first beat of
+a step whose first cycle meets a pulse job's start (``test_sequence``
+PulseStartAtStep). The dip detector's ``detection_near_noise`` measures a
+missed target.
 
 Not covered yet
 ---------------

@@ -621,9 +621,7 @@ CASES = [
     "CommitMeetsRetune",
 ]
 # (case, small build) -> reason
-EXPECTED_FAILURES = {
-    ("RandomTrafficIllegal", 1): "the sweep sequencer's assertion a_quiet_start fails when a sequence job is dispatched while a track job measures",
-}
+EXPECTED_FAILURES = {}
 
 
 def params():
