@@ -1115,13 +1115,13 @@ instruction that follows a free interval and every pulse job's first
 instruction. Sweep tones are muted with the tone generator's latency
 (*Sample path*).
 
-The ring-down protects the pulses, not the sweep side. Quiet time ends with
-no notice to the sweep side: ``quiet`` falls in the first cycle of a pulse
-job, which the dispatcher starts in any cycle. The sweep side measures only
-in quiet time, so the first beat of every sweep step (``flag_first``) lies in
-a cycle with ``quiet`` high. A step launched in a quiet cycle whose first
-cycle finds ``quiet`` low shows no beat to the demodulator and is started
-again once quiet time returns (*Sweep sequencer*, section *Step timing*).
+The ring-down gives the pulses their margin, but the sweep side gets no
+notice before quiet time ends: ``quiet`` falls in the first cycle of a pulse
+job, and the dispatcher may start one in any cycle. The sweep side measures
+only in quiet time, so the first beat of every sweep step (``flag_first``)
+lies in a cycle with ``quiet`` high. A step whose first cycle finds ``quiet``
+low shows no beat to the demodulator and is started again once quiet time
+returns (*Sweep sequencer*, section *Step timing*).
 
 Records and rings
 -----------------
