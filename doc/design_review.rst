@@ -141,10 +141,9 @@ known-issues list of the README.
      - Top ``test_pulse`` TrackBesideSequence (free waits),
        TrackBesideReadout (free shot gaps) and LongPlayBesideTracking, and
        top ``test_track_limits`` TrackBesidePulsesEverySlot (every slot
-       plays, one is retuned in the gaps). ``test_track_limits``
-       TrackRetuneBesideReadout passes every port check but fails on the
-       sweep sequencer checker's quiet-start assertion (*Test plan*,
-       section *Known failures*)
+       plays, one is retuned in the gaps) and TrackRetuneBesideReadout (a
+       retune's own commit during the shots, with the sweep sequencer
+       checker's quiet-start rule)
    * - A sweep-side commit waiting for a pulse boundary activates a
        half-written host entry.
      - high

@@ -326,7 +326,7 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - The retune's own commit lands during the shots. Every DAC beat and
        shot record of the three readout slots as the model, the TRACK record
        and entry as the tracking model, the idle slot's entry active with
-       no pending time. Expected failure, see *Known failures*
+       no pending time, and the sweep sequencer checker's quiet-start rule
    * - Readout job on every slot beside a track job that retunes one of
        them
      - ``test_track_limits`` TrackBesidePulsesEverySlot
@@ -909,14 +909,6 @@ track windows walk no grid, and ``test_pulse_limits`` RandomTrafficIllegal
 a step whose first cycle meets a pulse job's start (``test_sequence``
 PulseStartAtStep). The dip detector's ``detection_near_noise`` measures a
 missed target.
-
-This test runs as an expected failure for a design fault:
-
-- ``test_track_limits`` TrackRetuneBesideReadout, both builds. The sweep
-  sequencer's own checker (``a_quiet_start``) fires as a shot gap's quiet
-  time ends for the ring-down, with a window step starting. The DAC port
-  still shows no sweep tone outside the model's quiet time, and every other
-  check of the test passes.
 
 Not covered yet
 ---------------

@@ -470,11 +470,7 @@ CASES = [
 ]
 
 
-QUIET_START = "design fault: the sweep sequencer checker's a_quiet_start fires as a shot gap's quiet time ends for the ring-down, with a track window step starting"
-EXPECTED_FAILURES = {"TrackRetuneBesideReadout": QUIET_START}
-
-
-@pytest.mark.parametrize("case", [pytest.param(case, marks=pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[case])) if case in EXPECTED_FAILURES else case for case in CASES])
+@pytest.mark.parametrize("case", CASES)
 @pytest.mark.parametrize("small", [0, 1])
 def test_track_limits(small, case):
     run_top("test_track_limits", small, testcase=case)
