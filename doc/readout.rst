@@ -49,20 +49,25 @@ The host writes 32 bits (two slots) at a time, but the wrapper writes whole
 rows. The loader therefore reads the row in the cycle of the host write and
 writes the merged row in the next cycle. APB writes come at most every second
 cycle, so the merge never meets the next load. A play or acquisition read
-takes the port before a pending merge. That cannot happen in practice,
-because the register file refuses memory loads while a pulse job is active,
-and the checker flags it.
+takes the port from the loader, in the cycle of the host write as well as in
+the merge cycle, and the host word is then lost. That cannot happen in
+practice, because the register file refuses memory loads while a pulse job
+is active. Note that a play reads its first row in its issue cycle, before
+``play_active`` rises, so the memory's own checker (``lr_readout_mem_checker``)
+flags a read in either cycle of a load, whatever the state of the play.
 
 Plays
 -----
 
-A play reads one envelope row per cycle from the cycle after its issue. The
-row data arrive one cycle later, the two 16 x 8 partial products of
-``A * E`` are registered in the next cycle, and their sum with the rounding
-bias is the amplitude register that feeds ``pulse_tone.amp``. The rounding
-constant rides on the low partial product, so the second stage has one adder.
-Together with the tone generator's 8 cycles, row 0 reaches the DAC port 12
-cycles after the issue.
+A play reads one envelope row per cycle from its issue cycle on, with the
+first row taken straight from the command. The row data arrive one cycle
+later and are registered as they leave the macro, because the macro's access
+time (up to 5.3 ns at the slow corner) leaves no room for a multiplier
+behind it. The two 16 x 8 partial products of ``A * E`` are registered in
+the next cycle, and their sum with the rounding bias is the amplitude
+register that feeds ``pulse_tone.amp``. The rounding constant rides on the
+low partial product, so that stage has one adder. Together with the tone
+generator's 8 cycles, row 0 reaches the DAC port 12 cycles after the issue.
 
 The frequency and amplitude of each slot are copied from the active tone
 table in every cycle in which the slot is not busy and held while it is.
@@ -204,7 +209,8 @@ and 1,509,270 in the large one.
 Assertions
 ----------
 
-``lr_readout_checker`` is bound to ``lr_readout``.
+``lr_readout_checker`` is bound to ``lr_readout`` and
+``lr_readout_mem_checker`` to each ``lr_readout_mem``.
 
 .. list-table::
    :header-rows: 1
@@ -233,7 +239,11 @@ Assertions
    * - ``play_refused``, ``acquisition_refused``, ``overlap_has_cause``
      - ``overlap`` exactly for refused commands
    * - ``no_load_during_pulses``, ``reads_only_when_active``
-     - host loads never meet a play or an acquisition
+     - host loads never meet a play or an acquisition, and rows are read
+       only by an active play or acquisition or in a play's issue cycle
+   * - ``load_read_alone``, ``merge_write_alone``
+     - no row read in the cycle of a host load or of its merge
+       (``lr_readout_mem_checker``)
    * - ``record_held``, ``shot_record_type``
      - record beats are held until taken and start with a shot header
    * - ``records_idle_waits``

@@ -174,8 +174,8 @@ module lr_readout_checker
   else $error("host memory load while a play or an acquisition is active");
 
   reads_only_when_active :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) (env_read |-> play_active) and
-      (weight_read |-> acq_active))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) (env_read |-> play_active || play_start)
+      and (weight_read |-> acq_active))
   else $error("memory read outside a play or an acquisition");
 
   // RECORDS

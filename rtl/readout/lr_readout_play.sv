@@ -27,7 +27,7 @@ module lr_readout_play
     output logic [NUM_SLOTS-1:0][AMP_W-1:0] amp
 );
 
-  localparam int unsigned TAIL = 3;  // read to the amplitude register
+  localparam int unsigned TAIL = 3;  // last read to the amplitude register, after the issue cycle
   localparam int unsigned SPAN_W = ENV_LEN_W + 1;
   localparam int unsigned HALF_W = WEIGHT_W / 2;
   localparam int unsigned PARTIAL_W = AMP_W + HALF_W + 1;
@@ -35,9 +35,13 @@ module lr_readout_play
   localparam logic [ENV_LEN_W-1:0] MAX_LENGTH = ENV_LEN_W'(ENV_ROWS);
 
   // ROW COUNTERS
-  logic [ENV_LEN_W-1:0] length;
-  logic [ENV_LEN_W-1:0] rows_left;
-  logic [   SPAN_W-1:0] cycles_left;
+  // The first row is read in the issue cycle itself, so the read data can be
+  // registered before the envelope multiply without moving the amplitude.
+  logic                  start_read;
+  logic [ ENV_LEN_W-1:0] length;
+  logic [ ENV_LEN_W-1:0] rows_left;  // after the rows read so far
+  logic [ENV_ADDR_W-1:0] next_row;
+  logic [    SPAN_W-1:0] cycles_left;
 
   always_comb begin
     length = start_length;
@@ -48,19 +52,21 @@ module lr_readout_play
     end
   end
 
+  assign start_read = start && !halt;
+
   always_ff @(posedge clk) begin
     if (!rst_n || halt) begin
       active      <= 1'b0;
       slots       <= '0;
       rows_left   <= '0;
       cycles_left <= '0;
-      env_row     <= '0;
+      next_row    <= '0;
     end else if (start) begin
       active      <= 1'b1;
       slots       <= start_slots;
-      rows_left   <= length;
+      rows_left   <= length - 1'b1;
       cycles_left <= SPAN_W'(length) + SPAN_W'(TAIL);
-      env_row     <= start_row;
+      next_row    <= start_row + 1'b1;
     end else if (active) begin
       cycles_left <= cycles_left - 1'b1;
       if (cycles_left == SPAN_W'(1)) begin
@@ -69,29 +75,39 @@ module lr_readout_play
       end
       if (env_read) begin
         rows_left <= rows_left - 1'b1;
-        env_row   <= env_row + 1'b1;
+        next_row  <= next_row + 1'b1;
       end
     end
   end
 
-  assign env_read = active && (rows_left != '0);
+  assign env_read = start_read || (active && (rows_left != '0));
+  assign env_row  = start ? start_row : next_row;
 
   // ENVELOPE SCALING
-  // The rounding bias rides on the low partial product, so the second stage
-  // has a single adder.
+  // The row data are registered as they leave the macro, because the macro's
+  // access time leaves no room for a multiplier in the same cycle. The
+  // rounding bias rides on the low partial product, so the third stage has a
+  // single adder.
+  logic [NUM_SLOTS-1:0] read_slots;
   logic [NUM_SLOTS-1:0] row_slots;
+  logic [NUM_SLOTS-1:0] held_slots;
   logic [NUM_SLOTS-1:0] partial_slots;
+  logic [    ROW_W-1:0] row_data;
   logic [NUM_SLOTS-1:0][PARTIAL_W-1:0] partial_high;
   logic [NUM_SLOTS-1:0][PARTIAL_W-1:0] partial_low;
+
+  assign read_slots = start_read ? start_slots : slots;
 
   always_ff @(posedge clk) begin
     if (!rst_n || halt) begin
       row_slots     <= '0;
+      held_slots    <= '0;
       partial_slots <= '0;
       amp           <= '0;
     end else begin
-      row_slots     <= env_read ? slots : '0;
-      partial_slots <= row_slots;
+      row_slots     <= env_read ? read_slots : '0;
+      held_slots    <= row_slots;
+      partial_slots <= held_slots;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         amp[slot] <= partial_slots[slot] ? scaled(partial_high[slot], partial_low[slot]) : '0;
       end
@@ -99,9 +115,10 @@ module lr_readout_play
   end
 
   always_ff @(posedge clk) begin
+    row_data <= env_data;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      partial_high[slot] <= PARTIAL_W'(entry_amp[slot] * env_data[slot*WEIGHT_W+HALF_W+:HALF_W]);
-      partial_low[slot] <= PARTIAL_W'(entry_amp[slot] * env_data[slot*WEIGHT_W+:HALF_W])
+      partial_high[slot] <= PARTIAL_W'(entry_amp[slot] * row_data[slot*WEIGHT_W+HALF_W+:HALF_W]);
+      partial_low[slot] <= PARTIAL_W'(entry_amp[slot] * row_data[slot*WEIGHT_W+:HALF_W])
           + PARTIAL_W'(1 << (WEIGHT_W - 1));
     end
   end
