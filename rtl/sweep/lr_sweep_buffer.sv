@@ -130,6 +130,7 @@ module lr_sweep_buffer
   logic                           pipe_valid;
   logic                           pipe_bank;
   point_t                         pipe_point;
+  logic        [FREQ_W-1:0]       pipe_offset;
   logic        [       1:0][63:0] rdata;
   point_word_t                    stored;
 
@@ -227,11 +228,15 @@ module lr_sweep_buffer
   assign bank_free = ~full;
 
   // READ PIPELINE
+  // The slot offset is added after the pipeline register, beside the read
+  // data, because the slot select behind the bank select leaves no room for
+  // the adder in the issue cycle.
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
-      pipe_valid <= 1'b0;
-      pipe_bank  <= 1'b0;
-      pipe_point <= '0;
+      pipe_valid  <= 1'b0;
+      pipe_bank   <= 1'b0;
+      pipe_point  <= '0;
+      pipe_offset <= '0;
     end else begin
       pipe_valid <= issue;
       if (issue) begin
@@ -240,8 +245,8 @@ module lr_sweep_buffer
         pipe_point.slot <= issue_slot;
         pipe_point.slot_pos <= issue_pos;
         pipe_point.step <= issue_step;
-        pipe_point.freq               <= drain_window ? row_freq[rd_bank] :
-            row_freq[rd_bank] + offset[issue_slot[SLOT_BITS-1:0]];
+        pipe_point.freq <= row_freq[rd_bank];
+        pipe_offset <= drain_window ? '0 : offset[issue_slot[SLOT_BITS-1:0]];
         pipe_point.last               <= drain_window ? (bank_window_end[rd_bank] && bank_end) :
             ({1'b0, issue_step} == points - 1'b1);
         pipe_point.sweep_last <= bank_final[rd_bank] && bank_end;
@@ -255,6 +260,7 @@ module lr_sweep_buffer
   always_comb begin
     stored = point_word_t'(rdata[pipe_bank]);
     out_point = pipe_point;
+    out_point.freq = pipe_point.freq + pipe_offset;
     out_point.word = stored;
     out_point.word.flags.retried = stored.flags.retried || pipe_point.word.flags.retried;
     out_point.word.flags.flagged = stored.flags.flagged || pipe_point.word.flags.flagged;
