@@ -206,6 +206,29 @@ lookup, was tried and timed worse (-3.15 ns and -1.44 ns), so it was taken
 back (small build). The whole design had 690,518 cells in the small build
 and 1,509,270 in the large one.
 
+The memory macros give their read data 5.15 to 5.3 ns after the clock edge
+at the slow corner, so the engine places no arithmetic behind them. When the
+play still multiplied the envelope data in the cycle they arrived, that path
+could not meet the shorter period synthesis builds for, and synthesis
+relaxed the clock of the whole design. With the row data registered first,
+the paths through the macro outputs are these (static timing against the
+10.42 ns clock, the synthesis script of ``make synth-0`` and ``make synth-1``
+with reports through the macro outputs added).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Path
+     - Slack
+     - Run
+   * - Envelope macro to the play's row register
+     - 4.57 ns (small), 4.41 ns (large)
+     - ``make synth``
+   * - Weight macro to ``lr_acq_if`` weight register
+     - 4.43 ns (small), 4.41 ns (large)
+     - ``make synth``
+
 Assertions
 ----------
 
