@@ -27,7 +27,7 @@ module lr_readout_play
     output logic [NUM_SLOTS-1:0][AMP_W-1:0] amp
 );
 
-  localparam int unsigned TAIL = 3;  // last read to the amplitude register, after the issue cycle
+  localparam int unsigned TAIL = 3;  // active cycles beyond the length, up to the last amplitude
   localparam int unsigned SPAN_W = ENV_LEN_W + 1;
   localparam int unsigned HALF_W = WEIGHT_W / 2;
   localparam int unsigned PARTIAL_W = AMP_W + HALF_W + 1;
