@@ -112,6 +112,7 @@ module lr_err_side
   logic        draining;  // past the end, records not started
   logic        overdue;
   logic [31:0] late_left;
+  logic        late_zero;  // late_left is zero
   logic        late_end;
   logic        rescue;
   logic        give_up;
@@ -120,20 +121,25 @@ module lr_err_side
   assign deadline = active && !overdue && (state != STATE_IDLE) && (watchdog != '0) &&
       (cycles == watchdog);
 
+  // The zero flag is kept beside the count, so the count's enable does not
+  // wait for a 32-bit compare.
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       overdue   <= 1'b0;
       late_left <= '0;
+      late_zero <= 1'b1;
     end else if (deadline) begin
       overdue   <= 1'b1;
       late_left <= watchdog - 32'd1;
-    end else if (overdue && (late_left != '0)) begin
+      late_zero <= (watchdog == 32'd1);
+    end else if (overdue && !late_zero) begin
       late_left <= late_left - 32'd1;
+      late_zero <= (late_left == 32'd1);
     end
   end
 
   assign draining = (state == STATE_DRAIN) || (state == STATE_WAIT_RINGS);
-  assign late_end = overdue && (late_left == '0) && (state != STATE_IDLE);
+  assign late_end = overdue && late_zero && (state != STATE_IDLE);
   assign rescue   = deadline && draining && !bus_fault_level;
   assign give_up  = late_end;
 
