@@ -155,7 +155,7 @@ named with it. The targets are the requirements' figures.
 | Dip on a comb sub-band boundary reported exactly once | every dip | 81 of 81 (large) and 45 of 45 (small) dips at -4 to +4 steps around the split of every inner boundary, each within 0.1 step of the float model | `make test` (`tests/dip_detect`, comb_split_offsets) |
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
-| Tracking retune drops no pulse on another tone | no pulse dropped | not measured with a retune's own commit. A host commit of one slot while another slot plays leaves every pulse of the other slot as the model predicts, and a track job beside a readout or sequence job plays no sweep tone outside the free intervals | `make test` (`test_pulse` CommitWhilePlaying, TrackBesideSequence, TrackBesideReadout) |
+| Tracking retune drops no pulse on another tone | no pulse dropped | no pulse dropped or altered. With the retune's own commit landing during the shots, 150 pulses on 15 other slots (large) and 70 on 7 (small) of a readout job on every slot, and 24 pulses on 3 other slots (both builds), match the pulse model on every DAC beat. The retuned slot's plays change to the new entry at its first play after its TRACK record | `make test` (`test_track_limits` TrackBesidePulsesEverySlot, TrackRetuneBesideReadout) |
 | Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | missed: large build -1.21 ns (total -510 ns), small build -0.78 ns (total -54 ns) by static timing of the unplaced netlist, with synthesis aimed at 70% of the period and the clock in the constraints unchanged | `make synth` |
 | Cells after synthesis | none given | 1,641,186 (large), 791,586 (small) | `make synth` |
@@ -244,13 +244,36 @@ reason.
   prominence setting within the next 32 points.
 - Re-search windows count towards the job's limit of 64 candidates, so a
   sweep that filled the list leaves a window no place.
-- The tracking retune's own commit beside a running pulse job, the tracking
-  boundaries (drift equal to the retune threshold or the capture range),
-  the candidate-drop rule, a halt during TRACK records and a host commit
-  and a sweep-side commit of one slot in the same cycle have no directed
-  test (*Test plan*, section *Not covered yet*).
-- A full-scale weighted readout window of 1,024 cycles, one of the review's
-  accumulator cases, has no test.
+- A host commit in the same cycle as a bin assigner's commit has no
+  directed test, because no port shows the cycle of a sweep-side commit
+  ahead of time. A host commit in the cycle of a retune's commit is tested
+  (`test_pulse_limits` CommitMeetsRetune), found by polling from reset with
+  the same stimulus, which is exact only if a sweep-side commit takes two
+  cycles to become active as a host commit does.
+- Beside a pulse job that also plays the tracked slot, the testbench takes
+  that slot's oscillator phase from the DAC port at each play rather than
+  predicting it. The sweep side's words in muted cycles are not visible at
+  the ports.
+- TRACK records are written one at a time, each after the one before is in
+  memory, so that a halt stops the records and commits at once. A record
+  whose write the DMA engine had already issued when the halt came still
+  lands without its commit, so the last TRACK record of a halted job can
+  report a retune that was not made, and the host must read the slot's
+  entry back.
+- The search and track jobs of the random pulse-side traffic
+  (`test_pulse_limits` RandomTraffic) are checked for their end only,
+  because the pulse model feeds their tones to the feedline at one fixed
+  frequency.
+- A sweep step's first beat is withheld when quiet time ends in its first
+  cycle, because the pulse side gives no notice before a job starts. Only
+  the sweep sequencer's bound checker sees the fault that this fixed, since
+  the ports do not show the extra beat.
+- A job that its watchdog ends at twice the watchdog's length has no end
+  records, and records already on the bus may still be written afterwards.
+- A host load of the readout memories that meets a row read (in the read's
+  cycle or the merge cycle after it) is lost. Only the register file's
+  refusal of loads during a pulse job prevents it, and the memory checker
+  flags it. No top-level test drives the case.
 - One more register stage before the demodulator's mixers (a per-slot copy
   of the ADC samples, which raised the feedback latency to 15 cycles) made
   `test_sequence` QuietBesideSearch fail on the small build: the sweep
@@ -282,14 +305,6 @@ reason.
   limit. The line and branch figures above
   are from the earlier full run. `TIMEOUT_SCALE` stretches the wall-clock
   limit for runs on a loaded machine.
-- The cover point check has not run on a whole suite, so no list of bins
-  known to be missed exists. Its first full run will fail `make coverage`:
-  `top.point.flag` returns a list of flag names per point while its bins
-  are single names compared for equality, so none of its eight bins can be
-  hit (tried by sampling the cover point directly). On the coverage files of
-  the 27 top-level tests that the stopped `make test` run left, 88 of
-  144 bins were at their goal, with most misses in the crosses and the
-  event and point-flag cover points.
 - The longest tests, `test_targets` DipTargetsFirstHalf and
   DipTargetsSecondHalf of the large build, took 684 and 741 seconds in the
   last full run against a wall-clock limit of 900 seconds, so a slower CI
