@@ -157,8 +157,8 @@ named with it. The targets are the requirements' figures.
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
 | Tracking retune drops no pulse on another tone | no pulse dropped | no pulse dropped or altered. With the retune's own commit landing during the shots, 150 pulses on 15 other slots (large) and 70 on 7 (small) of a readout job on every slot, and 24 pulses on 3 other slots (both builds), match the pulse model on every DAC beat. The retuned slot's plays change to the new entry at its first play after its TRACK record | `make test` (`test_track_limits` TrackBesidePulsesEverySlot, TrackRetuneBesideReadout) |
 | Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
-| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | missed: large build -1.21 ns (total -510 ns), small build -0.78 ns (total -54 ns) by static timing of the unplaced netlist, with synthesis aimed at 70% of the period and the clock in the constraints unchanged | `make synth` |
-| Cells after synthesis | none given | 1,641,186 (large), 791,586 (small) | `make synth` |
+| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | met in the small build (+0.46 ns). Missed in the large build: -0.47 ns, 53 failing endpoints, total -5.05 ns, all in the tone generator's amplitude partial products, the demodulator's mixer partial products and one normalizer product. Static timing of the unplaced netlist, with the netlist built for a 7.0 ns period and the clock in the constraints unchanged | `make synth` |
+| Cells after synthesis | none given | 1,663,874 (large), 807,101 (small) | `make synth` |
 | Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The target took 9 minutes on eight cores with the proofs in sequence, and 28 minutes side by side on the machine shared at a load average of 23 to 40 | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The run took 6.5 minutes with `JOBS=4` on the shared machine, with the unchanged tree's outcomes taken from a run of the named items just before it (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 98.2% of 4,339 lines and 94.4% of 13,081 branches over both builds, with 151 of 152 tests passing under Verilator (*Test plan*, section *Line and branch coverage*). The run took 29 minutes with `JOBS=3` on the shared machine. The cover point check has not run on a whole suite (see the known issues) | `make coverage` |
@@ -210,16 +210,24 @@ task, which adds up to about two and a half times the longest task alone.
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
 
-- Timing is not closed after two attempts. In `make synth` the worst path
-  of the large build is the tone generator's 8 by 16 amplitude partial
-  product (-1.21 ns), followed by its phase accumulator (-1.12 ns), the dip
-  detector's decision register (-0.97 ns) and the normalizer's CORDIC
-  stages (-0.92 ns). The small build's worst path is a normalizer CORDIC
-  stage (-0.78 ns). These are single multipliers and adders that synthesis
-  builds small where its own layout estimate shows slack. The readout
-  engine's discriminator multipliers are reported in *Readout engine*,
-  section *Timing*. No layout has been run, so `make pnr`, the equivalence check of a routed netlist and the
-  gate-level test are not set up.
+- Timing is not closed in the large build after three attempts. In
+  `make synth` its worst path is a tone generator amplitude partial product
+  (8 bits of the amplitude times the unit sine, -0.47 ns), and the 53
+  failing endpoints are all such partial products of the tone generator and
+  the demodulator's mixers, and one normalizer product. The small build
+  meets the clock (+0.46 ns). The figures swing by several tenths of a
+  nanosecond between synthesis runs of nearly the same design: the large
+  build gave -0.29 ns with 10 failing endpoints one commit earlier, whose
+  only difference was the error monitor's late-end count. Synthesis's own
+  estimate still misses its 7.0 ns build period by 0.67 ns, on the
+  feedback sequencer's path from the program memory's read data (5.2 ns
+  after the clock) to its wait counter, which has 3.12 ns of slack against
+  the 10.42 ns clock in a synthesis of the sequencer alone. A play now
+  reads its first envelope row in its issue cycle, so the envelope
+  memories' address has a path from the play's control register; it failed
+  by 1.55 ns in a run built for 7.5 ns, and met the clock in the runs at
+  7.0 ns. No layout has been run, so `make pnr`, the equivalence check of a
+  routed netlist and the gate-level test are not set up.
 - The block is large (see the cell counts above), mostly the dip detector's
   history flops, the multipliers and pipeline registers.
 - The detection target is missed on dips 3 dB above the noise (12.8% and
