@@ -284,11 +284,11 @@ reason.
   flags it. No top-level test drives the case.
 - One more register stage before the demodulator's mixers (a per-slot copy
   of the ADC samples, which raised the feedback latency to 15 cycles) made
-  `test_sequence` QuietBesideSearch fail on the small build: the sweep
-  sequencer's checker saw a step start outside quiet time. The stage was
-  taken out again. The logic that counts on the demodulator's result delay
-  of 8 cycles was not found, so *Readout engine*, section *Feedback
-  latency*, overstates the room for stages on the mixing path.
+  `test_sequence` QuietBesideSearch fail on the small build on the sweep
+  sequencer's quiet-start assertion, and the stage was taken out again. The
+  same assertion later showed the fault of a step's first beat meeting the
+  start of a pulse job, which is fixed (`test_sequence` PulseStartAtStep),
+  but the stage has not been tried again since.
 - The feedback sequencer forms the next program address from the program
   SRAM's output and presents it to the SRAM in the same cycle, so that a
   taken branch costs no cycle. The path met the clock in a synthesis of the
