@@ -86,7 +86,7 @@ formal:
 	    $(BUILD_DIR)/formal/$$proof.log || status=1; \
 	done; exit $$status
 
-formal-%:
+$(addprefix formal-,$(PROOFS)): formal-%:
 	@cd formal && sby -f --prefix ../$(BUILD_DIR)/formal/$* $*.sby > ../$(BUILD_DIR)/formal/$*.log 2>&1
 
 # Mutants run after make test, whose outcomes in build/ stand for the
