@@ -100,11 +100,17 @@ listed in `tools/README.rst`.
 
 ## Building and testing
 
-The test command, which CI runs through `.ci/run`:
+The test commands, which CI runs through `.ci/run`:
 
 ```
-make -k lint elab test formal mutants coverage
+make -k lint elab
+make -k formal > build/formal-ci.log 2>&1 &
+make -k test mutants coverage
+wait
 ```
+
+The proofs run beside the simulations because the bin assigner's ownership
+proof alone takes most of the time of `make test` on one core.
 
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
 synthesis reads the design with no latch, loop, undriven or multiply driven
@@ -112,8 +118,7 @@ net, `make test` runs the unit and top-level tests under pytest,
 `make formal` runs the proofs. `make mutants` applies each deliberate
 test bug of `dv/mutants/mutants.tsv` to its own copy of the tree and runs
 only the pytest item named in its row. It runs after `make test` in the
-same call, for example `make -k lint elab test formal mutants coverage`,
-because it takes the unchanged tree's outcome of each item from the
+same call, for example `make -k test mutants coverage`, because it takes the unchanged tree's outcome of each item from the
 simulations that `make test` left in `build/`. Where none is found, it runs
 the item again on an unchanged copy. A mutant is killed only by a failing
 simulation, the testbenches' cycle watchdogs included. A build error or the
@@ -163,21 +168,14 @@ named with it. The targets are the requirements' figures.
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The run took 6.5 minutes with `JOBS=4` on the shared machine, with the unchanged tree's outcomes taken from a run of the named items just before it (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 98.2% of 4,339 lines and 94.4% of 13,081 branches over both builds, with 151 of 152 tests passing under Verilator (*Test plan*, section *Line and branch coverage*). The run took 29 minutes with `JOBS=3` on the shared machine. The cover point check has not run on a whole suite (see the known issues) | `make coverage` |
 
-`make test` runs 276 pytest items (both builds). In the last full run, of
-the 268 items there were then, on eight cores that other work shared for
-part of the time, 266 passed, the two
-near-noise detection measurements failed as expected, and the run took 40
-minutes with the tests handed out in the old order (the `test_targets`
-tests first, the rest in file order). Their times add up to 146 minutes,
-18.3 minutes for each of eight cores, and the longest test takes 12.4
-minutes. We replayed the run through pytest-xdist with eight workers and
-268 stand-in tests that each sleep a twentieth of their time in
-`dv/durations.txt`, once in the old order and once with this repository's
-ordering and scheduling. They took 116 and 60 seconds, that is 38.7 and 19.9 minutes
-at full scale, against 37.2 and 18.3 minutes calculated from the same times.
-The difference is the per-test hand-over, about 4 seconds over the whole
-replay with sleeps of zero. The longest-first order has not been timed on a
-whole suite of real tests yet (see the known issues).
+`make test` runs 329 pytest items (both builds). In the last full run,
+through `.ci/run` on a fresh clone, 327 passed and the two near-noise
+detection measurements failed as expected. The tests took 23 minutes 50
+seconds with the longest-first order on eight cores, while synthesis runs
+of two to four threads each, up to four at a time, shared the machine
+throughout.
+In the run before, in the old order and with 268 items, they took 40
+minutes.
 
 ## CI time
 
