@@ -164,9 +164,10 @@ named with it. The targets are the requirements' figures.
 | Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | met in the small build (+0.46 ns). Missed in the large build: -0.47 ns, 53 failing endpoints, total -5.05 ns, all in the tone generator's amplitude partial products, the demodulator's mixer partial products and one normalizer product. Static timing of the unplaced netlist, with the netlist built for a 7.0 ns period and the clock in the constraints unchanged | `make synth` |
 | Cells after synthesis | none given | 1,663,874 (large), 807,101 (small) | `make synth` |
-| Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The target took 9 minutes on eight cores with the proofs in sequence, and 28 minutes side by side on the machine shared at a load average of 23 to 40 | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The run took 6.5 minutes with `JOBS=4` on the shared machine, with the unchanged tree's outcomes taken from a run of the named items just before it (*Test plan*, section *Mutants*) | `make mutants` |
-| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 98.2% of 4,339 lines and 94.4% of 13,081 branches over both builds, with 151 of 152 tests passing under Verilator (*Test plan*, section *Line and branch coverage*). The run took 29 minutes with `JOBS=3` on the shared machine. The cover point check has not run on a whole suite (see the known issues) | `make coverage` |
+| Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The proofs side by side took 22 minutes 54 seconds, almost all of it the bin assigner's ownership proof, while a coverage run shared the machine | `make formal` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last full CI run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 140 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
+| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 99.3% of 4,409 lines and 98.8% of 12,981 branches over both builds, with 327 tests passing and the two near-noise measurements failing as expected under Verilator (*Test plan*, section *Line and branch coverage*) | `make coverage` |
+| Cover points of the test plan | every bin at its goal | missed: 113 of 144 bins. The other 31 are listed with their reasons in `dv/cover_waivers.tsv`: 3 cannot be reached under the register map's rules, 15 belong to job types that only the search scoreboard samples (the job cover points are sampled there alone), and 13 were not reached by the suite | `make coverage` |
 
 `make test` runs 329 pytest items (both builds). In the last full run,
 through `.ci/run` on a fresh clone, 327 passed and the two near-noise
@@ -179,29 +180,22 @@ minutes.
 
 ## CI time
 
-The requirements aim CI at half an hour on eight cores, with its targets run
-in sequence. We expect about 45 minutes on eight free cores once
-`make mutants` no longer runs into its 30-minute row limit, so the half
-hour is not met with the present suite. `make test` and `make coverage`
-each run the whole suite, one under the simulator (146 core-minutes) and
-one under Verilator (at most 87 core-minutes in its last run), so these two
-alone need 29 minutes on eight cores however well the tests are packed.
+The requirements aim CI at half an hour once every unit runs at the top
+level. CI takes about 50 minutes on eight cores, so the aim is missed.
+`make test` and `make coverage` each run the whole suite, once under the
+simulator and once under Verilator, and each takes about 20 minutes of the
+eight cores however the tests are packed. The figures below come from one
+full run of `.ci/run` on a fresh clone, with the proofs in sequence after
+the tests, in which synthesis shared the machine during the tests, and from
+a separate run of `make formal`.
 
-The formal tasks' own times, from the side-by-side run in the table below, are 369 and
-361 seconds of processor time for the sweep sequencer's retry reachability
-and the bin assigner's ownership proof, 183 and 152 seconds for the sweep
-sequencer's one-point proof and the record merge, and under 45 seconds for
-each of the other ten. In sequence, each proof waits for its own longest
-task, which adds up to about two and a half times the longest task alone.
-
-| Target | Expected on eight free cores | Measured |
-| --- | --- | --- |
-| `make lint` | about 1 minute | 68 seconds, niced, at a load average of 31 |
-| `make elab` | under a minute | 4 seconds, at a load average of 31 |
-| `make test` | 18 to 20 minutes | 40 minutes in the last full run, old order. Not timed longest first with real tests, 19.9 minutes in the replay with stand-in tests (see above) |
-| `make formal` | about 4 minutes, the longest task | 28 minutes side by side, niced, at a load average of 23 to 40, all 14 tasks as expected. 9 minutes in sequence in the last landing |
-| `make mutants` | about 5 minutes, 30 minutes while a row hangs | not run in this work. The rows that ended in its last run add up to 22 core-minutes |
-| `make coverage` | about 15 minutes | 29 minutes with `JOBS=3` in its last full run, old order. Not run in full since |
+| Target | Measured |
+| --- | --- |
+| `make lint`, `make elab` | about 2 minutes together |
+| `make test` | 23 minutes 50 seconds for 329 items, longest first |
+| `make mutants` | 140 seconds with 8 jobs, taking the unchanged tree's outcomes from `make test` |
+| `make coverage` | about 22 minutes, of which 19 minutes 48 seconds for the tests |
+| `make formal` | 22 minutes 54 seconds side by side, beside a coverage run. The bin assigner's ownership proof takes nearly all of it on one core, so CI runs the proofs beside the simulations |
 
 ## Known issues
 
@@ -298,27 +292,21 @@ reason.
   and no records. A job with the watchdog off hangs until reset, because a
   host abort after the normal end is ignored and a ring init is refused
   while the side is active.
-- `make coverage` has not been run in full since its tests were ordered
-  longest first, its model builds given every job slot and its cover point
-  check added, and `make test` has not been timed longest first. A niced
-  `make coverage` with `JOBS=4`, at a load average of 30 to 45, built the
-  large build's model in 27 minutes and was stopped after 39 minutes with
-  four tests ended, one of them `test_targets` DipTargetsSecondHalf (small
-  build) on its 900-second wall-clock limit. A niced `make test` in the old
-  order with `JOBS=8` beside it ran its tests 2 to 25 times slower than the
-  last full run and was stopped after 22 minutes with 45 tests ended, one
-  of them `test_targets` DipTargetsFirstHalf (large build) on the same
-  limit. The line and branch figures above
-  are from the earlier full run. `TIMEOUT_SCALE` stretches the wall-clock
-  limit for runs on a loaded machine.
+- CI takes about 50 minutes on eight cores against the half-hour aim (see
+  *CI time*). The bin assigner's ownership proof took 22 minutes on one
+  core beside a coverage run, against 6 minutes of processor time before
+  the bin assigner's fraction products were split for timing.
+- 31 of the 144 cover point bins are not reached, each listed with its
+  reason in `dv/cover_waivers.tsv`. The job cover points are sampled only
+  by the search scoreboard, so track, readout and sequence jobs and most
+  abnormal ends never reach them, and no point that the scoreboards
+  sampled carried the flags ADC overrange, DAC clip or clamp. A listed bin
+  that a run hits fails the check, so the list must shrink as tests are
+  added.
 - The longest tests, `test_targets` DipTargetsFirstHalf and
   DipTargetsSecondHalf of the large build, took 684 and 741 seconds in the
   last full run against a wall-clock limit of 900 seconds, so a slower CI
   machine can fail them on time alone.
-- `test_readout` FullReadoutRing, which failed the earlier coverage run at
-  the two-port RAM's first clock edge, passes under Verilator in both builds
-  since the collision check starts at the second edge (run alone with
-  `SIM=verilator`, without coverage counters).
 - Each mutant row runs one pytest item, so a fault is tried on one build
   only. The dip detector's rows m005 and m008 survive on the small build
   and are killed on the large one.
