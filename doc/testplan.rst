@@ -566,26 +566,30 @@ The same target merges the ``coverage.yml`` files of every test with
 cocotb-coverage's own merge and checks each bin of every cover point and
 cross of section *Cover points* against its goal, cocotb-coverage's
 ``at_least``, which is one hit for all of them. A bin under its goal fails
-the target. A bin known to be missed can be listed with its reason in
-``dv/cover_waivers.tsv`` (cover point, bin and reason, separated by tabs),
-and a listed bin that is hit fails the target too, so that the list stays
-current. No such list exists yet, because the check has not run on a whole
-suite. Its first full run will fail on ``top.point.flag``, whose sampled
-value is a list of flag names while its bins are single names compared for
-equality, so that none of them can be hit.
+the target unless it is listed with its reason in ``dv/cover_waivers.tsv``
+(cover point, bin and reason, separated by tabs), and a listed bin that is
+hit fails the target too, so that the list stays current.
 
-We measured 98.2% of 4,339 lines and 94.4% of 13,081 branches over both
-builds, with 151 of the 152 tests passing (the failure is listed in the
-README's known issues). The exclusions were committed while the run was
-going, so that run still counts their 30 lines and 304 branches as missed.
-Removed from the same data, they leave 98.9% of the lines and 96.6% of the
-branches.
+In the last full CI run the suite reached 113 of the 144 bins. The 31
+listed bins are of three kinds:
 
-That run handed the tests out in the old order, target tests first and the
-rest in file order, and took 29 minutes with ``JOBS=3``. A run with the longest-first order, the shared build slots and
-the cover point check was started with ``JOBS=4`` on the shared machine at a
-load average of 30 to 45 and stopped after 39 minutes with four tests ended,
-so it gave no figures.
+- 3 cannot be reached under the register map's rules: reads and writes of
+  unmapped addresses and writes of the read-only status registers always
+  get ``pslverr``.
+- 15 belong to job types that the job cover points never see, because only
+  the search scoreboard samples them: track, readout and sequence jobs, and
+  most of their end states.
+- 13 were not reached by the suite, among them dwells of 65 to 4,095
+  samples, more than 512 points and 4 or 8 repeats in a sampled search, a
+  bus fault end, the point flags ADC overrange, DAC clip and clamp, a
+  segment clipped twice, and a read answered with DECERR.
+
+The same run measured 99.3% of 4,409 lines and 98.8% of 12,981 branches
+over both builds, with 327 tests passing and the two near-noise
+measurements failing as expected under Verilator. Its tests took 19 minutes
+48 seconds on eight cores. The run was made one commit before the error
+monitor's late-end count was changed. The uncovered lines and branches of
+this run have not been read one by one.
 
 .. list-table::
    :header-rows: 1
@@ -597,73 +601,41 @@ so it gave no figures.
      - 98.0% of 293
      - 97.4% of 545
    * - Tone generator (``tone``)
-     - 100% of 359
-     - 100% of 216
+     - 100% of 363
+     - 100% of 224
    * - Sweep sequencer (``sweep``)
-     - 96.4% of 557
-     - 95.7% of 1,194
+     - 98.6% of 559
+     - 98.3% of 1,198
    * - Demodulator (``demod``)
-     - 100% of 181
-     - 100% of 388
+     - 100% of 187
+     - 100% of 390
    * - Normalizer (``norm``)
-     - 100% of 273
-     - 100% of 1,037
+     - 100% of 272
+     - 100% of 1,086
    * - Derivative filter and dip detector (``dip``)
-     - 100% of 615
-     - 99.7% of 2,834
+     - 100% of 667
+     - 99.7% of 2,948
    * - Bin assigner (``assign``)
-     - 98.9% of 468
-     - 87.9% of 1,982
+     - 98.9% of 474
+     - 98.4% of 2,010
    * - Tracking (``track``)
-     - 97.2% of 287
-     - 96.2% of 666
+     - 98.3% of 295
+     - 97.5% of 686
    * - Readout engine (``readout``)
-     - 100% of 288
-     - 100% of 656
+     - 100% of 291
+     - 100% of 666
    * - Feedback sequencer (``fbseq``)
-     - 97.5% of 285
-     - 97.0% of 660
+     - 98.3% of 287
+     - 97.3% of 666
    * - DMA engine (``dma``)
-     - 99.8% of 401
-     - 95.4% of 1,699
+     - 100% of 401
+     - 97.0% of 1,706
    * - Error monitor (``err``)
-     - 100% of 190
-     - 100% of 55
+     - 100% of 211
+     - 98.4% of 63
    * - FIFOs, RAM wrappers, pacer, fork (``common``)
-     - 74.2% of 97
-     - 72.1% of 1,083
-   * - Package and top (``pkg``, ``lr_vna_top.sv``)
-     - 91.1% of 45
-     - 100% of 66
-
-The largest areas left uncovered:
-
-- RAM wrappers, macro geometry functions (25 lines). They run only at
-  elaboration, and are now excluded.
-- Sweep sequencer, reference plan of a re-search window in a divided
-  search (10 lines). No test runs a search window with reference division.
-- Feedback sequencer, a trigger wait marked free with a non-zero ring-down
-  time (5 lines). No test reaches it.
-- Sweep timer, a step with no settle cycles (4 lines). No test sets a
-  settle of zero.
-- ``lr_pkg``, the build functions (4 lines). They run only at elaboration,
-  and are now excluded.
-- Register file, the arms of the tone field read function (4 lines). The
-  tone table is read back by ``test_review`` and ``test_track``, yet these
-  lines show no count. We have not found why.
-- Tracking, the candidate-drop rule, a record pass that ends on a slot
-  outside the job, and the done state that only this pass enters (8 lines).
-  The candidate-drop rule has had directed tests (``test_track_limits``
-  TrackCandidatesAtLimit, TrackCandidateDropped) since that run, which has
-  not been repeated.
-- Bin assigner (239 branches, 5 lines), mostly in the re-search window
-  planner, such as a window offset below the start of the grid. We have not
-  read every one of these branches.
-
-``test_readout`` FullReadoutRing, the one failure of that run, passes under
-Verilator in both builds since the two-port RAM's collision check starts at
-the second clock edge. It was run alone under ``SIM=verilator`` without
-coverage counters, on the fixed seeds that every run of these tests takes.
+     - 100% of 72
+     - 100% of 781
 
 Mutants
 -------
