@@ -675,7 +675,10 @@ shared 8-core machine, right after the named items had run on the
 unchanged tree, as ``make test`` runs them before it in CI. It took 6
 minutes and 25 seconds. 24 rows were killed, 4 survivors were accepted on
 their recorded proofs and 2 were waived. None was skipped, timed out or
-gone. The times are each row's wall clock, copy and build included.
+gone. The times are each row's wall clock, copy and build included. The
+full CI run that followed the last merges gave the same result for every
+row in 140 seconds with 8 jobs, taking the unchanged tree's outcomes from
+its own ``make test``.
 
 .. list-table::
    :header-rows: 1
