@@ -283,9 +283,9 @@ reason.
   but the stage has not been tried again since.
 - The feedback sequencer forms the next program address from the program
   SRAM's output and presents it to the SRAM in the same cycle, so that a
-  taken branch costs no cycle. The path met the clock in a synthesis of the
-  sequencer alone, which is not a make target, and has not been read from a
-  `make synth` report of the whole design (*Feedback sequencer*).
+  taken branch costs no cycle. The path meets the clock in `make synth` of
+  both builds, but it is the latest path of synthesis's own estimate (see
+  the first item).
 - A record longer than its ring minus one word never fits and waits in the
   ring's buffer until a halt or an init drops it. No end status names this
   case. A job whose end records meet it ends on its watchdog with status 2
@@ -294,8 +294,9 @@ reason.
   while the side is active.
 - CI takes about 50 minutes on eight cores against the half-hour aim (see
   *CI time*). The bin assigner's ownership proof took 22 minutes on one
-  core beside a coverage run, against 6 minutes of processor time before
-  the bin assigner's fraction products were split for timing.
+  core beside a coverage run, against 6 minutes of processor time in the
+  landing before, when the bin assigner's products were not yet split for
+  timing.
 - 31 of the 144 cover point bins are not reached, each listed with its
   reason in `dv/cover_waivers.tsv`. The job cover points are sampled only
   by the search scoreboard, so track, readout and sequence jobs and most
