@@ -584,12 +584,13 @@ listed bins are of three kinds:
   bus fault end, the point flags ADC overrange, DAC clip and clamp, a
   segment clipped twice, and a read answered with DECERR.
 
-The same run measured 99.3% of 4,409 lines and 98.8% of 12,981 branches
+The same run measured 99.3% of 4,412 lines and 98.8% of 12,981 branches
 over both builds, with 327 tests passing and the two near-noise
-measurements failing as expected under Verilator. Its tests took 19 minutes
-48 seconds on eight cores. The run was made one commit before the error
-monitor's late-end count was changed. The uncovered lines and branches of
-this run have not been read one by one.
+measurements failing as expected under Verilator. Its tests took 16 minutes
+13 seconds on eight cores. The table below is from the full run before it,
+one commit before the error monitor's late-end count was changed, with the
+same totals but 4,409 lines. The uncovered lines and branches have not been
+read one by one.
 
 .. list-table::
    :header-rows: 1

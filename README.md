@@ -166,36 +166,35 @@ named with it. The targets are the requirements' figures.
 | Cells after synthesis | none given | 1,663,874 (large), 807,101 (small) | `make synth` |
 | Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The proofs side by side took 22 minutes 54 seconds, almost all of it the bin assigner's ownership proof, while a coverage run shared the machine | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last full CI run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 140 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
-| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 99.3% of 4,409 lines and 98.8% of 12,981 branches over both builds, with 327 tests passing and the two near-noise measurements failing as expected under Verilator (*Test plan*, section *Line and branch coverage*) | `make coverage` |
+| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 99.3% of 4,412 lines and 98.8% of 12,981 branches over both builds, with 327 tests passing and the two near-noise measurements failing as expected under Verilator (*Test plan*, section *Line and branch coverage*) | `make coverage` |
 | Cover points of the test plan | every bin at its goal | missed: 113 of 144 bins. The other 31 are listed with their reasons in `dv/cover_waivers.tsv`: 3 cannot be reached under the register map's rules, 15 belong to job types that only the search scoreboard samples (the job cover points are sampled there alone), and 13 were not reached by the suite | `make coverage` |
 
 `make test` runs 329 pytest items (both builds). In the last full run,
 through `.ci/run` on a fresh clone, 327 passed and the two near-noise
-detection measurements failed as expected. The tests took 23 minutes 50
-seconds with the longest-first order on eight cores, while synthesis runs
-of two to four threads each, up to four at a time, shared the machine
-throughout.
+detection measurements failed as expected. The tests took 17 minutes 40
+seconds with the longest-first order on eight cores, beside the proofs.
 In the run before, in the old order and with 268 items, they took 40
 minutes.
 
 ## CI time
 
 The requirements aim CI at half an hour once every unit runs at the top
-level. CI takes about 50 minutes on eight cores, so the aim is missed.
-`make test` and `make coverage` each run the whole suite, once under the
-simulator and once under Verilator, and each takes about 20 minutes of the
-eight cores however the tests are packed. The figures below come from one
-full run of `.ci/run` on a fresh clone, with the proofs in sequence after
-the tests, in which synthesis shared the machine during the tests, and from
-a separate run of `make formal`.
+level. The last full run of `.ci/run` on a fresh clone passed in 37 minutes
+31 seconds on eight cores, so the aim is missed. `make test` and
+`make coverage` each run the whole suite, once under the simulator and once
+under Verilator, and each takes 15 to 20 minutes of the eight cores.
 
-| Target | Measured |
+| Target | Measured in that run |
 | --- | --- |
 | `make lint`, `make elab` | about 2 minutes together |
-| `make test` | 23 minutes 50 seconds for 329 items, longest first |
-| `make mutants` | 140 seconds with 8 jobs, taking the unchanged tree's outcomes from `make test` |
-| `make coverage` | about 22 minutes, of which 19 minutes 48 seconds for the tests |
-| `make formal` | 22 minutes 54 seconds side by side, beside a coverage run. The bin assigner's ownership proof takes nearly all of it on one core, so CI runs the proofs beside the simulations |
+| `make formal` | about 6 minutes, beside `make test` |
+| `make test` | 17 minutes 40 seconds for 329 items, longest first |
+| `make mutants` | 162 seconds with 8 jobs |
+| `make coverage` | the rest, its tests 16 minutes 13 seconds under Verilator |
+
+The bin assigner's ownership proof varies most: it took 22 minutes on one
+core in a separate run beside a coverage run, which is why the proofs run
+beside the simulations.
 
 ## Known issues
 
@@ -292,8 +291,8 @@ reason.
   and no records. A job with the watchdog off hangs until reset, because a
   host abort after the normal end is ignored and a ring init is refused
   while the side is active.
-- CI takes about 50 minutes on eight cores against the half-hour aim (see
-  *CI time*). The bin assigner's ownership proof took 22 minutes on one
+- CI took 37 minutes 31 seconds on eight cores in its last full run,
+  against the half-hour aim (see *CI time*). The bin assigner's ownership proof took 22 minutes on one
   core beside a coverage run, against 6 minutes of processor time in the
   landing before, when the bin assigner's products were not yet split for
   timing.
