@@ -678,7 +678,7 @@ minutes and 25 seconds. 24 rows were killed, 4 survivors were accepted on
 their recorded proofs and 2 were waived. None was skipped, timed out or
 gone. The times are each row's wall clock, copy and build included. The
 full CI run that followed the last merges gave the same result for every
-row in 140 seconds with 8 jobs, taking the unchanged tree's outcomes from
+row in 162 seconds with 8 jobs, taking the unchanged tree's outcomes from
 its own ``make test``.
 
 .. list-table::

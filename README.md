@@ -164,8 +164,8 @@ named with it. The targets are the requirements' figures.
 | Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | met in the small build (+0.46 ns). Missed in the large build: -0.47 ns, 53 failing endpoints, total -5.05 ns, all in the tone generator's amplitude partial products, the demodulator's mixer partial products and one normalizer product. Static timing of the unplaced netlist, with the netlist built for a 7.0 ns period and the clock in the constraints unchanged | `make synth` |
 | Cells after synthesis | none given | 1,663,874 (large), 807,101 (small) | `make synth` |
-| Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The proofs side by side took 22 minutes 54 seconds, almost all of it the bin assigner's ownership proof, while a coverage run shared the machine | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last full CI run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 140 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
+| Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The proofs side by side took about 6 minutes beside `make test` in the last full CI run, and 22 minutes 54 seconds in a separate run beside a coverage run, almost all of it the bin assigner's ownership proof | `make formal` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last full CI run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 162 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 99.3% of 4,412 lines and 98.8% of 12,981 branches over both builds, with 327 tests passing and the two near-noise measurements failing as expected under Verilator (*Test plan*, section *Line and branch coverage*) | `make coverage` |
 | Cover points of the test plan | every bin at its goal | missed: 113 of 144 bins. The other 31 are listed with their reasons in `dv/cover_waivers.tsv`: 3 cannot be reached under the register map's rules, 15 belong to job types that only the search scoreboard samples (the job cover points are sampled there alone), and 13 were not reached by the suite | `make coverage` |
 
