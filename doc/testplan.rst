@@ -488,6 +488,94 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - ``test_targets`` NormalizationTarget
      - A 20 dB notch at feedline levels of 0, -20 and -40 dB
 
+Job ends and ring limits
+------------------------
+
+``test_job_end`` and ``test_end_limits`` drive every end path of a job on
+both sides and check the rings as a host reads them. A port monitor logs
+every AXI write burst with its data and the cycles of its address and
+response, so a record that reaches memory after its job's done record is
+seen even where the host would never read it. The memory model holds back
+write responses to keep records on the bus, and answers chosen words once
+with SLVERR or DECERR. A hang is decided by a cycle limit in the test, never
+by the wall clock. Every job's records must lie together in push order and
+end with its error and done records, and the ring walk checks the sequence
+numbers across all jobs of a run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Feature or corner
+     - Test
+     - Checks
+   * - Every end path of a search
+     - ``test_job_end`` SweepEndPaths
+     - Normal end, descriptor error, host abort, abort with a queue flush
+       (the flushed job leaves nothing), watchdog, SLVERR and DECERR on the
+       report ring's next word, then a normal job: end records, ``RUN``,
+       ``ABORT``, ``FAIL_ADDR``, ring order and sequence numbers, no record
+       and no trace record written after its job's done record
+   * - Every end path of a pulse job
+     - ``test_job_end`` PulseEndPaths
+     - Normal end, descriptor error, host abort, program error, watchdog in
+       a trigger wait, SLVERR and DECERR on the second shot record, then a
+       normal job, with every DAC beat and shot record as the pulse model
+   * - Watchdog with records on the bus
+     - ``test_job_end`` SweepWatchdogOnBus, PulseWatchdogOnBus
+     - Write responses held from late in the job. Released between ``W``
+       and ``2 W``: status 2 with end records, and only the records
+       answered before the hold land. Held past ``2 W``: the job ends there
+       without end records, and nothing of it lands once the bus answers.
+       The next job's records follow with the next sequence numbers
+   * - Ring minimum size, rings not set up
+     - ``test_job_end`` RingMinimumSize
+     - ``MIN_SIZE`` of each ring, ``SIZE`` writes below it refused (also
+       through byte strobes), jobs of both sides with rings of size 0
+       (status 6, no record), a search with only the report ring (end
+       records only, cause bit 46, no tone), and a search through trace and
+       report rings of exactly their minimum size
+   * - Jobs waiting on a ring, watchdog off
+     - ``test_job_end`` RingWaitAborted, BusHangAborted,
+       ReadoutRingWaitAborted
+     - A report ring that the host leaves full: a job stalled on its own
+       record survives one abort and ends on the second, a job whose error
+       record waits ends on an abort with a flush. Write responses that
+       never come, with ``BUS_TIMEOUT`` 0: two aborts end the job and none
+       of its held records lands. A readout job whose end records wait for
+       a full readout ring ends on an abort, with ``SHOT_DROPS`` counting
+       the shots the ring dropped
+   * - Shot records dropped in the engine
+     - ``test_job_end`` ShotDropsAtJobEnd, ShotDropsPastSaturation
+     - Writes stalled until after the last of 300 shots, so no later record
+       carries the engine's count, and stalled for 280 shots, so the next
+       record's auxiliary field saturates at 255. ``SHOT_DROPS`` counts
+       every record not written
+   * - Memory loads during plays
+     - ``test_job_end`` MemoryLoadDuringPlays
+     - Envelope loads in the cycles right after the push, then envelope,
+       weight and program loads back to back in both cycle parities until
+       the job ends: ``pslverr`` and ``MEM_ADDR`` unchanged for every load
+       during the job, every DAC beat and shot record as the pulse model
+   * - Halt with a TRACK record on the bus
+     - ``test_end_limits`` TrackAbortRetuneOnBus, TrackAbortLastOnBus,
+       TrackWatchdogRetuneOnBus
+     - The response to the first or the last TRACK record (both retunes)
+       is held while a host abort or the watchdog halts the job. That
+       record never lands and its retune is not made, every record in
+       memory agrees with the active entry, and the end records follow
+   * - Retune threshold above the capture range, both limits zero
+     - ``test_end_limits`` TrackThresholdAboveRange, TrackLimitsAtZero
+     - Start candidates at exact drifts: a hold at ``|d| = CR < RT`` and at
+       ``RT = CR + 1``, a final loss one word beyond ``CR``, and a final
+       loss at ``RT = CR = 0``
+   * - Match tolerance and the re-search drop rule
+     - ``test_end_limits`` AssignToleranceBoundary
+     - A start candidate with an exact frequency word and a design
+       frequency exactly ``TOLERANCE`` above or below it (matched and
+       assigned), or one word further (missing, re-searched, the window's
+       candidate dropped, the first candidate extra)
+
 Targets
 -------
 
