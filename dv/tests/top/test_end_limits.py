@@ -236,52 +236,58 @@ class TrackLimitsAtZero(LimitOrder):
 # MATCH TOLERANCE AND THE RE-SEARCH DROP RULE
 @test(timeout_time=80, timeout_unit="ms")
 class AssignToleranceBoundary(LurioTest):
-    """A design frequency exactly TOLERANCE from a candidate matches it, one word further
-    does not, on both sides.
+    """A re-search candidate exactly TOLERANCE from its missing design frequency joins the
+    list and is assigned, one word further it is dropped (*Resonator assignment*).
 
-    The resonance lies half a step after the sweep's first point, so the detector reports it
-    only as a start candidate at step h - 1 with no fraction, and its candidate frequency is
-    exact whatever the noise. A design frequency one word beyond the tolerance is missing
-    and gets a re-search window over the same grid, whose start candidate fails the match
-    test again and is dropped from the list (*Resonator assignment*), so the design index
-    stays missing and the first candidate is extra.
+    The design frequency lies 32 steps above a resonance that the sweep finds as an ordinary
+    candidate, beyond the tolerance, so the design index is missing and gets a window of 64
+    points that starts half a step below the resonance. The window is the detector's whole
+    data for the slot, so the resonance is reported there only as a start candidate at the
+    window's step h - 1 with no fraction, and its distance to the design frequency is exact
+    whatever the noise.
     """
+
+    points = 128
+    window_start = 16  # first grid step of the window, 32 steps below the design frequency
 
     async def body(self):
         board = self.scoreboard
         build = self.build
         quiet_feedline(self)
-        self.feedline.resonators = [resonator_at(0.5, loaded_q=WIDE_Q)]
+        self.feedline.resonators = [resonator_at(self.window_start + 0.5, loaded_q=WIDE_Q)]
         await self.host.setup_rings()
         research.reference_dips = dips_with_start
-        tolerance_steps = 3
         cases = [
-            ("design at the tolerance above", 1, 0, am.MATCHED | am.ASSIGNED),
-            ("design one word beyond the tolerance above", 1, 1, am.MISSING | am.RESEARCHED),
-            ("design at the tolerance below", -1, 0, am.MATCHED | am.ASSIGNED),
-            ("design one word beyond the tolerance below", -1, 1, am.MISSING | am.RESEARCHED),
+            ("re-search candidate one word inside the tolerance", -1, am.MATCHED | am.ASSIGNED | am.RESEARCHED),
+            ("re-search candidate at the tolerance", 0, am.MATCHED | am.ASSIGNED | am.RESEARCHED),
+            ("re-search candidate one word beyond the tolerance", 1, am.MISSING | am.RESEARCHED),
         ]
-        for index, (name, side, beyond, wanted) in enumerate(cases):
-            descriptor = single_tone(build, 0x98 + index, points=64, expected=1, match_design=True)
+        for index, (name, beyond, wanted) in enumerate(cases):
+            descriptor = single_tone(build, 0x98 + index, points=self.points, expected=1, match_design=True)
             descriptor.slot_mask = 0x1
             descriptor.watchdog = watchdog_cycles(descriptor, build, 1)
             config = await prepare(self, descriptor)
-            tolerance = tolerance_steps * descriptor.step
-            cf = (descriptor.start + (config["half_taps"] - 1) * descriptor.step) & 0xFFFFFFFF
-            design = [(cf + side * (tolerance + beyond)) & 0xFFFFFFFF]
+            step = descriptor.step
+            design = (descriptor.start + (self.window_start + 32) * step) & 0xFFFFFFFF
+            late_cf = (descriptor.start + (self.window_start + config["half_taps"] - 1) * step) & 0xFFFFFFFF
+            tolerance = ((design - late_cf) & 0xFFFFFFFF) - beyond
             await write_assign_config(self, tolerance, 0)
-            await load_design_list(self, design)
+            await load_design_list(self, [design])
             await stage_entries(self, {0: (descriptor.start, AMPLITUDE, 0x1357, 1000)})
-            result = await run_assign_search(self, descriptor, config, name, design, tolerance, 0)
+            result = await run_assign_search(self, descriptor, config, name, [design], tolerance, 0)
+
+            # the scenario: one ordinary candidate beyond the tolerance, one window, its start candidate
             first = [Candidate.from_dip_body(record.body, order) for order, record in enumerate(result.first_pass)]
-            words = [(candidate.freq, candidate.frac) for candidate in first]
-            board.check(words == [(cf, 0)], f"{name}: first-pass candidates (freq, frac) {[(hex(f), fr) for f, fr in words]}, expected the start candidate at {cf:#x}")
+            board.check(len(first) == 1 and first[0].frac != 0, f"{name}: first-pass candidates {[(hex(c.freq), c.frac) for c in first]}, expected one ordinary candidate")
+            windows = [(hex(window.start), window.points) for window in result.model.windows]
+            board.check(windows == [(hex((descriptor.start + self.window_start * step) & 0xFFFFFFFF), 64)], f"{name}: model windows {windows}")
+            late = [Candidate.from_dip_body(record.body, order) for order, record in enumerate(result.research)]
+            board.check([(c.freq, c.frac) for c in late] == [(late_cf, 0)], f"{name}: re-search candidates {[(hex(c.freq), c.frac) for c in late]}, expected the start candidate at {late_cf:#x}")
             records = result.model.records
             board.check(records and records[0].flags & wanted == wanted, f"{name}: model outcome of the design index {[hex(r.flags) for r in records]}, scenario wants {wanted:#x}")
-            if beyond:
-                late = [Candidate.from_dip_body(record.body, order) for order, record in enumerate(result.research)]
-                board.check([(c.freq, c.frac) for c in late] == [(cf, 0)], f"{name}: re-search candidates {[(hex(c.freq), c.frac) for c in late]}, expected the start candidate again")
-                board.check(any(r.flags & am.EXTRA for r in records[1:]) and not any(r.flags & am.FROM_RESEARCH for r in records), f"{name}: the re-search candidate joined the list or the first one is not extra ({[hex(r.flags) for r in records]})")
+            joined = any(r.flags & am.FROM_RESEARCH for r in records)
+            board.check(joined == (beyond <= 0), f"{name}: re-search candidate {'joined' if joined else 'dropped'}, model records {[hex(r.flags) for r in records]}")
+            board.check(any(r.flags & am.EXTRA for r in records[1:]), f"{name}: the first candidate is not extra ({[hex(r.flags) for r in records]})")
 
 
 CASES = [

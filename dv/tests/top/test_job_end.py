@@ -596,8 +596,6 @@ class PulseEndPaths(PulseEndTest):
     period = 400
 
     async def body(self):
-        import faulthandler
-        faulthandler.dump_traceback_later(90, repeat=True, file=open("stack.txt", "w"))
         board = self.scoreboard
         await self.prepare()
         readout = self.host.rings[regs.RING_READOUT]
@@ -630,6 +628,8 @@ class PulseEndPaths(PulseEndTest):
         program = [play(1 << first, 0, LENGTH), acquire(1 << first, 0, LENGTH, MATCHED_DELAY), wait(1, WAIT_TRIGGER), end()]
         job = await self.pulse_job(sequence_descriptor(0x44, self.slots(), watchdog=3000), program, name="watchdog")
         await self.finish_job(job, "watchdog", STATUS_WATCHDOG, CAUSE_WATCHDOG)
+        # the model's sequencer still waits for the trigger, so the watchdog's halt ends its job
+        job.halted = job.start + 3000
 
         # AXI ERRORS ON THE READOUT RING: the second shot record fails once
         record_words = 2 + len(self.slots())
