@@ -145,10 +145,12 @@ and adds 2 when both come in one cycle. It saturates at 2\ :sup:`32` - 1 and
 is cleared by reset and by init of the readout ring. Other readout records
 wait, and so does everything behind them.
 
-A record longer than its ring minus one word never fits. It waits at the
-head of the buffer until a halt or an init drops it. For an end record the
-halt comes from the error monitor's watchdog (*Error monitor*, section
-*Late end*).
+A record of ``L`` words fits an empty ring at every allocation offset only
+when the ring holds ``2 L`` words, since a record that needs a pad needs the
+pad's words too. The register file refuses a ring size below twice the
+ring's longest record (``MIN_SIZE``), so every record fits once the host
+has freed the ring. A record that does not fit waits at the head of the
+buffer until it fits, or until a halt or an init drops it.
 
 ``csr.ring_init`` returns the ring's head, allocation offset and sequence
 number to 0, drops the buffered beats not yet claimed by a burst, and
@@ -211,11 +213,11 @@ reads, ``pulse_job.halt`` for the readout ring):
 
 - drops every buffered beat not yet claimed by a burst, including beats
   taken in the halt cycle. The next beat from the producer must be a header.
-- abandons a record whose first bursts are out but not its last, and gives
-  its space and sequence number back. Its bursts still complete but never
-  move the head.
-- lets records whose bursts are all out finish, and move the head if their
-  responses are OKAY.
+- abandons every record that has not moved the head yet, whether its
+  bursts are partly or all out. Their bursts still complete but never move
+  the head, and a response in the halt cycle moves it no more. Placement
+  restarts at the head with the head's sequence number, so the next record
+  takes the space and number of the first abandoned one.
 - stops the read plan, flushes the prefetch FIFO and drops the read beats
   still in flight as they arrive.
 
@@ -339,9 +341,9 @@ Limits
 ------
 
 - A header of length 0 is treated as one word. The checker flags it.
-- A record longer than the ring minus one word never fits and stalls its
-  ring for good. The ring must be larger than its longest record.
+- The ring size is checked against the longest record of the build, not
+  of the running job, so a job of short records still needs ``MIN_SIZE``.
 - The tail written by the host is not checked for alignment or range.
 - The readout ring's shot records come from the readout engine, whose own
   two-record queue also drops records. Those drops are counted in the next
-  shot record and not in ``SHOT_DROPS`` (*Readout engine*).
+  shot record's auxiliary field and in ``SHOT_DROPS`` (*Readout engine*).

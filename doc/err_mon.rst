@@ -106,6 +106,10 @@ same cycle the status is taken from the first in this list:
    * - Descriptor error
      - 3
      - ``sweep_desc_error`` or ``pulse_desc_error``
+   * - Ring not set up
+     - 6
+     - ``rings_ready`` of the side low in the start cycle, taken one cycle
+       later like a descriptor error
    * - Program error
      - 7
      - ``pulse_program_error`` (pulse side only)
@@ -123,44 +127,55 @@ of the side then has 16 cycles to drop its state. After those 16 cycles the
 monitor waits for idle rings and writes the records exactly as for a normal
 end, with the cause in the done record's status.
 
-A host abort in the cycle of ``sweep_chain_done``, or later, is ignored and
-the job ends normally, and so is a watchdog expiry once the end records have
-started (see *Late end* for an expiry before that). An AXI error or a bus
-fault before the records are written still ends the job abnormally: if the
-job was ending normally, ``halt`` is asserted then, and the 16-cycle drain
-starts again. ``halt`` is therefore asserted at most once per job, with the
-exceptions of a bus fault below and of *Late end*.
+A host abort is taken in every state of the job. Up to the cycle before
+the error record's header is first presented, it halts the job as above,
+also after ``sweep_chain_done``, and the status becomes 1 unless an abnormal
+status is already set. From the first record beat on it halts the job and
+ends it in the next cycle without further record (*Late end*). An AXI error
+or a bus fault before the records are written still ends the job
+abnormally: if the job was ending normally, ``halt`` is asserted then, and
+the 16-cycle drain starts again.
 
 A bus fault stops the DMA for good, so the monitor keeps it from its first
-report until reset and writes no records once it has seen one. A job halted by a bus fault ends with status 5 as soon as its
-drain time is over. A job that already halted for another cause keeps that
-status and also ends without records. If the fault arrives while the end records are being written,
-the monitor asserts ``halt`` again to drop the partial record and ends the
-job in the same cycle. Every later job ends the same way until reset.
+report until reset and writes no records once it has seen one. A job halted
+by a bus fault ends with status 5 as soon as its drain time is over. A job
+that already halted for another cause keeps that status and also ends
+without records. If the fault arrives while the end records are being
+written, the monitor asserts ``halt`` again to drop the partial record and
+ends the job in the same cycle. Every later job ends the same way until
+reset.
+
+Every ``halt`` makes the DMA engine drop the side's records that are not in
+memory, those already on the bus included (*DMA engine and record path*,
+section *Errors*). So no record of a job lands after its ``done``, whatever
+the end.
 
 Late end
 --------
 
 The watchdog keeps running until ``done``, so that a job always ends, even
-when a ring cannot drain. Two cases are caught, with ``W`` the descriptor
-watchdog and the cycles counted from the start cycle:
+when a ring cannot drain. With ``W`` the descriptor watchdog and the cycles
+counted from the start cycle:
 
-- At ``W`` cycles, a job that is past its normal or abnormal end but still in
-  its drain or waiting for idle rings is halted again. The halt drops what is
-  left in the side's rings and units, including a record that a producer
-  left half written or one that can never fit its ring. The status becomes 2
-  if the job was ending normally, the watchdog flag of the error record is
-  set, and the 16-cycle drain and the wait for idle rings follow as usual.
+- At ``W`` cycles, a job in any state before its first record beat is
+  halted: running, in its drain, or waiting for idle rings, after a normal
+  or an abnormal end. The halt drops what is left in the side's rings and
+  units, including a record that a producer left half written. The status
+  becomes 2 if it was 0, the watchdog flag of the error record is set, and
+  the 16-cycle drain and the wait for idle rings follow as usual.
 - At ``2 W`` cycles, a job that has still not ended is halted and ends in
-  the next cycle, ``done`` and ``halt`` together, without writing any further
-  record. A normal status becomes 2, and any other status is kept. The host
-  reads it in the side's ``RUN`` and ``ABORT`` registers.
+  the next cycle, ``done`` and ``halt`` together, without writing any
+  further record. A normal status becomes 2, and any other status is kept.
+  The host reads it in the side's ``RUN`` and ``ABORT`` registers.
+
+A host abort from the first record beat on ends the job in the same way as
+the second case, with status 1 unless an abnormal status is set.
 
 So with ``W`` not zero, ``done`` comes at most ``2 W + 1`` cycles after the
 start cycle. The second case covers a bus that stalls a burst without a bus
-timeout (``BUS_TIMEOUT`` 0 or longer than ``W``), a ring too small for an end
-record, and a full ring that the host does not free. Records already handed
-to the AXI bus before the halt may still reach memory and move the head.
+timeout (``BUS_TIMEOUT`` 0 or longer than ``W``) and a full ring that the
+host does not free. Records already handed to the AXI bus before the halt
+may still reach memory but never move the head.
 
 Pulse-side jobs
 ---------------

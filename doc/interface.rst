@@ -867,20 +867,23 @@ ascending slot order. A TRACK record is handed to the ring only when the
 ring holds no record that is not yet in memory, so the next TRACK record
 waits until the last one is in memory. A retune's entry is committed in the
 first cycle in which the report ring's head has moved past its record. The
-error and done records follow the last TRACK record. The job's normal end,
-after which a host abort or the watchdog is ignored, comes only once the
-last TRACK record is in memory, so a job whose TRACK record waits for ring
-space can still be aborted.
+error and done records follow the last TRACK record. The job's normal end
+comes only once the last TRACK record is in memory, so a job whose TRACK
+record waits for ring space is still running and can be aborted.
 
-A job that ends abnormally (``halt``) hands no further TRACK record to the
-ring and makes no commit from the halt cycle on. Records in memory and the
-commits made with them stand. A TRACK record handed to the ring but not yet
-in memory at the halt is dropped with the job's other unwritten records,
-and its retune is not committed. If the DMA engine had already issued the
-record's write, the record still reaches memory, but its retune is not
-committed either. Only the last TRACK record of a halted job can report a
-retune that was not made, and the host reads the slot's entry back when it
-needs to know.
+A TRACK record and the retune it reports always agree: a record lands if
+and only if its retune is committed, and a record that does not land is
+never seen by the host. A job that ends abnormally (``halt``) hands no
+further TRACK record to the ring. A TRACK record that has not landed by the
+halt is dropped with the job's other records that are not in memory, also
+when its write is already on the bus, and its retune is not committed. A
+record whose head move shows in the halt cycle has landed, and its retune
+is committed in that cycle. No commit is made after the halt cycle. Records
+in memory and the commits made with them stand.
+
+A host commit to the same slot in the same cycle as a retune's commit wins,
+as for every sweep-side commit (*Register map*, section *Tone table*), so
+the slot's pending entry is then the host's.
 
 Pulse-side jobs
 ~~~~~~~~~~~~~~~
@@ -1334,9 +1337,13 @@ Error record body, counters of points saturating at 65,535:
      - 45:41
      - Illegal instruction, stack overflow, stack underflow, program counter
        overrun, overlap (bit 41 first)
+   * - 3
+     - 46
+     - Ring not set up
 
 Done record body: bits 3:0 status (0 ok, 1 host abort, 2 watchdog,
-3 descriptor error, 4 AXI error, 5 bus fault, 7 program error), 15:8 candidates reported,
+3 descriptor error, 4 AXI error, 5 bus fault, 6 ring not set up, 7 program
+error), 15:8 candidates reported,
 31:16 points processed, 63:32 cycles from start to end.
 
 Each ring has base, size, head and tail registers. Sizes are in bytes and a
@@ -1344,8 +1351,45 @@ multiple of 8, and the base is 8-byte aligned. The block owns the head and
 the host owns the tail. The ring is empty when head equals tail. A record is
 written only when it fits with at least one word left free. The head moves
 only after every beat of a record has an OKAY response, so the host never
-reads a record before it is in memory. Writing a ring's base or size sets
-its head and sequence number to zero.
+reads a record before it is in memory. A record is said to be in memory,
+or to land, when the head has moved past it. Its words may reach memory
+earlier, but the host reads nothing beyond the head. Writing a ring's base
+or size sets its head and sequence number to zero.
+
+A record of ``L`` words fits an empty ring wherever its head stands only
+when the ring holds at least ``2 L`` words, because a record that would
+straddle the ring end needs its pad and itself to fit together. Each ring
+therefore has a minimum size of twice its longest record, and a write to
+``SIZE`` below it is refused with ``pslverr`` and has no effect. The
+minimum is readable in the ring's ``MIN_SIZE`` register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 20
+
+   * - Ring
+     - Longest record
+     - Minimum, large build
+     - Minimum, small build
+   * - Trace
+     - Trace, ``NUM_SLOTS + 1`` words
+     - 272 bytes
+     - 144 bytes
+   * - Report
+     - Dip and error, 4 words
+     - 64 bytes
+     - 64 bytes
+   * - Readout
+     - Shot, ``NUM_SLOTS + 2`` words
+     - 288 bytes
+     - 160 bytes
+
+A ring keeps ``SIZE`` 0 from reset until a size is accepted, and then takes
+no record. A job that starts while a ring of its side is below its minimum
+is refused: it ends with status 6 (ring not set up) as a descriptor error
+does, two cycles after its start and without measuring. Its end records are
+written when its end-record ring (report or readout) is set up, and
+otherwise it ends without them and the status registers hold the status.
 
 .. list-table::
    :header-rows: 1
@@ -1368,31 +1412,91 @@ Errors and job end
 
 A job ends with its error record and its done record, in that order, on its
 side's ring (report ring for the sweep side, readout ring for the pulse
-side). The per-side status registers hold the tag and status of the last
+side). They land after every record of the job that lands, on every ring of
+the side, and ``done`` comes once the done record is in memory. No record of
+a job lands after its done record, so none lands among the records of the
+next job. The per-side status registers hold the tag and status of the last
 ended job, and of the last abnormal end its cause and failing address,
 because the failed ring may not be able to carry the error record.
 
 A job ends abnormally on a host abort, its watchdog, an SLVERR or DECERR
-response to one of its transactions, a bus fault, a descriptor error or,
-on the pulse side, a program error. The
-side then stops at a point boundary, drops its records that were not yet
-written and writes its error and done records. An AXI error aborts only the
-job that issued the transaction. The failed record's ring head does not
-move, and the space is reused by the next record. A response that does not
-arrive within ``BUS_TIMEOUT`` cycles sets the bus fault. The AXI manager
-then stops issuing, and only a reset clears it.
+response to one of its transactions, a bus fault, a descriptor error, a
+ring not set up or, on the pulse side, a program error. The side then stops
+at a point boundary (``halt``) and drops every record of the side that is
+not in memory yet: records still in its units and in the DMA engine's
+buffers, and records whose writes are already on the bus. Such writes still
+complete but never move the head, and the next records take their space and
+sequence numbers. Once the side's rings are idle, the error and done
+records are written. An AXI error aborts only the job that issued the
+transaction. A response that does not arrive within ``BUS_TIMEOUT`` cycles
+sets the bus fault. The AXI manager then stops issuing, and only a reset
+clears it.
 
-The watchdog ``W`` (when not zero) also bounds the end of a job. A job whose
-rings have not drained for its end records by cycle ``W`` after its start,
-even after a normal end, is halted then, with status 2 unless it had
-already ended abnormally, and its end records follow once the rings are
-idle. A job that has not ended by cycle ``2 W`` is halted and ends in the
-next cycle without any further record, keeping its status, or 2 for a
-normal end. ``done`` therefore follows the start by at most ``2 W + 1``
-cycles, and the status registers hold the end status when the ring cannot
-take the records (a stalled bus, a full ring, or a ring smaller than a
-record plus one word). Records already issued on the bus may still reach
-memory.
+A host abort is taken from the job's start until its ``done``, in every
+state of the job:
+
+- Before the error record has been handed to the ring, also after the
+  normal end, the abort halts the job, and the end records follow as for
+  any abnormal end. The status becomes 1 unless the job had already ended
+  abnormally, in which case its status is kept.
+- Once the error record has been handed to the ring, the abort halts the
+  job and ends it in the next cycle, ``done`` and ``halt`` together, with
+  status 1 unless the job had already ended abnormally. End records not yet
+  in memory are dropped and never land. This ends a job whose end records
+  wait for a ring that the host leaves full or a bus that does not answer.
+
+The watchdog ``W`` (when not zero) bounds every job:
+
+- At cycle ``W`` after its start, a job that is still running, or has
+  reached its end but has not yet handed its error record to the ring, is
+  halted. The status becomes 2 unless the job had already ended
+  abnormally. The end records follow once the rings are idle.
+- At cycle ``2 W``, a job that has not ended is halted and ends in the next
+  cycle, as for a host abort after the error record. A status of 0 becomes
+  2, any other status is kept.
+
+``done`` therefore follows the start by at most ``2 W + 1`` cycles. A job
+ends without its end records, or with the error record only, in these
+cases alone: a bus fault, a host abort after its error record was handed to
+the ring, the ``2 W`` end, an SLVERR or DECERR response to an end record
+(the status is kept), and status 6 with the end-record ring not set up. The ``2 W`` end needs a bus that does not answer with ``BUS_TIMEOUT``
+0, or a ring that the host leaves full, since a ring below its minimum size
+is refused and a halt drops every waiting record. In every case no record
+of the job lands after its ``done``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - End
+     - Status
+     - Records
+   * - Normal
+     - 0
+     - Every record of the job, then the error and done records
+   * - Host abort
+     - 1
+     - The records in memory at the halt, then the end records. After the
+       error record was handed over: no further record
+   * - Watchdog
+     - 2
+     - The records in memory at the halt, then the end records. At ``2 W``:
+       no further record
+   * - Descriptor error
+     - 3
+     - The end records only
+   * - AXI error
+     - 4
+     - The records in memory at the halt, then the end records
+   * - Bus fault
+     - 5
+     - No further record
+   * - Ring not set up
+     - 6
+     - The end records only, when the end-record ring is set up
+   * - Program error
+     - 7
+     - The records in memory at the halt, then the end records
 
 Pulse-side job end
 ~~~~~~~~~~~~~~~~~~

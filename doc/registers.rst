@@ -26,6 +26,8 @@ these cases:
 - a push to a full queue (the queue is unchanged),
 - a write to a ring's ``BASE`` or ``SIZE`` while the ring's side is active,
   or in the cycle in which a job of that side is dispatched,
+- a write to a ring's ``SIZE`` whose new value (after the byte strobes,
+  bits 2:0 cleared) is below the ring's ``MIN_SIZE``,
 - any access to a per-slot register of a slot at or above ``NUM_SLOTS``,
 - a write to ``MEM_DATA`` that breaks the load rule of *Pulse-side
   memories*.
@@ -170,7 +172,9 @@ Identification and control
 
 ``CMD`` bits are pulses. An abort bit pulses the abort of its side in the
 next cycle when a job of that side is active in the cycle of the write and
-does not end in it, and is ignored otherwise.
+does not end in it, and is ignored otherwise. It is taken in every state of
+the job, also after its normal end (*Interface specification*, section
+*Errors and job end*).
 A flush removes every queued descriptor that has not started. Flushed
 descriptors leave no record. Writing 0x5 aborts the sweep job and flushes the
 queue in the same cycle, so nothing queued starts in its place.
@@ -252,7 +256,8 @@ The sweep side's registers are at 0x050 and the pulse side's at 0x060.
        of this side that had one
 
 End status codes are 0 ok, 1 host abort, 2 watchdog, 3 descriptor error,
-4 AXI error, 5 bus fault and 7 program error (pulse side). ``ABORT`` is updated at every abnormal end and
+4 AXI error, 5 bus fault, 6 ring not set up (a ring of the side below its
+``MIN_SIZE`` at the job's start) and 7 program error (pulse side). ``ABORT`` is updated at every abnormal end and
 keeps its contents until the next one. Its valid bit clears only on reset.
 The AXI response field is 0 when the job saw no failed transaction.
 
@@ -397,6 +402,11 @@ readout ring to the pulse side.
      - RW
      - 0
      - [23:3] tail byte offset, owned by the host, [2:0] read as zero
+   * - +0x10
+     - ``MIN_SIZE``
+     - RO
+     - see text
+     - [23:3] smallest size that ``SIZE`` takes, bytes, [2:0] read as zero
    * - 0x138
      - ``BUS_TIMEOUT``
      - RW
@@ -409,9 +419,16 @@ readout ring to the pulse side.
      - [31:0] shot records dropped in the readout engine's queue or on a
        full readout ring, saturating
 
-Offsets +0x10 to +0x1C of each ring are unmapped. An accepted write to
+Offsets +0x14 to +0x1C of each ring are unmapped. An accepted write to
 ``BASE`` or ``SIZE`` initializes the ring in the next cycle: its head and
-sequence number return to zero. ``SHOT_DROPS`` is cleared by reset and by an
+sequence number return to zero. ``MIN_SIZE`` is twice the ring's longest
+record: 16 (``NUM_SLOTS`` + 1) bytes for the trace ring, 64 for the report
+ring and 16 (``NUM_SLOTS`` + 2) for the readout ring (272, 64 and 288 in the
+large build, 144, 64 and 160 in the small one). A write to ``SIZE`` below it
+gets ``pslverr``, so ``SIZE`` is either 0, its reset value, or at least
+``MIN_SIZE``. A ring of size 0 takes no record, and a job that starts while a
+ring of its side has size 0 ends with status 6 (*Interface specification*,
+section *Records and rings*). ``SHOT_DROPS`` is cleared by reset and by an
 initialization of the readout ring. ``BUS_TIMEOUT`` is not
 shadowed and acts on the DMA at once.
 

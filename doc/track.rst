@@ -184,16 +184,16 @@ Halt and job end
 ----------------
 
 ``job.halt``, and the end of the job, clear every register of the unit in
-the next clock edge. From the cycle after the halt no request, record or
-``done`` is presented, and no commit is made from the halt cycle on. Records
-in memory, and the commits made with them, stand.
+the next clock edge. From the cycle after the halt no request, record,
+commit or ``done`` is presented. Records in memory, and the commits made
+with them, stand.
 
-A TRACK record that was taken but is not yet in memory at the halt is
-dropped by the report ring, unless the DMA engine had already issued its
-write, and its retune is never committed. A record whose write was issued
-before the halt still reaches memory without its commit. Only the last TRACK
-record of a halted job can be in that state, since the next record waits
-for the last one to be in memory.
+A TRACK record that was taken but has not moved the head by the halt cycle
+is dropped by the report ring, also when its write is already on the bus,
+and it never moves the head. Its retune is not committed. A record whose
+head move shows in the halt cycle itself has landed, and its retune is
+committed in that cycle, because the DMA engine makes no head move from the
+halt cycle on. So a record lands if and only if its retune is committed.
 
 Assertions
 ----------
@@ -206,11 +206,12 @@ halt cycle. It checks:
 - A record is presented only after the previous one is in memory and while
   the report ring is idle. A commit comes only in the cycle in which a
   retune's record is found in memory, for that record's slot, and every
-  such cycle outside a halt has one. The committed entry has the record's
+  such cycle has one. The committed entry has the record's
   new frequency and angle, and the amplitude and threshold taken at the
   job's start.
-- No commit in the halt cycle, and no request, record, commit or ``done``
-  from then until the next job starts.
+- A commit in the halt cycle only for a record found in memory in that
+  cycle, and no request, record, commit or ``done`` from the next cycle
+  until the next job starts.
 - A record's outcome and flags agree: a retune has a chosen candidate, no
   unlock or drop flag, and a new frequency ``f0 + d``. Hold and lost keep
   ``f0``. A lost without an unlock or drop flag follows a wide re-search,

@@ -125,6 +125,7 @@
 #define LR_DONE_DESC_ERROR       3u
 #define LR_DONE_AXI_ERROR        4u
 #define LR_DONE_BUS_FAULT        5u
+#define LR_DONE_RING_NOT_SET_UP  6u
 #define LR_DONE_PROGRAM_ERROR    7u
 
 /* SHADOWED CONFIGURATION */
@@ -157,6 +158,7 @@
 #define LR_RING_SIZE(r)          (LR_RING(r) + 0x4u)
 #define LR_RING_HEAD(r)          (LR_RING(r) + 0x8u)
 #define LR_RING_TAIL(r)          (LR_RING(r) + 0xCu)
+#define LR_RING_MIN_SIZE(r)      (LR_RING(r) + 0x10u)
 #define LR_RING_OFFSET_MASK      0x00FFFFF8u
 #define LR_SHOT_DROPS            0x260u
 
@@ -214,6 +216,7 @@
 #define LR_ERR_STACK_UNDERFLOW   (1ull << 43)
 #define LR_ERR_PC_OVERRUN        (1ull << 44)
 #define LR_ERR_OVERLAP           (1ull << 45)
+#define LR_ERR_RING_NOT_SET_UP   (1ull << 46)
 
 /* Sequencer instructions, bits 63:60 */
 #define LR_OP_PLAY               0x1u
