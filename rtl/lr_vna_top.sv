@@ -224,6 +224,7 @@ module lr_vna_top
       .sweep_desc_error(sweep_desc_error),
       .sweep_chain_done(sweep_chain_done),
       .ring_idle       (dma_csr.ring_idle),
+      .ring_size       (dma_csr.ring_size),
 
       .pulse_desc_error   (pulse_desc_error),
       .pulse_chain_done   (pulse_chain_done),

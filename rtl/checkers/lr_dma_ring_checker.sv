@@ -96,6 +96,13 @@ module lr_dma_ring_checker
   ))
   else $error("head moved without a committed record");
 
+  // A halt gives up every record that has not moved the head
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) (halt || init) |-> !commit)
+  else $error("head moved in a halt or init cycle");
+
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) halt && !init |=> (alloc == head) && !rec_active)
+  else $error("placement did not restart at the head after a halt");
+
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    (size != '0) && (size[2:0] == 3'b000) && $stable(
       size

@@ -300,9 +300,11 @@ module lr_track_checker
   )) halt |=> !window_valid && !record_valid && !commit && !done);
 
   // HALT
-  // Nothing of the job follows its halt, and no commit is made in the halt cycle
-  a_halt_no_commit :
-  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(rst_n)) halt |-> !commit);
+  // Nothing of the job follows its halt. In the halt cycle a retune is
+  // committed exactly when its record is found in memory.
+  a_halt_commit :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(rst_n))
+                   halt |-> (commit == (landed && (info[1:0] == 2'd1))));
 
   a_halt_ends_records :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(

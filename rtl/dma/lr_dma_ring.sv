@@ -54,13 +54,13 @@ module lr_dma_ring
 );
 
   localparam int unsigned OFF_W = 24;
-  localparam int unsigned TRACK_W = AXI_ADDR_W + 1 + OFF_W + 2;
+  localparam int unsigned TRACK_W = AXI_ADDR_W + 1 + OFF_W;
+  localparam int unsigned COUNT_W = $clog2(OUTSTANDING + 1);
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
     logic                  last;        // final burst of its record
     logic [OFF_W-1:0]      end_offset;
-    logic [1:0]            epoch;
   } track_t;
 
   // Pointers wrap by their width, and a burst needs all its beats buffered
@@ -111,7 +111,6 @@ module lr_dma_ring
   logic [AXI_ADDR_W-1:0] rec_addr;
   logic [AXI_ADDR_W-1:0] pad_addr;
   logic [           7:0] pad_words;
-  logic [     OFF_W-1:0] rec_start;
   logic [     OFF_W-1:0] rec_end;
   logic [          15:0] rec_seq;
   logic                  drop_active;
@@ -121,7 +120,6 @@ module lr_dma_ring
   logic [          15:0] alloc_seq;
   logic [          15:0] head_seq;
   logic                  failed;
-  logic [           1:0] epoch;
 
   // PLACEMENT
   logic [           8:0] length;
@@ -236,7 +234,6 @@ module lr_dma_ring
   assign track_in.addr = req_addr;
   assign track_in.last = !pad_pending && burst_last;
   assign track_in.end_offset = rec_end;
-  assign track_in.epoch = epoch;
   assign track_pop = resp_valid && track_valid;
 
   lr_fifo #(
@@ -255,13 +252,32 @@ module lr_dma_ring
       .count    (track_count)
   );
 
+  // STALE BURSTS
+  // A halt or an init gives up every burst still waiting for its response.
+  // They sit at the front of the tracking FIFO, so a count of them is exact
+  // however many halts come before the bus answers.
+  logic               [COUNT_W-1:0] stale;
+  logic                             stale_front;
+
+  assign stale_front = (stale != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale <= '0;
+    end else if (discard) begin
+      stale <= track_count - COUNT_W'(track_pop);
+    end else if (track_pop && stale_front) begin
+      stale <= stale - 1'b1;
+    end
+  end
+
   logic resp_ok;
   logic commit;
   logic fail_now;
 
   assign resp_ok  = (resp == AXI_OKAY);
-  assign commit   = track_pop && resp_ok && track_out.last && (track_out.epoch == epoch) && !failed;
-  assign fail_now = track_pop && !resp_ok && (track_out.epoch == epoch);
+  assign commit   = track_pop && resp_ok && track_out.last && !stale_front && !failed && !discard;
+  assign fail_now = track_pop && !resp_ok && !stale_front && !discard;
 
   // RECORD SEQUENCING
   always_ff @(posedge clk) begin
@@ -273,7 +289,6 @@ module lr_dma_ring
       rec_addr    <= '0;
       pad_addr    <= '0;
       pad_words   <= '0;
-      rec_start   <= '0;
       rec_end     <= '0;
       rec_seq     <= '0;
       drop_active <= 1'b0;
@@ -283,7 +298,6 @@ module lr_dma_ring
       head        <= '0;
       head_seq    <= '0;
       failed      <= 1'b0;
-      epoch       <= '0;
     end else if (init) begin
       rec_active  <= 1'b0;
       pad_pending <= 1'b0;
@@ -293,7 +307,6 @@ module lr_dma_ring
       head        <= '0;
       head_seq    <= '0;
       failed      <= 1'b0;
-      epoch       <= epoch + 1'b1;
     end else begin
       // Open the record at the issue pointer
       if (open) begin
@@ -304,7 +317,6 @@ module lr_dma_ring
         rec_addr    <= base + AXI_ADDR_W'(start_offset);
         pad_addr    <= base + AXI_ADDR_W'(alloc);
         pad_words   <= to_end[10:3];
-        rec_start   <= alloc;
         rec_end     <= (end_sum == {1'b0, size}) ? '0 : end_sum[OFF_W-1:0];
         rec_seq     <= alloc_seq;
         alloc       <= (end_sum == {1'b0, size}) ? '0 : end_sum[OFF_W-1:0];
@@ -351,15 +363,15 @@ module lr_dma_ring
         alloc_seq <= head_seq;
       end
 
-      // Halt drops a partly claimed record and gives back its space
+      // Halt drops every record that has not moved the head, issued or not,
+      // and placement restarts at the head
       if (halt) begin
         drop_active <= 1'b0;
-        if (rec_active) begin
-          rec_active  <= 1'b0;
-          pad_pending <= 1'b0;
-          alloc       <= rec_start;
-          alloc_seq   <= rec_seq;
-        end
+        rec_active  <= 1'b0;
+        pad_pending <= 1'b0;
+        failed      <= 1'b0;
+        alloc       <= head;
+        alloc_seq   <= head_seq;
       end
     end
   end

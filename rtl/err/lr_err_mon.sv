@@ -2,10 +2,7 @@
 module lr_err_mon
   import lr_pkg::*;
 #(
-    // Kept for the common unit parameter list, no per-slot state here
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NUM_SLOTS = 16
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +18,7 @@ module lr_err_mon
     input logic                 sweep_desc_error,
     input logic                 sweep_chain_done,
     input logic [NUM_RINGS-1:0] ring_idle,
+    input logic [NUM_RINGS-1:0][23:0] ring_size,
 
     input logic        pulse_desc_error,
     input logic        pulse_chain_done,
@@ -83,6 +81,17 @@ module lr_err_mon
   assign segment_flagged = verdict_ack && ((verdict_value == VERDICT_RELEASE_CLIPPED) ||
       (verdict_value == VERDICT_RELEASE_GAP));
 
+  // RING SIZES
+  // The register file refuses a size below the minimum, so only the reset
+  // size of 0 fails this check.
+  logic [NUM_RINGS-1:0] ring_ready;
+
+  always_comb begin
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      ring_ready[ring] = (ring_size[ring] >= ring_min_size(ring, NUM_SLOTS));
+    end
+  end
+
   // SWEEP SIDE
   norm_point_t point;
   logic        point_accepted;
@@ -106,6 +115,8 @@ module lr_err_mon
       .halted          (sweep_halted),
       .chain_done      (sweep_chain_done),
       .desc_error      (sweep_desc_error),
+      .rings_ready     (ring_ready[RING_TRACE] && ring_ready[RING_REPORT]),
+      .record_ring_ready(ring_ready[RING_REPORT]),
       .program_error   (1'b0),
       .program_cause   ('0),
       .rings_idle      (ring_idle[RING_TRACE] && ring_idle[RING_REPORT]),
@@ -144,6 +155,8 @@ module lr_err_mon
       .halted          (pulse_halted),
       .chain_done      (pulse_chain_done),
       .desc_error      (pulse_desc_error),
+      .rings_ready     (ring_ready[RING_READOUT]),
+      .record_ring_ready(ring_ready[RING_READOUT]),
       .program_error   (pulse_program_error),
       .program_cause   (pulse_program_cause),
       .rings_idle      (ring_idle[RING_READOUT] && pulse_records_idle),

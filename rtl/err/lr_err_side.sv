@@ -19,6 +19,8 @@ module lr_err_side
     // End conditions
     input logic                         chain_done,
     input logic                         desc_error,
+    input logic                         rings_ready,       // every ring of the side set up
+    input logic                         record_ring_ready,
     input logic                         program_error,
     input prog_error_t                  program_cause,
     input logic                         rings_idle,        // every ring the side writes
@@ -67,14 +69,29 @@ module lr_err_side
   logic   [        2:0] beat;
   logic                 collecting;
   logic                 running;
+  logic                 ending;  // end records handed over or waiting to land
 
   assign guard_done = (guard == '0);
   assign collecting = (state == STATE_RUN) || (state == STATE_DRAIN) || (state == STATE_WAIT_RINGS);
   assign running = (state == STATE_RUN);
+  assign ending = (state == STATE_RECORDS) || (state == STATE_SETTLE) ||
+      (state == STATE_WAIT_WRITTEN);
+
+  // RING CHECK
+  // A ring left at size 0 is found in the start cycle and reported in the
+  // next one, the cycle in which a refused descriptor is reported.
+  logic ring_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_error <= 1'b0;
+    end else begin
+      ring_error <= start && !rings_ready;
+    end
+  end
 
   // CYCLES AND WATCHDOG
   logic [31:0] cycles;
-  logic        watchdog_fired;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -85,8 +102,6 @@ module lr_err_side
       cycles <= cycles + 32'd1;
     end
   end
-
-  assign watchdog_fired = running && (watchdog != '0) && (cycles == watchdog);
 
   // BUS FAULT
   // The DMA may report the fault for one cycle only, and it holds until
@@ -104,17 +119,18 @@ module lr_err_side
 
   assign bus_fault_level = bus_fault || bus_fault_held;
 
-  // LATE END
-  // A job still ending at its watchdog is halted once more, so that a record
-  // left half written in a ring is dropped and the end records can follow. A
-  // job that has not ended another W cycles later ends without its records.
+  // WATCHDOG AND LATE END
+  // At W a job is halted in every state before its end records, also when
+  // its normal end meets that cycle, so that a record left half written in a
+  // ring is dropped and the end records can follow. A job that has not ended
+  // another W cycles later ends without its records.
   logic        deadline;
-  logic        draining;  // past the end, records not started
+  logic        watchdog_fired;
   logic        overdue;
   logic [31:0] late_left;
   logic        late_zero;  // late_left is zero
   logic        late_end;
-  logic        rescue;
+  logic        abort_late;
   logic        give_up;
 
   // The cycle count saturates, so a watchdog of all ones would match again.
@@ -138,36 +154,52 @@ module lr_err_side
     end
   end
 
-  assign draining = (state == STATE_DRAIN) || (state == STATE_WAIT_RINGS);
+  assign watchdog_fired = deadline && collecting && !bus_fault_level;
   assign late_end = overdue && late_zero && (state != STATE_IDLE);
-  assign rescue   = deadline && draining && !bus_fault_level;
-  assign give_up  = late_end;
+  assign abort_late = abort && ending;
+  assign give_up = late_end || abort_late;
 
   // END CAUSES
   // Bus fault first, because the DMA can no longer write anything. A host
-  // abort or watchdog in the cycle of the normal end is ignored, as is any
-  // abort after it.
+  // abort is taken in every state: before the end records it halts the job,
+  // also after its normal end, and once they have started it ends the job.
   logic         fault_now;
+  logic         unit_error;
   logic         cause_now;
   done_status_e cause_status;
+  done_status_e late_status;
 
   assign fault_now = !halted && collecting && (bus_fault_level || axi_error);
-  assign cause_now = fault_now ||
-      (running && !chain_done && (desc_error || program_error || watchdog_fired || abort));
+  assign unit_error = running && !chain_done && (desc_error || ring_error || program_error);
+  assign cause_now = fault_now || unit_error || watchdog_fired || (abort && collecting);
 
   always_comb begin
-    if (bus_fault_level) begin
+    if (halted) begin
+      cause_status = status;
+    end else if (bus_fault_level) begin
       cause_status = DONE_BUS_FAULT;
     end else if (axi_error) begin
       cause_status = DONE_AXI_ERROR;
-    end else if (desc_error) begin
+    end else if (unit_error && desc_error) begin
       cause_status = DONE_DESC_ERROR;
-    end else if (program_error) begin
+    end else if (unit_error && ring_error) begin
+      cause_status = DONE_RING;
+    end else if (unit_error && program_error) begin
       cause_status = DONE_PROGRAM;
     end else if (watchdog_fired) begin
       cause_status = DONE_WATCHDOG;
     end else begin
       cause_status = DONE_HOST_ABORT;
+    end
+  end
+
+  always_comb begin
+    if (status != DONE_OK) begin
+      late_status = status;
+    end else if (late_end) begin
+      late_status = DONE_WATCHDOG;
+    end else begin
+      late_status = DONE_HOST_ABORT;
     end
   end
 
@@ -198,14 +230,8 @@ module lr_err_side
         halt   <= 1'b1;
         halted <= 1'b1;
         done   <= 1'b1;
-        status <= (status == DONE_OK) ? DONE_WATCHDOG : status;
+        status <= late_status;
         state  <= STATE_IDLE;
-      end else if (rescue) begin
-        halt   <= 1'b1;
-        halted <= 1'b1;
-        status <= (status == DONE_OK) ? DONE_WATCHDOG : status;
-        guard  <= GUARD_W'(GUARD_CYCLES);
-        state  <= STATE_DRAIN;
       end else begin
         case (state)
           STATE_IDLE: begin
@@ -227,7 +253,8 @@ module lr_err_side
             end
           end
           STATE_WAIT_RINGS: begin
-            if (bus_fault_level) begin
+            if (bus_fault_level || !record_ring_ready) begin
+              halt  <= 1'b1;
               done  <= 1'b1;
               state <= STATE_IDLE;
             end else if (rings_idle) begin
@@ -255,7 +282,11 @@ module lr_err_side
             end
           end
           default: begin
-            if (record_ring_idle || bus_fault_level) begin
+            if (bus_fault_level) begin
+              halt  <= 1'b1;
+              done  <= 1'b1;
+              state <= STATE_IDLE;
+            end else if (record_ring_idle) begin
               done  <= 1'b1;
               state <= STATE_IDLE;
             end
@@ -323,6 +354,7 @@ module lr_err_side
   logic                         seen_cand_overflow;
   logic                         seen_fifo_overflow;
   logic                         seen_desc_error;
+  logic                         seen_ring_error;
   logic                         seen_watchdog;
   logic                         seen_bus_fault;
   logic                         seen_axi_error;
@@ -336,6 +368,7 @@ module lr_err_side
       seen_cand_overflow <= 1'b0;
       seen_fifo_overflow <= 1'b0;
       seen_desc_error    <= 1'b0;
+      seen_ring_error    <= 1'b0;
       seen_watchdog      <= 1'b0;
       seen_bus_fault     <= 1'b0;
       seen_axi_error     <= 1'b0;
@@ -343,11 +376,12 @@ module lr_err_side
       first_axi_resp     <= AXI_OKAY;
       first_axi_addr     <= '0;
     end else if (collecting) begin
-      seen_host_abort    <= seen_host_abort || (running && !chain_done && abort);
+      seen_host_abort    <= seen_host_abort || abort;
       seen_cand_overflow <= seen_cand_overflow || cand_overflow;
       seen_fifo_overflow <= seen_fifo_overflow || fifo_overflow;
       seen_desc_error    <= seen_desc_error || (running && desc_error);
-      seen_watchdog      <= seen_watchdog || (watchdog_fired && !chain_done) || rescue;
+      seen_ring_error    <= seen_ring_error || (running && ring_error);
+      seen_watchdog      <= seen_watchdog || watchdog_fired;
       seen_bus_fault     <= seen_bus_fault || bus_fault_level;
       seen_axi_error     <= seen_axi_error || axi_error;
       if (running && program_error) begin
@@ -383,7 +417,8 @@ module lr_err_side
       3'd2: beat_word = {count_cand_overflow, count_flagged, count_retries, count_clamp};
       3'd3: begin
         beat_word = {
-          18'b0,
+          17'b0,
+          seen_ring_error,
           seen_program,
           seen_host_abort,
           seen_cand_overflow,

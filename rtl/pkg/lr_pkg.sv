@@ -344,6 +344,20 @@ package lr_pkg;
 
   localparam int unsigned NUM_RINGS = 3;
 
+  // Twice the ring's longest record, so that a record and the pad before it
+  // fit an empty ring wherever its head stands
+  function automatic logic [23:0] ring_min_size(int unsigned ring, int unsigned num_slots);
+    int unsigned words;
+    if (ring == 32'(RING_TRACE)) begin
+      words = num_slots + 1;
+    end else if (ring == 32'(RING_REPORT)) begin
+      words = REC_DIP_WORDS;
+    end else begin
+      words = num_slots + 2;
+    end
+    return 24'(16 * words);
+  endfunction
+
   // SEGMENTS AND VERDICTS
   typedef enum logic [2:0] {
     VERDICT_RELEASE         = 3'd0,
@@ -377,7 +391,7 @@ package lr_pkg;
     DONE_DESC_ERROR = 4'd3,
     DONE_AXI_ERROR  = 4'd4,
     DONE_BUS_FAULT  = 4'd5,
-    DONE_FLUSHED    = 4'd6,
+    DONE_RING       = 4'd6,
     DONE_PROGRAM    = 4'd7
   } done_status_e;
 

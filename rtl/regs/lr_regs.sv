@@ -68,6 +68,7 @@ module lr_regs
   localparam int unsigned RING_SIZE = 1;
   localparam int unsigned RING_HEAD = 2;
   localparam int unsigned RING_TAIL = 3;
+  localparam int unsigned RING_MIN_SIZE = 4;
 
   localparam logic [31:0] ID_VALUE = 32'h4C52_5641;
   localparam logic [7:0] VERSION = 8'd1;
@@ -109,6 +110,7 @@ module lr_regs
   logic              addr_mapped;
   logic              addr_read_only;
   logic              ring_config_blocked;
+  logic              ring_size_refused;
   logic              push_refused;
   logic              mem_load_blocked;
   logic              access_error;
@@ -126,7 +128,8 @@ module lr_regs
   assign tone_slot        = paddr[7:4];
   assign tone_field       = paddr[3:2];
   assign slot_in_build    = (32'(tone_slot) < NUM_SLOTS);
-  assign ring_is_register = page_ring && (32'(ring_index) < NUM_RINGS) && !ring_field[2];
+  assign ring_is_register = page_ring && (32'(ring_index) < NUM_RINGS) &&
+      (!ring_field[2] || (ring_field[1:0] == 2'b00));
 
   always_comb begin
     addr_mapped    = 1'b0;
@@ -138,7 +141,7 @@ module lr_regs
         addr_mapped = (32'(cfg_index) < CFG_REGS);
       end else if (ring_is_register) begin
         addr_mapped    = 1'b1;
-        addr_read_only = (32'(ring_field) == RING_HEAD);
+        addr_read_only = (32'(ring_field) == RING_HEAD) || (32'(ring_field) == RING_MIN_SIZE);
       end else if (page_tone_stage) begin
         addr_mapped = slot_in_build;
       end else if (page_tone_active) begin
@@ -178,8 +181,8 @@ module lr_regs
   assign ring_config_blocked = ring_is_register && ring_side_busy[ring_index] &&
       ((32'(ring_field) == RING_BASE) || (32'(ring_field) == RING_SIZE));
   assign push_refused = (paddr == ADDR_PUSH) && queue_full;
-  assign access_error = !addr_mapped ||
-      (pwrite && (addr_read_only || push_refused || ring_config_blocked || mem_load_blocked));
+  assign access_error = !addr_mapped || (pwrite && (addr_read_only || push_refused ||
+      ring_config_blocked || ring_size_refused || mem_load_blocked));
 
   assign pslverr = access_phase && access_error;
   assign write_access = access_phase && pwrite && !access_error;
@@ -399,10 +402,26 @@ module lr_regs
   logic [          3:0][          23:0] head_view;
   logic [          3:0][          23:0] tail_view;
 
+  logic [          3:0][          23:0] min_view;
+  logic [          3:0][          23:0] size_merged;
+
   assign base_view = {32'b0, ring_base};
   assign size_view = {24'b0, ring_size};
   assign head_view = {24'b0, dma_csr.ring_head};
   assign tail_view = {24'b0, ring_tail};
+
+  // MINIMUM SIZE
+  // A size below twice the longest record could leave a record waiting for
+  // good in an empty ring, so such a write is refused.
+  always_comb begin
+    for (int r = 0; r < 4; r++) begin
+      min_view[r] = (r < NUM_RINGS) ? ring_min_size(r, NUM_SLOTS) : '0;
+      size_merged[r] = 24'(merge_bytes(32'(size_view[r]), pwdata, strobe_mask) & 32'h00FF_FFF8);
+    end
+  end
+
+  assign ring_size_refused = ring_is_register && (32'(ring_field) == RING_SIZE) &&
+      (size_merged[ring_index] < min_view[ring_index]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -420,9 +439,7 @@ module lr_regs
               ring_init[r] <= 1'b1;
             end
             RING_SIZE: begin
-              ring_size[r] <= 24'(merge_bytes(
-                  32'(ring_size[r]), pwdata, strobe_mask
-              ) & 32'h00FF_FFF8);
+              ring_size[r] <= size_merged[r];
               ring_init[r] <= 1'b1;
             end
             RING_TAIL: begin
@@ -538,7 +555,8 @@ module lr_regs
           RING_BASE: read_value = base_view[ring_index];
           RING_SIZE: read_value = 32'(size_view[ring_index]);
           RING_HEAD: read_value = 32'(head_view[ring_index]);
-          default:   read_value = 32'(tail_view[ring_index]);
+          RING_TAIL: read_value = 32'(tail_view[ring_index]);
+          default:   read_value = 32'(min_view[ring_index]);
         endcase
       end else if (page_tone_stage) begin
         read_value = tone_field_word(tone_stage[tone_slot[$clog2(NUM_SLOTS)-1:0]], tone_field);

@@ -237,11 +237,11 @@ module lr_track
   end
 
   // COMMIT
-  // A retune is committed once its record is in memory. A halt in that same
-  // cycle still cancels it, so that no commit of a halted job comes after the
-  // halt begins.
+  // A retune is committed once its record is in memory. The DMA engine moves
+  // no head from the halt cycle on, so a record found in memory in the halt
+  // cycle landed before it and is committed too.
   always_comb begin
-    tone_table.commit = landed && !job.halt && (record_outcome == OUTCOME_RETUNE);
+    tone_table.commit = landed && (record_outcome == OUTCOME_RETUNE);
     tone_table.commit_slot = walk;
     tone_table.commit_entry = '0;
     tone_table.commit_entry.freq = new_freq;

@@ -966,6 +966,36 @@ async def halt_drops_partial_records(dut):
 
 
 @cocotb.test()
+async def halt_drops_issued_records(dut):
+    bench = await start(dut, CONFIG, 10000, backpressure=0.0)
+    responses = bench.slave.write_if.b_channel
+    for _ in range(3):
+        bench.record(REPORT, REC_SEGMENT, 2)
+    await bench.until(bench.drained, 2000, "drain before the halt")
+    head = field(int(dut.ring_head.value), REPORT, 24)
+
+    # A record whose only burst is out, data and all, when the halt comes
+    responses.clear_pause_generator()
+    responses.pause = True
+    issued = bench.bursts_issued
+    bench.record(REPORT, REC_DIP, 4, droppable=True)
+    await bench.until(lambda: bench.bursts_issued > issued and not bench.producers[REPORT].busy(), 2000,
+                      "burst of the record")
+    await bench.cycles(20)
+    bench.halt_pulse[0] = True
+    await bench.cycles(1)
+    responses.pause = False
+    await bench.cycles(50)
+    assert field(int(dut.ring_head.value), REPORT, 24) == head, "a record issued before the halt moved the head"
+
+    # The next record takes its space and sequence number
+    bench.record(REPORT, REC_SEGMENT, 2)
+    await bench.until(bench.drained, 2000, "drain after the halt")
+    assert bench.dropped[REPORT] == 1, f"dropped {bench.dropped[REPORT]} records, expected the halted one"
+    bench.check()
+
+
+@cocotb.test()
 async def latency_on_an_idle_bus(dut):
     bench = await start(dut, CONFIG, 1000, backpressure=0.0)
     await bench.cycles(5)
