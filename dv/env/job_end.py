@@ -5,7 +5,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from model import registers as regs
 from model.readout import TYPE_SHOT
-from model.records import RECORD_LENGTH, TYPE_DONE, TYPE_ERROR, Header
+from model.records import RECORD_LENGTH, TYPE_DONE, TYPE_ERROR, Header, read_ring
 from model.track import TYPE_TRACK
 
 # AXI IDs of the rings (Interface specification, Ports)
@@ -161,3 +161,22 @@ def ring_min_size(build, ring):
     """MIN_SIZE of a ring: twice its longest record, in bytes (Register map, Rings and bus)."""
     longest = {regs.RING_TRACE: build.num_slots + 1, regs.RING_REPORT: 4, regs.RING_READOUT: build.num_slots + 2}[ring]
     return 16 * longest
+
+
+async def collect_ring(host, index, free=True):
+    """New records of a ring since the last read, freeing them only when free is set.
+
+    The host keeps its own read offset apart from the tail, so a ring that it leaves full is
+    still read once per record, with sequence numbers checked.
+    """
+    ring = host.rings[index]
+    start = getattr(ring, "read", ring.tail)
+    head = await host.apb.read(regs.ring_base(index) + 8)
+    records = read_ring(host.memory.word, ring.base, ring.size, start, head, ring.sequence)
+    ring.sequence += len(records)
+    ring.records += records
+    ring.read = head
+    if free:
+        ring.tail = head
+        await host.apb.write(regs.ring_base(index) + 12, head)
+    return records

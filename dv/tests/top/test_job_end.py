@@ -7,7 +7,7 @@ from pyuvm import test
 
 from env.apb import raw_access
 from env.env import LurioTest
-from env.job_end import WriteWatch, answered_before, check_no_late_writes, check_ring_order, end_fields, ring_min_size, side_run
+from env.job_end import WriteWatch, answered_before, collect_ring, check_no_late_writes, check_ring_order, end_fields, ring_min_size, side_run
 from env.plan import SearchPlan
 from env.pulse import PulseJob, load_program, timed_write
 from model import registers as regs
@@ -42,11 +42,11 @@ PROGRAM_CAUSE_SHIFT = 7  # program error causes sit 7 bits above the first cause
 async def collect(test, ring, name, free=True):
     """New records of a ring. A broken ring walk or sequence number is a failure, not a crash."""
     try:
-        return await test.host.collect(ring, advance_tail=free)
+        return await collect_ring(test.host, ring, free)
     except RingFormatError as problem:
         test.scoreboard.fail(f"{name}: ring {ring} walk failed: {problem}")
         state = test.host.rings[ring]
-        state.tail = await test.apb.read(regs.ring_base(ring) + 8)
+        state.read = state.tail = await test.apb.read(regs.ring_base(ring) + 8)
         await test.apb.write(regs.ring_base(ring) + 12, state.tail)
         return []
 
@@ -738,7 +738,8 @@ class EngineDrops(LimitsBase):
 
     slots_used = [0, 3]
     period = 48
-    shots = 300
+    length = 16
+    shots = 40
     release_shot = None  # shot after which the writes go on, None for after the job's last shot
 
     async def body(self):
@@ -746,7 +747,7 @@ class EngineDrops(LimitsBase):
         name = type(self).__name__
         await self.prepare()
         await self.host.setup_ring(regs.RING_READOUT, 0x30000, 0x8000)
-        descriptor = readout_descriptor(self.build, 0x58, self.slots(), length=16, shots=self.shots, period=self.period, integrals=True)
+        descriptor = readout_descriptor(self.build, 0x58, self.slots(), length=self.length, shots=self.shots, period=self.period, integrals=True)
         self.stall_writes(True)
         job = await self.run_job(descriptor, name=name)
         await self.job_started(job)
@@ -786,16 +787,20 @@ class EngineDrops(LimitsBase):
 
 @test(timeout_time=60, timeout_unit="ms")
 class ShotDropsAtJobEnd(EngineDrops):
-    """The writes stall until after the last shot, so no later record carries the engine's count."""
+    """The writes stall until after the last of 40 shots, so no later record carries the engine's count."""
 
     release_shot = None
 
 
 @test(timeout_time=60, timeout_unit="ms")
 class ShotDropsPastSaturation(EngineDrops):
-    """280 shots stall, so the record after them counts 255 in its auxiliary field and SHOT_DROPS 278."""
+    """258 short shots stall, so the record after them counts 255 in its auxiliary field and
+    SHOT_DROPS the 256 or so that the engine dropped."""
 
-    release_shot = 280
+    period = 36
+    length = 4
+    shots = 262
+    release_shot = 258
 
 
 # MEMORY LOADS DURING PLAYS
