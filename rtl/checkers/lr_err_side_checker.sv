@@ -6,6 +6,7 @@ module lr_err_side_checker
     input logic             rst_n,
     input logic             start,
     input logic             active,
+    input logic             abort,
     input logic             halt,
     input logic             done,
     input logic             bus_fault,
@@ -64,9 +65,17 @@ module lr_err_side_checker
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) halt |-> active)
   else $error("halt while no job is active");
 
+  // A second halt in one job comes only from a bus fault, the watchdog, a
+  // host abort or an end without records
   halt_once :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) halt |-> !halt_seen || bus_fault || overdue)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+                   halt |-> !halt_seen || bus_fault || overdue || done || $past(abort))
   else $error("halt pulsed twice in one job");
+
+  // A host abort is taken in every state of the job
+  abort_taken :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) abort && job_open && !done |=> halt)
+  else $error("host abort ignored while the job was running or ending");
 
   // The watchdog ends a job at most W cycles after it expired
   job_bounded :
@@ -97,6 +106,7 @@ bind lr_err_side lr_err_side_checker u_lr_err_side_checker (
     .rst_n    (rst_n),
     .start    (start),
     .active   (active),
+    .abort    (abort),
     .halt     (halt),
     .done     (done),
     .bus_fault(bus_fault_level),

@@ -46,6 +46,19 @@ module lr_tone_table_checker
     )))
     else $error("sweep commit did not write the whole pending entry");
 
+    // The host wins a commit to the same slot in the same cycle
+    host_wins_same_cycle :
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+        host_commit && host_commit_mask[s] && sweep_commit && (32'(sweep_commit_slot) == s)
+        |=> pending_flag[s] && (pending_entry[s] == $past(
+        stage[s]
+    )))
+    else $error("sweep commit kept over a host commit to the same slot in the same cycle");
+
+    same_cycle_seen :
+    cover property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+        host_commit && host_commit_mask[s] && sweep_commit && (32'(sweep_commit_slot) == s));
+
     active_from_pending :
     assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $changed(
         active_entry[s]
