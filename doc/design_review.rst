@@ -160,7 +160,12 @@ known-issues list of the README.
        polling run from reset with the same stimulus: the host wins in the
        same cycle. In top ``test_track_limits`` TrackBesidePulsesEverySlot a
        retune's own commit during the shots takes effect whole at the tracked
-       slot's next play. A same-cycle commit of the bin assigner is not tested
+       slot's next play. The tone table's own unit test ``tests/regs``
+       host_wins_same_cycle_commit drives a host commit and a sweep-side
+       commit (as the bin assigner or the tracking unit makes it) on one slot
+       in the same cycle, for every slot with the slot idle and busy, and in
+       4,000 random cycles against a model, and the tone table checker's
+       ``host_wins_same_cycle`` property and cover point watch the cycle
    * - The DAC clip flag latched only over the dwell misses clipping of the
        samples that the dwell integrates after the loop delay.
      - high
@@ -183,3 +188,36 @@ known-issues list of the README.
      - Top ``test_pulse`` PlayWithoutAcquisition and
        LongPlayBesideTracking (commits wait for the end of the play, sweep
        tones return with it, and the job ends)
+   * - A record longer than its ring minus one word, or longer than half
+       an empty ring at an unlucky head, never fits, and a job with the
+       watchdog off then hangs, because a host abort after the normal end
+       is ignored and a ring init is refused while the side is active.
+     - high
+     - A ring size below twice the longest record is refused with
+       ``pslverr`` (``MIN_SIZE``), a job that starts on a ring left at size 0
+       ends with status 6, and a host abort is taken in every state of a job.
+     - DMA unit test halt_drops_issued_records, planted-fault test
+       ``tests/dma/test_planted.py`` AbortAfterNormalEnd (a comb search whose
+       trace ring cannot drain, watchdog off, ended by a host abort with
+       both end records). The register refusal is left to the top tests
+   * - The watchdog's expiry in the very cycle of a normal end is ignored
+       and uses up the one halt at the watchdog, so a job whose rings do not
+       drain ends only at twice the watchdog, without end records, and its
+       records still on the bus may land after its end.
+     - high
+     - The watchdog halts a job in every state before its end records, and
+       every halt drops the side's records that have not moved the head,
+       those already on the bus included.
+     - Planted-fault test ``tests/dma/test_planted.py``
+       WatchdogMeetsNormalEnd, both builds: fails on the design before the
+       fix (the second search ends at twice its watchdog with no end
+       records) and passes after it, and the DMA unit test
+       halt_drops_issued_records
+   * - The last TRACK record of a halted job reports a retune that was not
+       made, because its write was already on the bus at the halt.
+     - medium
+     - A halt drops every record that has not moved the head, and a record
+       found in memory in the halt cycle still commits its retune.
+     - The tracking unit's checker (commit in the halt cycle exactly when
+       the record is found in memory) and the DMA unit test
+       halt_drops_issued_records

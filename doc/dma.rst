@@ -318,6 +318,10 @@ compared with the model's address walk.
    * - ``halt_drops_partial_records``
      - Halt with the ring full and with a record cut after its first burst,
        then ring init
+   * - ``halt_drops_issued_records``
+     - A record whose burst and data are all out at a halt, with its
+       response held back, never moves the head, and the next record takes
+       its space and sequence number
    * - ``latency_on_an_idle_bus``
      - Address 4 and data 5 cycles after the header, head 1 cycle after the
        last response
@@ -336,6 +340,22 @@ record dropped, the free word, the window carry, the read discard, no read
 timeout) was caught by these tests.
 
 The testbench does not cover a header of length 0.
+
+``test_planted.py`` runs the whole top on a copy of the tree with one
+deliberate test bug from ``planted.tsv`` applied, never on ``rtl/``. Row
+``p001`` makes the trace packer write comb rows one point too long, so the
+last trace record of a comb search never completes and the trace ring does
+not drain after the normal end. Two cases run on it in both builds.
+WatchdogMeetsNormalEnd gives a second, identical search a watchdog equal to
+the watchdog count at its normal end, measured on a first search, and
+requires status 2 with both end records within 400 cycles of the watchdog.
+AbortAfterNormalEnd runs the search with the watchdog off and requires a
+host abort after the normal end to end it with status 1 and both end
+records. The planted fault's own checker reports are the only errors
+allowed. Both cases failed in the small build on the design before the
+error monitor took the watchdog and the host abort in every state: the
+second search ended at twice its watchdog with no end records, and the
+aborted one did not end.
 
 Limits
 ------

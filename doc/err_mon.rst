@@ -59,6 +59,10 @@ Ports
    * - ``ring_idle``
      - input, one per ring
      - The DMA holds no record of that ring
+   * - ``ring_size``
+     - input, one per ring
+     - Ring sizes from the register file, checked against ``MIN_SIZE`` at
+       each start
    * - ``sweep_records``
      - ``lr_stream_if.source`` (``rec_beat_t``)
      - Error and done records to the report ring
