@@ -747,6 +747,7 @@ class EngineDrops(LimitsBase):
         name = type(self).__name__
         await self.prepare()
         await self.host.setup_ring(regs.RING_READOUT, 0x30000, 0x8000)
+        await self.apb.write(regs.BUS_TIMEOUT, 0)
         descriptor = readout_descriptor(self.build, 0x58, self.slots(), length=self.length, shots=self.shots, period=self.period, integrals=True)
         self.stall_writes(True)
         job = await self.run_job(descriptor, name=name)
@@ -815,18 +816,18 @@ class SilentTracker:
 
 @test(timeout_time=60, timeout_unit="ms")
 class ShotDropsPastSaturation(LimitsBase):
-    """258 short shots stall, so the record after them counts 255 in its auxiliary field while
-    SHOT_DROPS counts every one of the drops.
+    """272 short shots stall, so the record after them counts 255 in its auxiliary field while
+    SHOT_DROPS counts every one of the drops. The bus timeout is off for the long stall.
 
-    The pulse model slows down with the number of commands, so this job of 262 shots runs
+    The pulse model slows down with the number of commands, so this job of 276 shots runs
     without it, and its records are checked for their indices, counts and end only.
     """
 
     slots_used = [0, 3]
     period = 36
     length = 4
-    shots = 262
-    release_shot = 258
+    shots = 276
+    release_shot = 272
 
     def connect_phase(self):
         super().connect_phase()
@@ -839,6 +840,7 @@ class ShotDropsPastSaturation(LimitsBase):
         await self.prepare()
         await self.host.setup_ring(regs.RING_READOUT, 0x30000, 0x8000)
         await self.apb.write(regs.RINGDOWN, 8)
+        await self.apb.write(regs.BUS_TIMEOUT, 0)
         descriptor = readout_descriptor(self.build, 0x59, self.slots(), length=self.length, shots=self.shots, period=self.period)
         self.stall_writes(True)
         await self.host.push(descriptor)
@@ -864,7 +866,7 @@ class ShotDropsPastSaturation(LimitsBase):
         fields = [record.header.aux for record in shots]
         gaps = [later - earlier - 1 for earlier, later in zip(written, written[1:])]
         self.logger.info(f"{name}: shots {written[:6]}... ({len(written)} written), auxiliary fields {fields[:6]}..., SHOT_DROPS {drops}")
-        board.check(gaps and max(gaps) > 255, f"{name}: longest run of dropped records {max(gaps, default=0)}, so the auxiliary field never saturated")
+        board.check(255 in fields, f"{name}: auxiliary fields {sorted(set(fields))}, so the field never saturated (longest run of dropped records {max(gaps, default=0)})")
         board.check(written == sorted(set(written)) and fields == engine_drop_fields(written), f"{name}: auxiliary fields {fields[:8]}..., model {engine_drop_fields(written)[:8]}...")
         lost = uncounted_drops(self.shots, written, drops)
         board.check(lost == 0, f"{name}: SHOT_DROPS {drops} with {len(written)} of {self.shots} shot records written, so {lost} dropped records were not counted")
