@@ -265,7 +265,6 @@ class SweepWatchdogOnBus(EndPathTest):
             await self.host.push(held)
             await ClockCycles(self.dut.clk, cycles - 300)
             bus.hold()
-            hold_cycle = self.loop.cycle
             until = pushed + (2 * watchdog + 40 if past else watchdog + 300)
             while self.loop.cycle < until:
                 await ClockCycles(self.dut.clk, 16)
@@ -275,12 +274,14 @@ class SweepWatchdogOnBus(EndPathTest):
             board.check(on_bus, f"{name}: no record on the bus, so the case was not reached")
             if past:
                 board.check(not active and last == tag and status == STATUS_WATCHDOG, f"{name}: RUN shows active {active}, last tag {last:#x}, status {status} at twice the watchdog of {watchdog}")
+            # no response passes the held channel, so those answered before the release came before the halt
             bus.release()
+            release_cycle = self.loop.cycle
             await self.drain(40_000, name)
             await self.check_status(tag, STATUS_WATCHDOG, CAUSE_WATCHDOG, name, records=not past)
             for ring in (regs.RING_TRACE, regs.RING_REPORT):
                 landed = [r.kind for r in self.job_records(ring, tag) if r.kind not in (TYPE_ERROR, TYPE_DONE)]
-                answered = answered_before(self.watch, ring, tag, hold_cycle, kinds=None)
+                answered = answered_before(self.watch, ring, tag, release_cycle, kinds=None)
                 answered = [kind for kind in answered if kind not in (TYPE_ERROR, TYPE_DONE)]
                 board.check(len(landed) == len(answered), f"{name}: ring {ring} holds {len(landed)} records of the job, {len(answered)} were answered before the responses were held")
 
@@ -490,7 +491,6 @@ class BusHangAborted(EndPathTest):
         await self.host.push(search)
         await ClockCycles(self.dut.clk, 800)
         bus.hold()
-        hold_cycle = self.loop.cycle
         await ClockCycles(self.dut.clk, 4000)
         board.check(self.watch.in_flight(), "no record on the bus, so the case was not reached")
         ended = None
@@ -504,10 +504,11 @@ class BusHangAborted(EndPathTest):
                 break
         board.check(ended is not None and last == 0x68 and status == STATUS_ABORT, f"the job still runs after two aborts with the bus not answering (RUN active {active}, last {last:#x}, status {status})")
         bus.release()
+        release_cycle = self.loop.cycle
         await self.drain(4000, "after the release")
         for ring in (regs.RING_TRACE, regs.RING_REPORT):
             landed = [r.kind for r in self.job_records(ring, 0x68) if r.kind not in (TYPE_ERROR, TYPE_DONE)]
-            answered = [k for k in answered_before(self.watch, ring, 0x68, hold_cycle) if k not in (TYPE_ERROR, TYPE_DONE)]
+            answered = [k for k in answered_before(self.watch, ring, 0x68, release_cycle) if k not in (TYPE_ERROR, TYPE_DONE)]
             board.check(len(landed) == len(answered), f"ring {ring} holds {len(landed)} records of the aborted job, {len(answered)} were answered before the bus stopped")
         self.loop.tracker.plan = SearchPlan(dataclasses.replace(search, tag=0x69), build, None)
         self.tags.append(0x69)
@@ -673,7 +674,6 @@ class PulseWatchdogOnBus(PulseEndTest):
             while self.loop.cycle < job.start + (self.shots - 2) * self.period:
                 await ClockCycles(self.dut.clk, 4)
             bus.hold()
-            hold_cycle = self.loop.cycle
             until = job.start + (2 * watchdog + 40 if past else watchdog + 300)
             while self.loop.cycle < until:
                 await ClockCycles(self.dut.clk, 16)
@@ -684,8 +684,9 @@ class PulseWatchdogOnBus(PulseEndTest):
             if past:
                 board.check(not active and last == tag and status == STATUS_WATCHDOG, f"{name}: RUN shows active {active}, last tag {last:#x}, status {status} at twice the watchdog of {watchdog}")
             bus.release()
+            # no response passes the held channel, so those answered before the release came before the halt
+            landed = len(answered_before(self.watch, regs.RING_READOUT, tag, self.loop.cycle, kinds=(TYPE_SHOT,)))
             # every shot ended before the watchdog, so the model has no halt inside the shots
-            landed = len(answered_before(self.watch, regs.RING_READOUT, tag, hold_cycle, kinds=(TYPE_SHOT,)))
             await self.finish_job(job, name, STATUS_WATCHDOG, CAUSE_WATCHDOG, landed=landed, records=not past)
 
             after = readout_descriptor(self.build, tag + 1, self.slots(), length=LENGTH, shots=2, period=self.period, integrals=True)
