@@ -283,7 +283,7 @@ class SweepWatchdogOnBus(EndPathTest):
                 landed = [r.kind for r in self.job_records(ring, tag) if r.kind not in (TYPE_ERROR, TYPE_DONE)]
                 answered = answered_before(self.watch, ring, tag, release_cycle, kinds=None)
                 answered = [kind for kind in answered if kind not in (TYPE_ERROR, TYPE_DONE)]
-                board.check(len(landed) == len(answered), f"{name}: ring {ring} holds {len(landed)} records of the job, {len(answered)} were answered before the responses were held")
+                board.check(len(landed) == len(answered), f"{name}: ring {ring} holds {len(landed)} records of the job, {len(answered)} were answered while the bus still answered")
 
             after = dataclasses.replace(normal, tag=tag + 1)
             await self.search(after, f"normal after {name}")
@@ -509,7 +509,7 @@ class BusHangAborted(EndPathTest):
         for ring in (regs.RING_TRACE, regs.RING_REPORT):
             landed = [r.kind for r in self.job_records(ring, 0x68) if r.kind not in (TYPE_ERROR, TYPE_DONE)]
             answered = [k for k in answered_before(self.watch, ring, 0x68, release_cycle) if k not in (TYPE_ERROR, TYPE_DONE)]
-            board.check(len(landed) == len(answered), f"ring {ring} holds {len(landed)} records of the aborted job, {len(answered)} were answered before the bus stopped")
+            board.check(len(landed) == len(answered), f"ring {ring} holds {len(landed)} records of the aborted job, {len(answered)} were answered while the bus still answered")
         self.loop.tracker.plan = SearchPlan(dataclasses.replace(search, tag=0x69), build, None)
         self.tags.append(0x69)
         await self.host.push(dataclasses.replace(search, tag=0x69))
