@@ -548,7 +548,7 @@ numbers across all jobs of a run.
    * - Shot records dropped in the engine
      - ``test_job_end`` ShotDropsAtJobEnd, ShotDropsPastSaturation
      - Writes stalled until after the last of 40 shots, so no later record
-       carries the engine's count, and stalled for 272 shots of a 36-cycle
+       carries the engine's count, and stalled for 282 shots of a 36-cycle
        period, so the next record's auxiliary field saturates at 255.
        ``SHOT_DROPS`` counts every record not written
    * - Memory loads during plays

@@ -817,18 +817,19 @@ class SilentTracker:
 
 @test(timeout_time=60, timeout_unit="ms")
 class ShotDropsPastSaturation(LimitsBase):
-    """272 short shots stall, so the record after them counts 255 in its auxiliary field while
+    """282 short shots stall, so the record after them counts 255 in its auxiliary field while
     SHOT_DROPS counts every one of the drops. The bus timeout is off for the long stall.
 
-    The pulse model slows down with the number of commands, so this job of 276 shots runs
-    without it, and its records are checked for their indices, counts and end only.
+    The pulse model slows down with the number of commands, so this job of 286 shots runs
+    without it, and its records are checked for their indices, counts and end only. About 20
+    records wait in the record path during the stall, so the engine drops some 260.
     """
 
     slots_used = [0, 3]
     period = 36
     length = 4
-    shots = 276
-    release_shot = 272
+    shots = 286
+    release_shot = 282
 
     def connect_phase(self):
         super().connect_phase()
