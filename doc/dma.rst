@@ -193,7 +193,9 @@ A write response of SLVERR or DECERR:
 - pulses ``err_events.axi_error`` of the ring's side for one cycle, in the
   cycle after the response, and sets ``axi_resp`` and ``axi_addr`` of that
   side to the response and the start address of the failed burst. Both hold
-  until the next error of the side. Every failed response gives a pulse.
+  until the next error of the side. Every failed response gives a pulse,
+  except that of a burst given up by a halt or an init, which belongs to a
+  job that has already halted.
 - The failed record and every record of that ring issued after it never
   move the head. Bursts of a record already partly issued still go out.
   Once the ring has no response outstanding, placement restarts at the head

@@ -14,6 +14,7 @@ class Register:
     access: str  # RO, RW, WO, W1C
     reset: int = 0
     mask: int = 0xFFFFFFFF  # bits that store on a write (RW) or read back (RO)
+    minimum: int = 0  # a write of a smaller value is refused (ring sizes)
 
 
 # CONTROL
@@ -85,6 +86,12 @@ def ring_base(ring):
     return 0x200 + 0x20 * ring
 
 
+def ring_min_size(ring, num_slots):
+    """MIN_SIZE: twice the ring's longest record, in bytes."""
+    words = {RING_TRACE: num_slots + 1, RING_REPORT: 4, RING_READOUT: num_slots + 2}[ring]
+    return 16 * words
+
+
 def build_value(build: Build):
     return build.num_slots | (build.lanes << 8) | (QUEUE_DEPTH << 16) | (VERSION << 24)
 
@@ -129,9 +136,10 @@ def register_map(build: Build):
         base = ring_base(ring)
         regs += [
             Register(f"{name}_BASE", base, "RW", 0, 0xFFFFFFF8),
-            Register(f"{name}_SIZE", base + 4, "RW", 0, 0x00FFFFF8),
+            Register(f"{name}_SIZE", base + 4, "RW", 0, 0x00FFFFF8, ring_min_size(ring, build.num_slots)),
             Register(f"{name}_HEAD", base + 8, "RO", 0, 0x00FFFFFF),
             Register(f"{name}_TAIL", base + 12, "RW", 0, 0x00FFFFF8),
+            Register(f"{name}_MIN_SIZE", base + 16, "RO", ring_min_size(ring, build.num_slots), 0x00FFFFF8),
         ]
     regs.append(Register("SHOT_DROPS", SHOT_DROPS, "RO"))
     for slot in range(build.num_slots):

@@ -391,7 +391,7 @@ module lr_dma_ring
 
   // STATUS
   assign idle = (held == '0) && !rec_active && !drop_active && !track_valid;
-  assign error = track_pop && !resp_ok;
+  assign error = track_pop && !resp_ok && !stale_front;  // given-up bursts belong to an ended job
   assign error_resp = resp;
   assign error_addr = track_out.addr;
   assign shot_drop = drop_open;

@@ -34,12 +34,15 @@ class AccessTypes(LurioTest):
         patterns = (0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A)
         for reg in regs.register_map(build):
             if reg.access == "RW":
+                expected = reg.reset
                 for pattern in patterns:
-                    await self.apb.write(reg.offset, pattern)
+                    refused = (pattern & reg.mask) < reg.minimum
+                    await self.apb.write(reg.offset, pattern, error=refused)
                     value = await self.apb.read(reg.offset)
-                    expected = stored_value(reg, pattern)
+                    expected = expected if refused else stored_value(reg, pattern)
                     board.check(value == expected, f"{reg.name} after writing {pattern:#x} reads {value:#x}, expected {expected:#x}")
-                await self.apb.write(reg.offset, reg.reset)
+                if reg.reset >= reg.minimum:
+                    await self.apb.write(reg.offset, reg.reset)
             elif reg.access == "RO":
                 before = await self.apb.read(reg.offset)
                 _, error = await self.apb.access(True, reg.offset, ~before & 0xFFFFFFFF)

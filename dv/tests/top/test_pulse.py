@@ -242,7 +242,7 @@ class ReadoutRingFull(ReadoutBase):
     async def body(self):
         board = self.scoreboard
         await self.prepare()
-        size = 0x100
+        size = max(0x100, regs.ring_min_size(regs.RING_READOUT, self.build.num_slots))
         await self.host.setup_ring(regs.RING_READOUT, 0x30000, size)
         shots = 30
         descriptor = readout_descriptor(self.build, 37, self.slots(), length=LENGTH, shots=shots, period=100)

@@ -282,14 +282,15 @@ class SlowBusDrops(LimitsBase):
 # RING FULL ON A FAST BUS
 @test(timeout_time=40, timeout_unit="ms")
 class RingFullFastBus(SlowBusDrops):
-    """A ring with room for three shot records that the host leaves full, and no stall."""
+    """A ring of the minimum size that the host leaves full, and no stall."""
 
     shots = 16
     stall = False
 
     async def body(self):
+        # the smallest ring the register file takes
         self.record_words = 2 + len(self.slots())
-        self.ring_size = next(size for size in range(16, 0x1000, 8) if ring_capacity(size, self.record_words) == 3)
+        self.ring_size = regs.ring_min_size(regs.RING_READOUT, self.build.num_slots)
         await super().body()
 
     def check_counts(self, written, fields, drops, name):
@@ -302,9 +303,9 @@ class RingFullFastBus(SlowBusDrops):
 # RING FULL BEHIND A SLOW BUS
 @test(timeout_time=40, timeout_unit="ms")
 class RingFullSlowBus(SlowBusDrops):
-    """A ring with room for two shot records that the host leaves full, behind stalled writes.
+    """A ring of the minimum size that the host leaves full, behind stalled writes.
 
-    The two records placed during the stall fill the ring, the engine drops records while its
+    The records placed during the stall fill the ring, the engine drops records while its
     queue waits, and the record that carries that count reaches a full ring, so only
     SHOT_DROPS keeps the engine's drops.
     """
@@ -312,13 +313,14 @@ class RingFullSlowBus(SlowBusDrops):
     shots = 24
 
     async def body(self):
-        records_words = 2 + len(self.slots())
-        self.ring_size = next(size for size in range(16, 0x1000, 8) if ring_capacity(size, records_words) == 2)
+        self.record_words = 2 + len(self.slots())
+        self.ring_size = regs.ring_min_size(regs.RING_READOUT, self.build.num_slots)
         await super().body()
 
     def check_counts(self, written, fields, drops, name):
         board = self.scoreboard
-        board.check(written == [0, 1], f"{name}: shots {written} written, expected the two placed before the ring filled")
+        kept = ring_capacity(self.ring_size, self.record_words)
+        board.check(written == list(range(kept)), f"{name}: shots {written} written, expected the {kept} placed before the ring filled")
         board.check(fields == engine_drop_fields(written), f"{name}: auxiliary fields {fields}, model {engine_drop_fields(written)}")
 
 

@@ -437,8 +437,8 @@ class FullReadoutRing(ReadoutTest):
     async def body(self):
         board = self.scoreboard
         slots = self.make_slots()[:2]
-        # Room for three shot records of four words and the free word
-        await self.start(ring_size=8 * 13)
+        # The smallest ring the register file takes, which holds fewer shot records than the job writes
+        await self.start(ring_size=regs.ring_min_size(regs.RING_READOUT, self.build.num_slots))
         await self.set_tones(slots)
         play_row, acq_row, length, shots = 0, 0, 24, 12
         await self.load_memory(MEM_ENVELOPE, self.random_rows(play_row, length, 20000, 65535), self.envelope)
@@ -912,29 +912,23 @@ class WatchdogEndsStalledBus(WatchdogTest):
 
 @test(timeout_time=40, timeout_unit="ms")
 class WatchdogEndsUnfitRecord(WatchdogTest):
-    """A readout ring of four words takes no record at all.
+    """A readout ring of four words would take no record at all, so its size is refused.
 
-    Every shot record is dropped and counted, and the end records can never be
-    written, so the watchdog ends the job without them, with status 2 in PULSE_RUN.
+    The write gets pslverr and leaves the ring as it was, and a job after it runs
+    normally on the ring of ordinary size.
     """
 
     async def body(self):
         board = self.scoreboard
-        slots = await self.prepare(ring_size=32)
-        watchdog, shots, tag = 1500, 3, 0x4C
-        pushed = self.cycle
-        await self.readout_job(slots, tag, shots, watchdog)
-        ended = await self.wait_ended(tag, pushed + 2 * watchdog + 400)
-        board.check(ended is not None, f"job still running {2 * watchdog + 400} cycles after its push, with a watchdog of {watchdog}")
-        run = await self.apb.read(regs.PULSE_RUN)
-        board.check((run >> 24) & 0xF == 2, f"PULSE_RUN {run:#x}, expected end status 2 (watchdog)")
-        drops = await self.apb.read(regs.SHOT_DROPS)
-        board.check(drops == shots, f"SHOT_DROPS {drops} for {shots} shot records that cannot fit")
-        head = await self.apb.read(regs.ring_base(regs.RING_READOUT) + 8)
-        board.check(head == 0, f"readout ring head {head:#x} after records that cannot fit")
-        # A ring of ordinary size takes the next job's records
+        slots = await self.prepare()
         ring = self.host.rings[regs.RING_READOUT]
-        await self.host.setup_ring(regs.RING_READOUT, ring.base, 0x1000)
+        size_register = regs.ring_base(regs.RING_READOUT) + 4
+        minimum = await self.apb.read(regs.ring_base(regs.RING_READOUT) + 16)
+        board.check(minimum == regs.ring_min_size(regs.RING_READOUT, self.build.num_slots), f"readout MIN_SIZE {minimum}")
+        await self.apb.write(size_register, 32, error=True)
+        await self.apb.write(size_register, minimum - 8, error=True)
+        size = await self.apb.read(size_register)
+        board.check(size == ring.size, f"readout SIZE {size:#x} after refused writes, expected {ring.size:#x}")
         await self.normal_job_after(slots, 0x4D, 2)
 
 
