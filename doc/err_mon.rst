@@ -131,11 +131,12 @@ of the side then has 16 cycles to drop its state. After those 16 cycles the
 monitor waits for idle rings and writes the records exactly as for a normal
 end, with the cause in the done record's status.
 
-A host abort is taken in every state of the job. Up to the cycle before
-the error record's header is first presented, it halts the job as above,
-also after ``sweep_chain_done``, and the status becomes 1 unless an abnormal
-status is already set. From the first record beat on it halts the job and
-ends it in the next cycle without further record (*Late end*). An AXI error
+A host abort is taken in every state of the job. While the job runs, or
+after ``sweep_chain_done`` up to the cycle before the error record's header
+is first presented, it halts the job as above with status 1. An abort that
+finds the job already halted, or its first record beat presented, halts the
+job and ends it in the next cycle without further record (*Late end*), and
+keeps an abnormal status. An AXI error
 or a bus fault before the records are written still ends the job
 abnormally: if the job was ending normally, ``halt`` is asserted then, and
 the 16-cycle drain starts again.
@@ -172,8 +173,9 @@ counted from the start cycle:
   further record. A normal status becomes 2, and any other status is kept.
   The host reads it in the side's ``RUN`` and ``ABORT`` registers.
 
-A host abort from the first record beat on ends the job in the same way as
-the second case, with status 1 unless an abnormal status is set.
+A host abort to a job that has halted, or from the first record beat on,
+ends the job in the same way as the second case, with status 1 unless an
+abnormal status is set.
 
 So with ``W`` not zero, ``done`` comes at most ``2 W + 1`` cycles after the
 start cycle. The second case covers a bus that stalls a burst without a bus

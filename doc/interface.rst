@@ -1435,15 +1435,16 @@ clears it.
 A host abort is taken from the job's start until its ``done``, in every
 state of the job:
 
-- Before the error record has been handed to the ring, also after the
-  normal end, the abort halts the job, and the end records follow as for
-  any abnormal end. The status becomes 1 unless the job had already ended
-  abnormally, in which case its status is kept.
-- Once the error record has been handed to the ring, the abort halts the
-  job and ends it in the next cycle, ``done`` and ``halt`` together, with
-  status 1 unless the job had already ended abnormally. End records not yet
-  in memory are dropped and never land. This ends a job whose end records
-  wait for a ring that the host leaves full or a bus that does not answer.
+- While the job runs, or after its normal end but before its error record
+  has been handed to the ring, the abort halts the job with status 1, and
+  the end records follow as for any abnormal end.
+- Once the job has halted for any cause, or has handed its error record to
+  the ring, the abort halts the job and ends it in the next cycle, ``done``
+  and ``halt`` together, without further record. The status becomes 1 if
+  it was 0, and any other status is kept. Records not yet in memory are
+  dropped and never land. So a second abort ends a job whose rings never
+  drain, behind a bus that does not answer or a ring that the host leaves
+  full.
 
 The watchdog ``W`` (when not zero) bounds every job:
 
@@ -1457,8 +1458,8 @@ The watchdog ``W`` (when not zero) bounds every job:
 
 ``done`` therefore follows the start by at most ``2 W + 1`` cycles. A job
 ends without its end records, or with the error record only, in these
-cases alone: a bus fault, a host abort after its error record was handed to
-the ring, the ``2 W`` end, an SLVERR or DECERR response to an end record
+cases alone: a bus fault, a host abort to a job that has halted or handed
+its error record to the ring, the ``2 W`` end, an SLVERR or DECERR response to an end record
 (the status is kept), and status 6 with the end-record ring not set up. The ``2 W`` end needs a bus that does not answer with ``BUS_TIMEOUT``
 0, or a ring that the host leaves full, since a ring below its minimum size
 is refused and a halt drops every waiting record. In every case no record
@@ -1476,8 +1477,8 @@ of the job lands after its ``done``.
      - Every record of the job, then the error and done records
    * - Host abort
      - 1
-     - The records in memory at the halt, then the end records. After the
-       error record was handed over: no further record
+     - The records in memory at the halt, then the end records. To a job
+       already halted or past its error record: no further record
    * - Watchdog
      - 2
      - The records in memory at the halt, then the end records. At ``2 W``:

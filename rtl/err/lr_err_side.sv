@@ -156,13 +156,14 @@ module lr_err_side
 
   assign watchdog_fired = deadline && collecting && !bus_fault_level;
   assign late_end = overdue && late_zero && (state != STATE_IDLE);
-  assign abort_late = abort && ending;
+  assign abort_late = abort && (ending || (collecting && halted));
   assign give_up = late_end || abort_late;
 
   // END CAUSES
   // Bus fault first, because the DMA can no longer write anything. A host
-  // abort is taken in every state: before the end records it halts the job,
-  // also after its normal end, and once they have started it ends the job.
+  // abort is taken in every state. The first one halts the job, also after
+  // its normal end. One that finds the job halted or its end records started
+  // ends the job, since its rings may never drain.
   logic         fault_now;
   logic         unit_error;
   logic         cause_now;
@@ -171,7 +172,7 @@ module lr_err_side
 
   assign fault_now = !halted && collecting && (bus_fault_level || axi_error);
   assign unit_error = running && !chain_done && (desc_error || ring_error || program_error);
-  assign cause_now = fault_now || unit_error || watchdog_fired || (abort && collecting);
+  assign cause_now = fault_now || unit_error || watchdog_fired || (abort && collecting && !halted);
 
   always_comb begin
     if (halted) begin
@@ -220,18 +221,18 @@ module lr_err_side
         guard <= guard - 1'b1;
       end
 
-      if (cause_now) begin
-        halt   <= 1'b1;
-        halted <= 1'b1;
-        status <= cause_status;
-        guard  <= GUARD_W'(GUARD_CYCLES);
-        state  <= STATE_DRAIN;
-      end else if (give_up) begin
+      if (give_up) begin
         halt   <= 1'b1;
         halted <= 1'b1;
         done   <= 1'b1;
         status <= late_status;
         state  <= STATE_IDLE;
+      end else if (cause_now) begin
+        halt   <= 1'b1;
+        halted <= 1'b1;
+        status <= cause_status;
+        guard  <= GUARD_W'(GUARD_CYCLES);
+        state  <= STATE_DRAIN;
       end else begin
         case (state)
           STATE_IDLE: begin
