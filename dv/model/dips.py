@@ -36,12 +36,31 @@ def crossings(derivative, hysteresis):
     return found
 
 
-def reference_dips(magnitudes, half_width, hysteresis, min_prominence, history=32):
+def side_maximum(values, minimum):
+    """Largest value of a side walked outwards from the dip, up to the first point below the minimum."""
+    top = minimum
+    for value in values:
+        if value < minimum:
+            break
+        top = max(top, value)
+    return top
+
+
+def topographic_prominence(values, c, window_end, history=32):
+    """Prominence of the dip at the crossing c, each side stopped at the nearest deeper point within the window."""
+    minimum = min(values[c - 1], values[c])
+    left = side_maximum(values[max(0, c - history) : c][::-1], minimum)
+    right = side_maximum(values[c:window_end], minimum)
+    return float(min(left, right) - minimum)
+
+
+def reference_dips(magnitudes, half_width, hysteresis, min_prominence, history=32, topographic=False):
     """Floating-point dips with the detector's window rules on an exact Savitzky-Golay derivative.
 
     A crossing at point c opens a window of up to 32 points (closed early by the next
     crossing or the end of the data). The prominence is min(left_max, right_max) - min,
-    with left_max over up to 32 points before c and min = min(m[c-1], m[c]).
+    with left_max over up to 32 points before c and min = min(m[c-1], m[c]). With
+    topographic set, each side maximum stops at the nearest point below min.
     """
     values = np.asarray(magnitudes, dtype=float)
     derivative = savgol_filter(values, 2 * half_width + 1, 2, deriv=1, mode="interp")
@@ -57,7 +76,10 @@ def reference_dips(magnitudes, half_width, hysteresis, min_prominence, history=3
         left_max = values[max(0, c - history) : c].max()
         right_max = values[c:window_end].max() if window_end > c else values[c]
         minimum = min(values[c - 1], values[c])
-        dip.depth = float(min(left_max, right_max) - minimum)
+        if topographic:
+            dip.depth = topographic_prominence(values, c, window_end, history)
+        else:
+            dip.depth = float(min(left_max, right_max) - minimum)
         if dip.depth >= min_prominence:
             dips.append(dip)
     return dips
