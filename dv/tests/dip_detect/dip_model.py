@@ -15,14 +15,21 @@ DERIV_MAX = (1 << 31) - 1
 DERIV_MIN = -(1 << 31)
 HISTORY = 32
 DECISION_LAG = 32
-MAX_CANDIDATES = 64
+MAX_CANDIDATES = 64  # the bin assigner's list
 FRAC_BITS = 16
 EDGE_FRAC_BITS = 4
 HEAD_POINTS = 64
 SUPPRESS_POINTS = 32
-NOISE_SHIFT = 6  # the noise average weighs each new point by 1/64
-NOISE_CLIP_SHIFT = 4  # later values are limited to four times the average
-NOISE_WARMUP = 16  # points before the limit applies
+NOISE_SHIFT = 6  # the level is T / 64, and a settled level weighs each value by 1/64
+NOISE_CLIP_SHIFT = 4  # values above T / 16, four times the level, are left out
+NOISE_CLIP_FROM = 8  # updates before values are left out
+NOISE_QUIET_FROM = 16  # updates before armed and open stretches are left out
+NOISE_COUNT_MAX = 64
+MULT_SHIFT = 8  # the threshold multiples have 8 fraction bits
+THRESH_ABSOLUTE = 0
+THRESH_NOISE = 1
+HYST_MULT_RESET = 0x0080
+PROM_MULT_RESET = 0x0300
 
 # point_flags_t, MSB first
 FLAG_ADC_OVER = 0x80
@@ -230,6 +237,16 @@ def _fraction(numerator, denominator, bits, integer):
     return max(0.0, numerator / denominator)
 
 
+def side_maximum(values, minimum):
+    """Largest value walked outwards from a dip, up to the first value below its minimum."""
+    top = minimum
+    for value in values:
+        if value < minimum:
+            break
+        top = max(top, value)
+    return top
+
+
 @dataclass
 class _Window:
     freq: int
@@ -253,6 +270,7 @@ class _Window:
     edge: bool
     start: bool = False
     noise: float = 0  # magnitude noise level when the window was decided
+    right_open: bool = True  # no window point below min_mag yet
 
 
 @dataclass
@@ -261,41 +279,74 @@ class _Slot:
     window: _Window = None
     deriv_prev: float = 0
     history: list = field(default_factory=list)  # (mag, bad), newest first
-    noise_mag: float = 0  # 64 times the mean |second difference| of the magnitude
+    noise_mag: float = 0  # T, 64 times the level of the magnitude's |second difference|
+    noise_count: int = 0  # n, level updates so far, at most 64
 
 
 class DipDetector:
     """Dip detection rules on a derivative stream, in either arithmetic."""
 
-    def __init__(self, hysteresis, prominence, step_word, integer=True, stitch_points=None):
+    def __init__(
+        self,
+        hysteresis,
+        prominence,
+        step_word,
+        integer=True,
+        stitch_points=None,
+        thresh_mode=THRESH_ABSOLUTE,
+        hyst_mult=HYST_MULT_RESET,
+        prom_mult=PROM_MULT_RESET,
+    ):
         self.hysteresis = hysteresis
         self.prominence = prominence
+        self.thresh_mode = thresh_mode
+        self.hyst_mult = hyst_mult
+        self.prom_mult = prom_mult
         self.step_word = step_word
         self.integer = integer
         self.stitch_points = stitch_points  # points per sub-band of a stitched comb, else None
         self.slots = {}
         self.decisions = []
         self.candidates = []
-        self.overflow = 0
+        self.overflow = 0  # the detector drops no candidate, so this stays 0
+        self.thresholds = []  # (slot, step, level, H) of every point, for diagnosis
         self.paired_points = 0  # points that gave two candidates at once
 
     def _half(self, value):
         return value >> 1 if self.integer else value / 2
 
-    def _average(self, total, value, seed, clip):
-        """One step of a running mean kept as 64 times its value."""
-        if seed:
-            return value << NOISE_SHIFT if self.integer else value * (1 << NOISE_SHIFT)
-        if self.integer:
-            if clip:
-                value = min(value, total >> NOISE_CLIP_SHIFT)
-            return total + value - (total >> NOISE_SHIFT)
-        if clip:
-            value = min(value, total / (1 << NOISE_CLIP_SHIFT))
-        return total + value - total / (1 << NOISE_SHIFT)
-
     def _level(self, total):
         return total >> NOISE_SHIFT if self.integer else total / (1 << NOISE_SHIFT)
+
+    def _update_noise(self, slot, second):
+        """One update of the level, with the weight 1/2^s of the first 63 updates growing to 1/64."""
+        shift = min(NOISE_SHIFT, (slot.noise_count + 1).bit_length() - 1)
+        if self.integer:
+            slot.noise_mag += ((second << NOISE_SHIFT) - slot.noise_mag) >> shift
+        else:
+            slot.noise_mag += (second * (1 << NOISE_SHIFT) - slot.noise_mag) / (1 << shift)
+        slot.noise_count = min(slot.noise_count + 1, NOISE_COUNT_MAX)
+
+    def _noise_takes(self, slot, second):
+        """The update rule's conditions, on the slot's state before the point."""
+        if len(slot.history) < 2:
+            return False
+        if slot.noise_count >= NOISE_CLIP_FROM:
+            limit = slot.noise_mag >> NOISE_CLIP_SHIFT if self.integer else slot.noise_mag / (1 << NOISE_CLIP_SHIFT)
+            if second > limit:
+                return False
+        if slot.noise_count >= NOISE_QUIET_FROM:
+            crossing_open = slot.window is not None and not slot.window.start
+            if slot.armed or crossing_open:
+                return False
+        return True
+
+    def _threshold(self, level, absolute, multiple):
+        if self.thresh_mode != THRESH_NOISE:
+            return absolute
+        if self.integer:
+            return min((level * multiple) >> MULT_SHIFT, MAG_MASK)
+        return level * multiple / (1 << MULT_SHIFT)
 
 
     def run(self, stream):
@@ -312,14 +363,26 @@ class DipDetector:
         prev_mag = slot.history[0][0] if have_prev else 0
         cross = slot.armed and have_prev and slot.deriv_prev < 0 and deriv >= 0
         start = not have_prev and not point.last
-        armed_next = (not cross) and (slot.armed or deriv < -self.hysteresis)
         noise = self._level(slot.noise_mag)
+        hysteresis = self._threshold(noise, self.hysteresis, self.hyst_mult)
+        may_arm = self.thresh_mode != THRESH_NOISE or slot.noise_count >= NOISE_QUIET_FROM
+        armed_next = (not cross) and (slot.armed or (may_arm and deriv < -hysteresis))
+        self.thresholds.append((point.slot, point.step, noise, hysteresis))
+        second = None
+        if len(slot.history) >= 2:
+            second = abs(mag - 2 * slot.history[0][0] + slot.history[1][0])
+            if self.integer:
+                second = min(second, MAG_MASK)
+        noise_update = second is not None and self._noise_takes(slot, second)
         decided = []
 
         # Open window takes this point
         window = slot.window
         if window is not None:
-            window.right_max = max(window.right_max, mag)
+            if window.right_open and mag < window.min_mag:
+                window.right_open = False
+            elif window.right_open:
+                window.right_max = max(window.right_max, mag)
             window.unreliable = window.unreliable or bad
             lag = window.lag + 1
             if not window.right_found and mag >= window.level:
@@ -343,7 +406,7 @@ class DipDetector:
         if cross:
             valid = slot.history[:HISTORY]
             min_mag = min(prev_mag, mag)
-            left_max = max(entry[0] for entry in valid)
+            left_max = side_maximum([entry[0] for entry in valid], min_mag)
             level = self._half(left_max + min_mag)
             index = next(i for i, entry in enumerate(valid) if entry[0] >= level)
             above = valid[index][0]
@@ -400,16 +463,9 @@ class DipDetector:
                 start=True,
             )
 
-        # Noise level: the mean of the magnitude's |second difference| from the
-        # slot's third point on, seeded by its first value, with each value
-        # after the first 16 points limited so that a dip hardly moves it.
-        if len(slot.history) >= 2:
-            second = abs(mag - 2 * slot.history[0][0] + slot.history[1][0])
-            if self.integer:
-                second = min(second, MAG_MASK)
-            slot.noise_mag = self._average(
-                slot.noise_mag, second, len(slot.history) == 2, len(slot.history) >= NOISE_WARMUP
-            )
+        # Noise level, from the state before the point
+        if noise_update:
+            self._update_noise(slot, second)
 
         slot.armed = armed_next and not point.last
         slot.deriv_prev = deriv
@@ -419,6 +475,7 @@ class DipDetector:
             slot.history = []
             slot.window = None
             slot.noise_mag = 0
+            slot.noise_count = 0
 
         before = len(self.candidates)
         for window in decided:
@@ -441,10 +498,7 @@ class DipDetector:
         prominence = min(left_max, window.right_max) - window.min_mag
         depth = self._half(left_max + window.right_max) - window.min_mag
         self.decisions.append((window, prominence))
-        if prominence < self.prominence:
-            return
-        if len(self.candidates) >= MAX_CANDIDATES:
-            self.overflow += 1
+        if prominence < self._threshold(window.noise, self.prominence, self.prom_mult):
             return
         integer = self.integer
         frac = _fraction(-window.deriv_left, window.deriv_right - window.deriv_left, FRAC_BITS, integer)
