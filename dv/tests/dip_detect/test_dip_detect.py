@@ -1,4 +1,5 @@
 import random
+import warnings
 
 import cocotb
 import numpy as np
@@ -6,7 +7,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from scipy.optimize import brentq
-from scipy.signal import find_peaks, savgol_filter
+from scipy.signal import find_peaks, peak_prominences, savgol_filter
 from scipy.special import i0e, i1e
 
 from common.runner import BuildFailure, SimulationFailure, WallClockTimeout, run, simulator
@@ -19,8 +20,13 @@ from dip_model import (
     FLAG_DAC_CLIP,
     FLAG_RETRIED,
     FLAG_UNLOCK,
+    HYST_MULT_RESET,
     MAX_CANDIDATES,
+    MULT_SHIFT,
+    PROM_MULT_RESET,
     SUPPRESS_POINTS,
+    THRESH_ABSOLUTE,
+    THRESH_NOISE,
     DipDetector,
     Point,
     derivative_stream,
@@ -45,6 +51,8 @@ HYSTERESIS = int(0.01 * FULL_SCALE)
 PROMINENCE = int(0.2 * FULL_SCALE)
 NOISE_RANGE = (0.003, 0.03)
 NEAR_NOISE_RATIO = 2**0.5  # dip depth over rms magnitude noise, 3 dB
+RESET_HALF_TAPS = 2  # SG_TAPS after reset
+HISTORY_POINTS = 32
 NEAR_NOISE_HYSTERESIS = 2.0  # in rms derivative noise
 NOISE_LEVEL_PER_RMS = 6**0.5 * (2 / np.pi) ** 0.5  # mean |second difference| of white noise, in rms
 NOISE_RATIO_RANGE = (0.8, 1.5)  # median reported level over the expected one, dips included
@@ -133,11 +141,17 @@ class Settings:
         comb=None,
         kind=JOB_SEARCH,
         windows_from=None,
+        thresh_mode=THRESH_ABSOLUTE,
+        hyst_mult=HYST_MULT_RESET,
+        prom_mult=PROM_MULT_RESET,
     ):
         self.half_taps = half_taps
         self.coef = sg_coefficients_q15(half_taps)
         self.hysteresis = hysteresis
         self.prominence = prominence
+        self.thresh_mode = thresh_mode
+        self.hyst_mult = hyst_mult
+        self.prom_mult = prom_mult
         self.tag = tag
         self.comb = comb  # (slot mask, points per sub-band) with the comb bit set, else None
         self.kind = kind
@@ -183,6 +197,9 @@ class Settings:
             STEP_WORD,
             integer=integer,
             stitch_points=self.stitch_points(),
+            thresh_mode=self.thresh_mode,
+            hyst_mult=self.hyst_mult,
+            prom_mult=self.prom_mult,
         )
         detector.run(stream)
         detector.stitch_points = None
@@ -235,6 +252,9 @@ class Bench:
         dut.sg_coef.value = 0
         dut.hysteresis.value = 0
         dut.prominence.value = 0
+        dut.thresh_mode.value = THRESH_ABSOLUTE
+        dut.hyst_mult.value = HYST_MULT_RESET
+        dut.prom_mult.value = PROM_MULT_RESET
         for _ in range(4):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -249,6 +269,9 @@ class Bench:
         dut.sg_coef.value = coef
         dut.hysteresis.value = settings.hysteresis
         dut.prominence.value = settings.prominence
+        dut.thresh_mode.value = settings.thresh_mode
+        dut.hyst_mult.value = settings.hyst_mult
+        dut.prom_mult.value = settings.prom_mult
         dut.desc_step.value = STEP_WORD
         dut.desc_tag.value = settings.tag
         dut.desc_kind.value = settings.kind
@@ -458,7 +481,7 @@ class Score:
         self.peak_checked = 0
         self.peak_agree = 0
 
-    def add(self, sweeps, points_per_slot, settings, rtl_cands, float_cands):
+    def add(self, sweeps, points_per_slot, settings, rtl_cands, float_cands, peak_prominence=None):
         for sweep in sweeps:
             rtl = [c for c in rtl_cands if c["slot"] == sweep.slot]
             model = [c for c in float_cands if c.slot == sweep.slot]
@@ -486,7 +509,8 @@ class Score:
                     self.cases_within += 1
 
             # Dip positions against SciPy's peak finder on the raw magnitudes
-            peaks, _ = find_peaks(-sweep.mags.astype(float), prominence=settings.prominence)
+            minimum = settings.prominence if peak_prominence is None else peak_prominence
+            peaks, _ = find_peaks(-sweep.mags.astype(float), prominence=minimum)
             for position in positions:
                 self.peak_checked += 1
                 if any(abs(position - peak) <= MATCH_STEPS for peak in peaks):
@@ -643,7 +667,7 @@ async def start_dips(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def candidate_overflow(dut):
-    """More than 64 accepted dips: the first 64 are sent, the rest counted, under heavy backpressure."""
+    """More than 64 accepted dips under heavy backpressure: every one is sent and none pulses the overflow event."""
     bench = Bench(dut, seeded(dut, "candidate_overflow"))
     rng = np.random.default_rng(seeded(dut, "candidate_overflow"))
     await bench.reset()
@@ -657,11 +681,10 @@ async def candidate_overflow(dut):
     points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
     result = await bench.run_job(points, settings, ready_chance=0.05)
     _, detector = check_exact(dut, points, settings, result)
-    assert len(result.cands) == MAX_CANDIDATES
-    assert result.overflow > 0 and result.overflow == len(detector.decisions) - MAX_CANDIDATES - sum(
-        1 for _, prominence in detector.decisions if prominence < settings.prominence
-    )
-    dut._log.info("%d candidates sent, %d counted as overflow", len(result.cands), result.overflow)
+    accepted = sum(1 for _, prominence in detector.decisions if prominence >= settings.prominence)
+    assert len(result.cands) == accepted > MAX_CANDIDATES, f"{len(result.cands)} candidates sent, {accepted} accepted"
+    assert result.overflow == 0, f"{result.overflow} overflow pulses from the detector"
+    dut._log.info("%d candidates sent, no overflow pulse", len(result.cands))
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
@@ -1069,26 +1092,37 @@ def magnitude_noise(noise):
     return float(np.sqrt(max(0.0, 2.0 * noise * noise + 1.0 - mean * mean)))
 
 
-def noise_for_depth(depth):
-    """Noise per quadrature that puts a dip of this linear depth 3 dB above the magnitude noise."""
-    return brentq(lambda noise: magnitude_noise(noise) - depth / NEAR_NOISE_RATIO, 0.01, 2.0)
+def noise_for_depth(depth, ratio):
+    """Noise per quadrature that puts a dip of this linear depth ratio times above the magnitude noise."""
+    return brentq(lambda noise: magnitude_noise(noise) - depth / ratio, 1e-4, 2.0)
 
 
-def near_noise_settings(magnitude_rms):
-    """Settings from the rms magnitude noise in counts, the way a user would set them."""
+def near_noise_settings():
+    """Noise thresholds a user would set for the smallest dip wanted, 3 dB above the noise.
+
+    The hysteresis is twice the rms derivative noise and the prominence the depth of the dips
+    sought, both as multiples of the level, which is about NOISE_LEVEL_PER_RMS times the rms
+    magnitude noise.
+    """
     weights = sg_coefficients(HALF_TAPS)
-    deriv_rms = magnitude_rms * float(np.sqrt(2 * sum(w * w for w in weights)))
+    deriv_per_rms = float(np.sqrt(2 * sum(w * w for w in weights)))
+    scale = (1 << MULT_SHIFT) / NOISE_LEVEL_PER_RMS
     return Settings(
-        hysteresis=int(NEAR_NOISE_HYSTERESIS * deriv_rms),
-        prominence=int(NEAR_NOISE_RATIO * magnitude_rms),
+        thresh_mode=THRESH_NOISE,
+        hyst_mult=int(round(NEAR_NOISE_HYSTERESIS * deriv_per_rms * scale)),
+        prom_mult=int(round(NEAR_NOISE_RATIO * scale)),
     )
 
 
-@cocotb.test(timeout_time=800, timeout_unit="ms")
-async def detection_near_noise(dut):
-    """Found and false fractions on dips 3 dB above the magnitude noise of one point."""
-    bench = Bench(dut, seeded(dut, "detection_near_noise"))
-    rng = np.random.default_rng(seeded(dut, "detection_near_noise"))
+def unattended_settings():
+    """Every detector setting at its reset value with the noise thresholds on, as an unattended search runs."""
+    return Settings(half_taps=RESET_HALF_TAPS, hysteresis=0, prominence=0, thresh_mode=THRESH_NOISE)
+
+
+async def measure_detection(dut, name, ratio, settings):
+    """Found and false fractions on dips ratio times the rms magnitude noise of one point deep."""
+    bench = Bench(dut, seeded(dut, name))
+    rng = np.random.default_rng(seeded(dut, name))
     await bench.reset()
     score = Score()
     jobs = 320 // bench.num_slots
@@ -1099,11 +1133,11 @@ async def detection_near_noise(dut):
         # One notch shape per job, so every dip has the same depth
         shape = random_notch(rng, 0.0)
         # S21 runs on a circle of centre 1 - (a/2) e^{j phi} and radius a/2, with a = Ql/Qc
-        ratio = shape.loaded_q / shape.coupling_q
-        floor = abs(1 - 0.5 * ratio * np.exp(1j * shape.mismatch)) - 0.5 * ratio
-        noise = noise_for_depth(1.0 - floor)
+        coupling = shape.loaded_q / shape.coupling_q
+        floor = abs(1 - 0.5 * coupling * np.exp(1j * shape.mismatch)) - 0.5 * coupling
+        noise = noise_for_depth(1.0 - floor, ratio)
         magnitude_rms = gain * magnitude_noise(noise) * FULL_SCALE
-        settings = near_noise_settings(magnitude_rms)
+        level = NOISE_LEVEL_PER_RMS * magnitude_rms
 
         slots = list(range(bench.num_slots))
         sweeps = [shaped_sweep(rng, slot, points_per_slot, noise, gain, shape) for slot in slots]
@@ -1111,20 +1145,48 @@ async def detection_near_noise(dut):
         result = await bench.run_job(points, settings, ready_chance=0.4 + 0.5 * (job % 2))
         check_exact(dut, points, settings, result)
         float_cands = settings.float_model(points).candidates
-        score.add(sweeps, points_per_slot, settings, result.cands, float_cands)
+        score.add(sweeps, points_per_slot, settings, result.cands, float_cands, settings.prom_mult * level / (1 << MULT_SHIFT))
+        levels = [c["noise"] / level for c in result.cands]
         dut._log.info(
-            "job %d: %d points per slot, depth %.3f, noise %.3f per quadrature, hysteresis %d, prominence %d, %d candidates",
+            "job %d: %d points per slot, depth %.3f, noise %.4f per quadrature, %d candidates, reported level %s times the expected",
             job,
             points_per_slot,
             1.0 - floor,
             noise,
-            settings.hysteresis,
-            settings.prominence,
             len(result.cands),
+            f"{np.median(levels):.2f}" if levels else "-",
         )
     _, found, false, _ = score.report(dut._log)
+    dut._log.info("%s: found %.1f %%, false %.1f %%", name, 100 * found, 100 * false)
+    return score, found, false
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def detection_near_noise(dut):
+    """Dips 3 dB above the noise, with noise thresholds set for them."""
+    score, found, false = await measure_detection(dut, "detection_near_noise", NEAR_NOISE_RATIO, near_noise_settings())
     assert found >= FOUND_MIN, f"detection target missed near the noise ({score.found} of {score.dips})"
     assert false <= FALSE_MAX, f"false detection target missed near the noise ({score.false} of {score.candidates})"
+
+
+def detection_row(decibels):
+    async def row(dut):
+        name = f"detection_{decibels}db"
+        score, found, false = await measure_detection(dut, name, 10 ** (decibels / 20), unattended_settings())
+        assert found >= FOUND_MIN and false <= FALSE_MAX, (
+            f"detection target missed at {decibels} dB: {score.found} of {score.dips} dips found, "
+            f"{score.false} of {score.candidates} candidates false"
+        )
+
+    row.__name__ = row.__qualname__ = f"detection_{decibels}db"
+    row.__doc__ = f"Dips {decibels} dB above the noise, at the reset settings of an unattended search."
+    return cocotb.test(timeout_time=800, timeout_unit="ms")(row)
+
+
+ROW_DECIBELS = (6, 10, 20)
+detection_6db = detection_row(6)
+detection_10db = detection_row(10)
+detection_20db = detection_row(20)
 
 
 def _run_chain(small_build, testcase):
@@ -1166,7 +1228,7 @@ def _run_chain(small_build, testcase):
 
 @pytest.mark.parametrize("small_build", [0, 1])
 def test_dip_detect(small_build):
-    _run_chain(small_build, r"^(?!.*\.detection_near_noise$)")
+    _run_chain(small_build, r"^(?!.*\.detection_)")
 
 
 # The detection target on dips 3 dB above the noise is missed (README, known
@@ -1193,3 +1255,35 @@ def test_dip_detection_near_noise(small_build):
         if "target missed near the noise" not in text:
             raise
         raise TargetMissed(str(failure)) from failure
+
+
+@pytest.mark.parametrize("decibels", ROW_DECIBELS)
+@pytest.mark.parametrize("small_build", [0, 1])
+def test_dip_detection_row(small_build, decibels):
+    _run_chain(small_build, rf"\.detection_{decibels}db$")
+
+
+def test_model_prominence_against_scipy():
+    """Every crossing window's prominence in the integer model equals SciPy's on the window's magnitudes."""
+    rng = np.random.default_rng(7)
+    checked = 0
+    for job in range(6):
+        points_per_slot = int(rng.integers(128, 513))
+        settings = unattended_settings() if job % 2 else near_noise_settings()
+        sweeps = [random_sweep(rng, slot, points_per_slot, float(rng.uniform(0.01, 0.1))) for slot in range(4)]
+        points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+        stream, detector = settings.integer_model(points)
+        mags = {(point.slot, point.step): point.mag for point in stream}
+        for window, prominence in detector.decisions:
+            if window.start:
+                continue
+            crossing = window.step + 1
+            first = max(crossing - HISTORY_POINTS, settings.half_taps)
+            values = np.array([mags[(window.slot, step)] for step in range(first, crossing + window.lag)], dtype=float)
+            peak = crossing - 1 if values[crossing - 1 - first] <= values[crossing - first] else crossing
+            with warnings.catch_warnings():
+                warnings.simplefilter("ignore")  # a side that falls at once has prominence 0
+                expected = peak_prominences(-values, [peak - first])[0][0]
+            assert prominence == expected, f"job {job}, slot {window.slot}, step {window.step}: model {prominence}, SciPy {expected}"
+            checked += 1
+    assert checked > 100
