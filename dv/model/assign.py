@@ -3,6 +3,7 @@ from dataclasses import dataclass, field
 from .nco import PHASE_MASK, to_signed
 
 RESEARCH_POINTS = 64
+LIST_ENTRIES = 64
 MAX_RESEARCH_REPEATS_LOG2 = 4
 TYPE_ASSIGN = 0x03
 
@@ -177,6 +178,42 @@ class AssignResult:
     commits: list = field(default_factory=list)  # (slot, entry) in commit order
     windows: list = field(default_factory=list)
     first_pass: list = None  # records the first pass alone would give, for diagnosis
+    dropped: int = 0  # candidates dropped by the keep rule, each one cand_overflow pulse
+    kept: list = field(default_factory=list)  # the list's candidates at the end, sorted
+
+
+class KeptList:
+    """The assigner's list of at most 64 candidates under the keep rule, in arrival order of its inserts."""
+
+    def __init__(self, assigner):
+        self.assigner = assigner
+        self.entries = []
+        self.dropped = 0
+        self.widths = []  # widths of the usable candidates that joined, replaced ones included
+
+    def ordered(self):
+        return self.assigner.sorted_list(self.entries)
+
+    def offer(self, candidate):
+        """Insert a candidate, replacing the least prominent entry when the list is full."""
+        if len(self.entries) < LIST_ENTRIES:
+            self._join(candidate)
+            return True
+        ordered = self.ordered()
+        # Entries of the job's own sweep rank below re-search entries, and of equal keys the lowest in the list goes
+        least = min(range(len(ordered)), key=lambda index: (int(ordered[index].from_research), ordered[index].prominence, index))
+        victim = ordered[least]
+        self.dropped += 1
+        if (candidate.from_research and not victim.from_research) or candidate.prominence > victim.prominence:
+            self.entries.remove(victim)
+            self._join(candidate)
+            return True
+        return False
+
+    def _join(self, candidate):
+        self.entries.append(candidate)
+        if candidate.usable:
+            self.widths.append(candidate.width)
 
 
 class Assigner:
@@ -195,6 +232,7 @@ class Assigner:
         self.design = [int(value) & PHASE_MASK for value in list(design)[:count]]
         self.design += [0] * (count - len(self.design))
         self.active = active or {}  # slot -> (freq, amp, angle, threshold)
+        self.widths = None  # usable widths that joined the list, set by run()
 
     # LIST
     def word(self, candidate):
@@ -203,8 +241,9 @@ class Assigner:
     def sorted_list(self, candidates):
         return sorted(candidates, key=lambda c: (to_signed(self.word(c), 32), c.order))
 
-    def wide_set(self, ordered):
-        widths = [c.width for c in ordered if c.usable]
+    def wide_set(self, ordered, widths=None):
+        """Wide candidates against w_min, the smallest usable width that joined the list."""
+        widths = [c.width for c in ordered if c.usable] if widths is None else widths
         if not widths:
             return set()
         limit = 2 * min(widths) + 16
@@ -242,24 +281,33 @@ class Assigner:
 
     # WHOLE JOB
     def run(self, first_pass, research=()):
-        """Outcome of the job from the first-pass and re-search candidates."""
+        """Outcome of the job from the first-pass and re-search candidates, in arrival order."""
         result = AssignResult()
+        kept = KeptList(self)
+        for candidate in first_pass:
+            kept.offer(candidate)
+        self.widths = kept.widths
         if not self.use_design:
-            result.records = self.without_design(self.sorted_list(first_pass))
+            ordered = kept.ordered()
+            result.records = self.without_design(ordered)
         else:
-            ordered = self.sorted_list(first_pass)
+            ordered = kept.ordered()
             missing = self.missing_after(self.match(ordered))
             result.first_pass = self.with_design(ordered, set())
             if missing:
                 result.windows = self.windows_for(missing)
-                joined = [c for c in research if self.joins(c, missing)]
-                ordered = self.sorted_list(list(first_pass) + joined)
+                for candidate in research:
+                    if self.joins(candidate, missing):
+                        kept.offer(candidate)
+                ordered = kept.ordered()
             result.records = self.with_design(ordered, set(missing))
+        result.kept = ordered
+        result.dropped = kept.dropped
         result.commits = self.commits(result.records)
         return result
 
     def without_design(self, ordered):
-        wide = self.wide_set(ordered)
+        wide = self.wide_set(ordered, self.widths)
         slots = list(self.masked)
         records = []
         counted = 0
@@ -290,7 +338,7 @@ class Assigner:
         return records
 
     def with_design(self, ordered, researched):
-        wide = self.wide_set(ordered)
+        wide = self.wide_set(ordered, self.widths)
         matched = self.match(ordered)
         owners = {}
         for index in sorted(matched):

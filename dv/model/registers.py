@@ -46,12 +46,16 @@ RETUNE_THRESHOLD = 0x130
 CAPTURE_RANGE = 0x134
 BUS_TIMEOUT = 0x138
 RINGDOWN = 0x13C
+THRESH_MODE = 0x140
+HYST_MULT = 0x144
+PROM_MULT = 0x148
 
 # RINGS
 RING_TRACE = 0
 RING_REPORT = 1
 RING_READOUT = 2
 SHOT_DROPS = 0x260
+CAND_DROPS = 0x264
 
 # TONE TABLE AND MEMORIES
 TONE_STAGE = 0x400
@@ -61,6 +65,13 @@ TONE_ACTIVE = 0x600
 MEM_SELECT = 0x800
 MEM_ADDR = 0x804
 MEM_DATA = 0x808
+
+# DETECTOR THRESHOLDS
+THRESH_ABSOLUTE = 0
+THRESH_NOISE = 1
+MULT_ONE = 0x100
+HYST_MULT_RESET = 0x0080
+PROM_MULT_RESET = 0x0300
 
 # CMD BITS
 CMD_SWEEP_ABORT = 1 << 0
@@ -124,6 +135,9 @@ def register_map(build: Build):
         Register("CAPTURE_RANGE", CAPTURE_RANGE, "RW"),
         Register("BUS_TIMEOUT", BUS_TIMEOUT, "RW", 0x1000, 0xFFFF),
         Register("RINGDOWN", RINGDOWN, "RW", 0x100, 0xFFFF),
+        Register("THRESH_MODE", THRESH_MODE, "RW", THRESH_ABSOLUTE, 0x1),
+        Register("HYST_MULT", HYST_MULT, "RW", HYST_MULT_RESET, 0xFFFF),
+        Register("PROM_MULT", PROM_MULT, "RW", PROM_MULT_RESET, 0xFFFF),
     ]
     for ring, name in enumerate(("TRACE", "REPORT", "READOUT")):
         base = ring_base(ring)
@@ -134,6 +148,7 @@ def register_map(build: Build):
             Register(f"{name}_TAIL", base + 12, "RW", 0, 0x00FFFFF8),
         ]
     regs.append(Register("SHOT_DROPS", SHOT_DROPS, "RO"))
+    regs.append(Register("CAND_DROPS", CAND_DROPS, "RO", 0, 0xFFFF))
     for slot in range(build.num_slots):
         for table, access in ((TONE_STAGE, "RW"), (TONE_ACTIVE, "RO")):
             prefix = "TONE_STAGE" if table == TONE_STAGE else "TONE_ACTIVE"
@@ -165,7 +180,7 @@ def slot_register_out_of_build(offset, build: Build):
 def unmapped_offsets(build: Build):
     """A sample of word offsets that hold no register."""
     mapped = {reg.offset for reg in register_map(build)}
-    candidates = [0x018, 0x01C, 0x044, 0x04C, 0x05C, 0x06C, 0x070, 0x0FC, 0x1FC, 0x264, 0x3FC,
+    candidates = [0x018, 0x01C, 0x044, 0x04C, 0x05C, 0x06C, 0x070, 0x0FC, 0x14C, 0x150, 0x1FC, 0x264, 0x268, 0x3FC,
                   0x508, 0x5FC, 0x700, 0x7FC, 0x80C, 0xFFC]
     unmapped = [offset for offset in candidates if offset not in mapped and not slot_register_out_of_build(offset, build)]
     unaligned = [ID + 1, DELAY + 2, ring_base(RING_TRACE) + 3, TONE_STAGE + 1]

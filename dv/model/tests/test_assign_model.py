@@ -138,3 +138,47 @@ def test_commit_entry_keeps_amplitude_and_threshold():
     slot, entry = result.commits[0]
     assert slot == 1 and entry[0] == word and entry[1] == 500 and entry[3] == -7
     assert entry[2] == am.corrected_angle(100, 7 * STEP, 0x1234)
+
+
+def test_keep_rule_keeps_the_most_prominent():
+    rng = np.random.default_rng(3)
+    prominences = [int(value) for value in rng.permutation(200)[:90] + 1]
+    cands = [candidate(0x01000000 + index * STEP, index, depth=value) for index, value in enumerate(prominences)]
+    result = am.Assigner(search(mask=0x3, expected=0, design=False), LARGE, 0, 0, 0).run(cands)
+    assert result.dropped == 90 - am.LIST_ENTRIES
+    assert sorted(c.prominence for c in result.kept) == sorted(prominences)[-am.LIST_ENTRIES :]
+    assert len(result.records) == am.LIST_ENTRIES
+
+
+def test_keep_rule_ties_replace_the_lowest_entry():
+    # 64 equal entries, then a more prominent candidate: the entry lowest in the list goes
+    cands = [candidate(0x02000000 - index * STEP, index, depth=5) for index in range(am.LIST_ENTRIES)]
+    cands.append(candidate(0x03000000, 64, depth=6))
+    cands.append(candidate(0x03100000, 65, depth=5))  # equal to the least: dropped, not replacing
+    result = am.Assigner(search(mask=0x1, expected=0, design=False), LARGE, 0, 0, 0).run(cands)
+    words = [c.freq for c in result.kept]
+    assert result.dropped == 2
+    assert 0x02000000 - 63 * STEP not in words and 0x03000000 in words and 0x03100000 not in words
+
+
+def test_research_candidate_always_gets_a_place():
+    design = [0x01000000 + 100 * STEP]
+    descriptor = search(mask=0x1, expected=1, design=True)
+    # a full list of candidates far from the design frequency, the least prominent at 7
+    first = [candidate(0x01000000 + (150 + index) * STEP, index, depth=50 + index) for index in range(am.LIST_ENTRIES)]
+    first[10] = candidate(0x01000000 + 160 * STEP, 10, depth=7)
+    late = [am.Candidate(freq=design[0], frac=0, width=24, depth=3, prominence=3, step=0, slot=0, flags=0, order=64, from_research=True)]
+    result = am.Assigner(descriptor, LARGE, tolerance=STEP, min_spacing=0, delay=0, design=design).run(first, late)
+    assert result.dropped == 1
+    assert late[0] in result.kept and first[10] not in result.kept
+    outcome = result.records[0]
+    assert outcome.flags & am.MATCHED and outcome.flags & am.FROM_RESEARCH and outcome.flags & am.RESEARCHED
+
+
+def test_replaced_width_still_sets_w_min():
+    cands = [candidate(0x01000000 + index * STEP, index, width=40, depth=100 + index) for index in range(am.LIST_ENTRIES)]
+    cands[0] = candidate(0x01000000, 0, width=10, depth=1)  # narrow, least prominent, replaced below
+    cands.append(candidate(0x01000000 + 80 * STEP, 64, width=40, depth=500))
+    result = am.Assigner(search(mask=0x1, expected=0, design=False), LARGE, 0, 0, 0).run(cands)
+    assert cands[0] not in result.kept
+    assert all(outcome.flags & am.WIDE for outcome in result.records)
