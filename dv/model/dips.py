@@ -54,13 +54,14 @@ def topographic_prominence(values, c, window_end, history=32):
     return float(min(left, right) - minimum)
 
 
-def reference_dips(magnitudes, half_width, hysteresis, min_prominence, history=32, topographic=False):
+def reference_dips(magnitudes, half_width, hysteresis, min_prominence, history=32, topographic=True):
     """Floating-point dips with the detector's window rules on an exact Savitzky-Golay derivative.
 
     A crossing at point c opens a window of up to 32 points (closed early by the next
     crossing or the end of the data). The prominence is min(left_max, right_max) - min,
-    with left_max over up to 32 points before c and min = min(m[c-1], m[c]). With
-    topographic set, each side maximum stops at the nearest point below min.
+    with min = min(m[c-1], m[c]), left_max over up to 32 points before c and right_max
+    over the window, each side stopping at the nearest point below min. Without
+    topographic the sides take every point, as the detector did before.
     """
     values = np.asarray(magnitudes, dtype=float)
     derivative = savgol_filter(values, 2 * half_width + 1, 2, deriv=1, mode="interp")

@@ -1,14 +1,15 @@
 import numpy as np
 from scipy.signal import savgol_filter
 
-from .dips import Dip, crossings, reference_dips
+from .dips import Dip, crossings, reference_dips, side_maximum
 
 
 def start_candidate(magnitudes, half_width, hysteresis, min_prominence, window=32):
     """Floating-point start window of a slot's data, or None when its prominence is too low.
 
     The window opens at the first derivative point s = h with min(m[0..h]) as its minimum and
-    is decided at its 32nd point, at the next crossing, or at the last point.
+    is decided at its 32nd point, at the next crossing, or at the last point. Its shoulder
+    stops at the first window point below the minimum.
     """
     values = np.asarray(magnitudes, dtype=float)
     first = half_width
@@ -23,7 +24,7 @@ def start_candidate(magnitudes, half_width, hysteresis, min_prominence, window=3
             decision = min(decision, dip.left + 1)
             break
     minimum = values[: first + 1].min()
-    depth = float(values[first : decision + 1].max() - minimum)
+    depth = float(side_maximum(values[first : decision + 1], minimum) - minimum)
     if depth < min_prominence:
         return None
     return Dip(first - 1, 0.0, depth, 0.0)

@@ -30,7 +30,7 @@ def test_ripple_on_a_shoulder_fails_the_prominence():
     deep = 1 - 0.8 / (1 + ((steps - 80) / 4) ** 2)
     ripple = 0.15 * np.exp(-(((steps - 92) / 2.5) ** 2))
     mags = 1e6 * (deep - ripple)
-    old = reference_dips(mags, 3, 100, 1e5)
-    new = reference_dips(mags, 3, 100, 1e5, topographic=True)
+    old = reference_dips(mags, 3, 100, 1e5, topographic=False)
+    new = reference_dips(mags, 3, 100, 1e5)
     assert [round(dip.position) for dip in old] == [80, 91]
     assert [round(dip.position) for dip in new] == [80]
