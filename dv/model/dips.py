@@ -36,18 +36,24 @@ def crossings(derivative, hysteresis):
     return found
 
 
+NEAR_POINTS = 3  # points on each side of a crossing that never stop a shoulder
+
+
 def side_maximum(values, minimum):
-    """Largest value of a side walked outwards from the dip, up to the first point below the minimum."""
+    """Largest value of a side walked outwards from the dip, up to the first point below the minimum past the near ones."""
     top = minimum
-    for value in values:
-        if value < minimum:
+    for index, value in enumerate(values):
+        if value < minimum and index >= NEAR_POINTS:
             break
         top = max(top, value)
     return top
 
 
 def topographic_prominence(values, c, window_end, history=32):
-    """Prominence of the dip at the crossing c, each side stopped at the nearest deeper point within the window."""
+    """Prominence of the dip at the crossing c, each side stopped at the nearest deeper point within the window.
+
+    The three points on each side nearest the crossing (c-3 to c-1 and c to c+2) never stop a side.
+    """
     minimum = min(values[c - 1], values[c])
     left = side_maximum(values[max(0, c - history) : c][::-1], minimum)
     right = side_maximum(values[c:window_end], minimum)

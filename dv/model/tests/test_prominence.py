@@ -6,6 +6,19 @@ from scipy.signal import peak_prominences
 from model.dips import reference_dips, topographic_prominence
 
 
+def scipy_prominence(values, c, window_end):
+    """SciPy's prominence of the dip at min(m[c-1], m[c]) on the window, with the near points raised to the minimum."""
+    low = max(0, c - 32)
+    minimum = min(values[c - 1], values[c])
+    piece = np.array(values[low:window_end], dtype=float)
+    near = slice(max(low, c - 3) - low, min(window_end, c + 3) - low)
+    piece[near] = np.maximum(piece[near], minimum)
+    peak = (c - 1 if values[c - 1] <= values[c] else c) - low
+    with warnings.catch_warnings():
+        warnings.simplefilter("ignore")  # a side that falls at once gives prominence 0, which SciPy warns about
+        return peak_prominences(-piece, [peak])[0][0]
+
+
 def test_topographic_prominence_against_scipy():
     rng = np.random.default_rng(11)
     checked = 0
@@ -13,13 +26,7 @@ def test_topographic_prominence_against_scipy():
         values = np.cumsum(rng.standard_normal(96)) + 50
         c = int(rng.integers(1, 95))
         window_end = int(rng.integers(c + 1, min(c + 32, 96) + 1))
-        low = max(0, c - 32)
-        piece = -values[low:window_end]
-        peak = c - 1 if values[c - 1] <= values[c] else c
-        with warnings.catch_warnings():
-            warnings.simplefilter("ignore")  # a side that falls at once gives prominence 0, which SciPy warns about
-            expected = peak_prominences(piece, [peak - low])[0][0]
-        assert abs(topographic_prominence(values, c, window_end) - expected) < 1e-9
+        assert abs(topographic_prominence(values, c, window_end) - scipy_prominence(values, c, window_end)) < 1e-9
         checked += 1
     assert checked == 400
 

@@ -53,6 +53,7 @@ NOISE_RANGE = (0.003, 0.03)
 NEAR_NOISE_RATIO = 2**0.5  # dip depth over rms magnitude noise, 3 dB
 RESET_HALF_TAPS = 2  # SG_TAPS after reset
 HISTORY_POINTS = 32
+NEAR_POINTS = 3  # points beside a crossing that never stop a shoulder
 NEAR_NOISE_HYSTERESIS = 2.0  # in rms derivative noise
 NOISE_LEVEL_PER_RMS = 6**0.5 * (2 / np.pi) ** 0.5  # mean |second difference| of white noise, in rms
 NOISE_RATIO_RANGE = (0.8, 1.5)  # median reported level over the expected one, dips included
@@ -1281,6 +1282,9 @@ def test_model_prominence_against_scipy():
             first = max(crossing - HISTORY_POINTS, settings.half_taps)
             values = np.array([mags[(window.slot, step)] for step in range(first, crossing + window.lag)], dtype=float)
             peak = crossing - 1 if values[crossing - 1 - first] <= values[crossing - first] else crossing
+            # The three points on each side of the crossing never stop a shoulder, as if no lower than the minimum
+            near = slice(max(first, crossing - NEAR_POINTS) - first, crossing + NEAR_POINTS - first)
+            values[near] = np.maximum(values[near], min(values[crossing - 1 - first], values[crossing - first]))
             with warnings.catch_warnings():
                 warnings.simplefilter("ignore")  # a side that falls at once has prominence 0
                 expected = peak_prominences(-values, [peak - first])[0][0]
