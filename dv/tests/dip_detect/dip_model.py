@@ -28,7 +28,7 @@ NOISE_COUNT_MAX = 64
 MULT_SHIFT = 8  # the threshold multiples have 8 fraction bits
 THRESH_ABSOLUTE = 0
 THRESH_NOISE = 1
-HYST_MULT_RESET = 0x0080
+HYST_MULT_RESET = 0x0040
 PROM_MULT_RESET = 0x0300
 
 # point_flags_t, MSB first
@@ -240,8 +240,8 @@ def _fraction(numerator, denominator, bits, integer):
 def side_maximum(values, minimum):
     """Largest value walked outwards from a dip, up to the first value below its minimum."""
     top = minimum
-    for value in values:
-        if value < minimum:
+    for index, value in enumerate(values):
+        if value < minimum and index >= 3:
             break
         top = max(top, value)
     return top
@@ -335,10 +335,6 @@ class DipDetector:
             limit = slot.noise_mag >> NOISE_CLIP_SHIFT if self.integer else slot.noise_mag / (1 << NOISE_CLIP_SHIFT)
             if second > limit:
                 return False
-        if slot.noise_count >= NOISE_QUIET_FROM:
-            crossing_open = slot.window is not None and not slot.window.start
-            if slot.armed or crossing_open:
-                return False
         return True
 
     def _threshold(self, level, absolute, multiple):
@@ -379,7 +375,7 @@ class DipDetector:
         # Open window takes this point
         window = slot.window
         if window is not None:
-            if window.right_open and mag < window.min_mag:
+            if window.right_open and mag < window.min_mag and window.lag >= 3:
                 window.right_open = False
             elif window.right_open:
                 window.right_max = max(window.right_max, mag)
