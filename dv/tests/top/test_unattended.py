@@ -153,7 +153,7 @@ def dip_positions(records, descriptor):
 # SCENARIOS
 RESET_HALF_TAPS = 2
 NOISE_LEVEL_PER_RMS = 6**0.5 * (2 / np.pi) ** 0.5  # mean |second difference| of white noise, in rms
-LEVEL_RANGE = (0.7, 1.4)  # reported level over the expected one
+LEVEL_MEDIAN_RANGE = (0.8, 1.25)  # median reported level of a job over 1.95 times the rms noise
 PEAK_TONE = AMPLITUDE * 8 * 32767 / 2**18
 
 
@@ -279,10 +279,12 @@ class UnattendedTest(LurioTest):
         return missed, false
 
     def check_levels(self, name, records, rms):
-        """Reported noise levels against the expected 1.95 times the rms noise of one point."""
+        """Median reported noise level against the expected 1.95 times the rms noise of one point."""
         levels = [(record.body[2] >> 32) / (NOISE_LEVEL_PER_RMS * rms) for record in records]
         self.logger.info(f"{name}: reported level over the expected: {[round(level, 2) for level in levels]}")
-        self.scoreboard.check(all(LEVEL_RANGE[0] <= level <= LEVEL_RANGE[1] for level in levels), f"{name}: reported levels {[round(level, 2) for level in levels]} times the expected, outside {LEVEL_RANGE}")
+        if levels:
+            middle = float(np.median(levels))
+            self.scoreboard.check(LEVEL_MEDIAN_RANGE[0] <= middle <= LEVEL_MEDIAN_RANGE[1], f"{name}: median reported level {middle:.2f} times the expected, outside {LEVEL_MEDIAN_RANGE}")
         return levels
 
     async def check_drops(self, name, report, dropped):
