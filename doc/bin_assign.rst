@@ -2,8 +2,8 @@ Bin assigner
 ============
 
 ``lr_bin_assign`` turns the candidates of a search into tone slot
-assignments. It watches the candidate stream, keeps the candidates in a
-sorted register list, matches them against the expected count or the
+assignments. It watches the candidate stream, keeps the 64 most prominent
+candidates in a sorted register list, matches them against the expected count or the
 design list when the dip detector reports the end of the pass, asks for
 re-search windows around design frequencies it could not find, writes one
 ASSIGN record per resonator and commits the new tone table entries. The
@@ -46,6 +46,10 @@ Ports
    * - ``assign_done``
      - output
      - One-cycle pulse at the end of a search's assignment
+   * - ``cand_drop``
+     - output
+     - One-cycle pulse per candidate dropped by the keep rule, driven onto
+       ``err_events.cand_overflow`` by the top level
 
 End of a search
 ---------------
@@ -76,10 +80,21 @@ Structure
 The unit is split into four modules.
 
 - ``lr_assign_sort`` holds the 64 entries in flops. Each entry carries the
-  rounded candidate frequency word (the key), the candidate fields and a
-  re-search bit. A new entry is compared with all entries at once, and
-  every entry above the insertion point moves up one place in the same
-  cycle, so one candidate a cycle is taken with no search loop.
+  rounded candidate frequency word (the key), the candidate fields, the
+  prominence and a re-search bit. A new entry is compared with all entries
+  at once. Without a replacement, every entry above the insertion point
+  moves up one place in the same cycle. With one, the entries between the
+  insertion point and the replaced entry move one place towards the
+  replaced entry, and the new entry takes the place left free next to the
+  insertion point. No search loop is involved.
+- The least prominent entry is found by a comparator tree over the list
+  flops. Each leaf is the entry's re-search bit above its prominence, so
+  entries of the job's own sweep come first, and of two equal keys the
+  lower entry wins. The tree has six levels, registered after the third
+  and the sixth, so its result lags the list by two cycles. Inserts are at
+  least four cycles apart, because the dip detector sends one candidate per
+  four-beat DIP record, and the result is therefore always current at an
+  insert. The bound checker asserts the spacing.
 - The input pipeline of ``lr_bin_assign`` takes a candidate (stage 0),
   multiplies its fraction by the step (two partial products of the
   fraction and a half of the step in stage 1, their sum in stage 2, with
@@ -116,8 +131,12 @@ file. The unit has no RAM.
 Notes and limits
 ----------------
 
-- The list relies on the dip detector's limit of 64 candidates a job. The
-  checker asserts that no insert reaches a full list.
+- The keep rule decides at the insert. A full list takes a candidate of
+  the own sweep only when it is more prominent than the tree's entry, and a
+  re-search candidate always when the tree's entry is from the own sweep.
+  Either way one candidate is dropped and ``cand_drop`` pulses once.
+- ``w_min`` is updated at every insert and never raised, so a replaced
+  entry's width still counts, as the interface specification defines it.
 - A re-search candidate that is not near a design frequency missing after
   the first pass is not inserted, so a resonance found twice (once in the
   sweep, once in a window) is counted once.

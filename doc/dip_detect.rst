@@ -7,8 +7,10 @@ clearly below zero, opens a window at the next negative-to-positive zero
 crossing, and decides the window 32 points later. The decision measures
 depth, prominence and half-depth width, interpolates the crossing to a
 16-bit fraction of a step, and keeps the candidate if its prominence
-passes ``cfg.prominence``. ``lr_cand_record`` formats each candidate as a DIP
-record for the report ring.
+passes the prominence threshold. The thresholds are either the host's
+absolute settings or multiples of the slot's own measured noise level.
+``lr_cand_record`` formats each candidate as a DIP record for the report
+ring.
 
 All rules below work on one slot at a time, on the points of that slot in
 arrival order. Magnitudes ``m`` are unsigned 32-bit and derivatives ``d``
@@ -18,8 +20,10 @@ point being processed and ``i-1`` the slot's previous point.
 Arming and crossing
 -------------------
 
-- The slot arms at a point with ``d[i] < -H``, where ``H`` is
-  ``cfg.hysteresis`` read as unsigned.
+- The slot arms at a point with ``d[i] < -H``, where ``H`` is the
+  hysteresis threshold of the point (see *Thresholds*), read as unsigned.
+  With noise thresholds the slot does not arm before its noise level has
+  16 updates (see *Noise level*).
 - An armed slot has a crossing at point ``c`` when ``d[c-1] < 0`` and
   ``d[c] >= 0``. The first point of a slot's data never crosses.
 - A crossing disarms the slot. The next crossing needs a new arming.
@@ -44,6 +48,9 @@ Levels
 
 When the window opens, the detector uses the slot's history, which holds the
 magnitudes of up to 32 points before ``c`` (fewer at the start of the data).
+The shoulders follow the data's own topography, as SciPy's ``find_peaks``
+defines the prominence of a peak: each side's maximum is taken only up to
+the nearest point deeper than the dip.
 
 .. list-table::
    :header-rows: 1
@@ -54,17 +61,26 @@ magnitudes of up to 32 points before ``c`` (fewer at the start of the data).
    * - ``min``
      - ``min(m[c-1], m[c])``
    * - ``left_max``
-     - largest magnitude in the history
+     - largest magnitude of the history entries from ``c-1`` backwards up to,
+       and not including, the newest entry with ``m < min``. When no entry
+       is below ``min``, the whole history
    * - ``level``
      - ``floor((left_max + min) / 2)``, the half-depth level
    * - ``right_max``
-     - largest magnitude of the window points, updated as they arrive
+     - largest magnitude of the window points from ``c`` on, up to and not
+       including the first window point with ``m < min``, updated as they
+       arrive. Window points after that point leave it unchanged
    * - ``depth``
      - ``floor((left_max + right_max) / 2) - min``, set at the decision
    * - ``prominence``
      - ``min(left_max, right_max) - min``, set at the decision
 
-The candidate is accepted when ``prominence >= cfg.prominence`` (unsigned).
+The candidate is accepted when ``prominence >= P``, with ``P`` the
+prominence threshold of the deciding point (see *Thresholds*). ``left_max``
+and ``right_max`` are at least ``min``, because ``m[c-1]`` and ``m[c]`` are
+never below it. A small ripple on the shoulder of a deep dip has the deep
+dip's points in its history or window, so its shoulders stop there and its
+prominence stays at the ripple's own height.
 
 The half-depth level is taken from the left shoulder only, because the right
 shoulder is not known until the decision, while the level is needed as soon
@@ -130,6 +146,9 @@ A start window follows the rules of a crossing window, with these values:
      - Start window
    * - ``min``
      - magnitude of point ``s``
+   * - ``right_max``
+     - largest magnitude of the window points from ``s`` on, up to and not
+       including the first one with ``m < min``, as for a crossing window
    * - ``left_max``
      - ``right_max`` at the decision, so ``depth = prominence = right_max - min``
    * - ``frac``, ``width``
@@ -149,26 +168,100 @@ that part of the data whole.
 Noise level
 -----------
 
-Every slot measures the noise of its own magnitudes during the sweep, so
-that the host can judge each candidate against it without knowing the noise
-beforehand. From the slot's third point on, each point gives
+Every slot measures the noise of its own magnitudes during the sweep. The
+level is reported in every DIP record and, with noise thresholds, sets the
+slot's hysteresis and prominence thresholds. From the slot's third point on
+(point index ``i >= 2``), each point gives
 
    ``a = min(|m[i] - 2 m[i-1] + m[i-2]|, 2^32 - 1)``
 
-and the slot keeps ``T``, 64 times a running mean of ``a``. The third point
-sets ``T = 64 a``. Every later point sets ``T = T - floor(T / 64) + a``,
-where from the slot's 17th point on ``a`` is first limited to
-``floor(T / 16)``, about four times the level, so that the few large values
-at a dip hardly move it. ``T`` is cleared at ``job.start`` and after the
-slot's last point. A candidate carries ``noise = floor(T / 64)`` as it stood
-before the deciding point. The second difference ignores a straight
-baseline, and for white noise of rms ``s`` on every point its mean is about
-``1.95 s``. A level seeded on a dip at the very start of the data takes
-about 64 points to settle.
+The slot keeps ``T``, 64 times the level (38 bits, unsigned), and ``n``,
+the number of updates so far (0 to 64). A point updates the level when all
+of these hold, each taken from the slot's state before the point:
 
-The level is reported only. The thresholds ``H`` and ``cfg.prominence`` stay
-as set by the host, which can compare each candidate's prominence with the
-level.
+- ``i >= 2``,
+- ``n < 8``, or ``a <= floor(T / 16)`` (about four times the level),
+- ``n < 16``, or the slot is quiet: not armed, and no crossing window open
+  (an open start window does not count).
+
+An update sets
+
+   ``T = T + floor((64 a - T) / 2^s)``, with ``s = min(6, floor(log2(n + 1)))``
+
+taken as a signed difference with the division rounding towards minus
+infinity, and then ``n = min(n + 1, 64)``. The first update (``n = 0``)
+therefore sets ``T = 64 a``, the first 63 follow a running mean of roughly
+all values so far, and later ones weigh each value by 1/64. ``T`` and ``n``
+are cleared at ``job.start`` and after the slot's last point. A point that
+does not update leaves both unchanged. The level of a point is
+``L = floor(T / 64)`` as it stood before the point, and a candidate
+carries the level of its deciding point as ``noise``.
+
+The second difference ignores a straight baseline, and for white noise of
+rms ``s`` on every point its mean is about ``1.95 s``.
+
+The level is not raised by the dips themselves. A dip arms the slot on its
+descent, its window stays open for 32 points after the crossing, and the
+level stands still over that whole stretch, so the values of the dip never
+enter it. A value above four times the level is dropped, which keeps out
+the steepest points of a dip that did not arm the slot. A sweep with deep
+dips therefore gives the level of the same noise without them, up to which
+of the noise points are left out.
+
+The decisions use the level as it was measured before them. A dip's arming
+test uses the level before the point, and its prominence test the level
+before the deciding point, which is the level that stood when the slot
+armed for the dip, because nothing updates it in between. So the level is
+never measured ahead of the data, and the detector holds no extra points
+for it. It costs no buffering beyond the state above (45 bits per slot) and
+no latency. The price is at the start of the data: the first 16 updates
+(the slot's points 2 to 17 when none is dropped) take every value, and with
+noise thresholds the slot cannot arm before them, so a dip whose descent
+lies in the first 18 points of a slot's data is found only by the start
+window. In a 64-point re-search window, whose design frequency lies near
+point 32, that leaves the descent enough room. A dip in the first 8 points
+raises the level until about 64 points of noise have followed.
+
+With a hysteresis far below the noise (absolute thresholds, for example the
+reset value 0) a slot is armed or holds an open window for most of its
+points, and the level then stands mostly at the value of its first 16
+updates.
+
+Thresholds
+----------
+
+``cfg.thresh_mode`` selects how the hysteresis threshold ``H`` and the
+prominence threshold ``P`` of a point are formed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - ``cfg.thresh_mode``
+     - ``H``
+     - ``P``
+   * - 0, absolute (reset)
+     - ``cfg.hysteresis``
+     - ``cfg.prominence``
+   * - 1, noise
+     - ``sat32(floor(L * cfg.hyst_mult / 256))``
+     - ``sat32(floor(L * cfg.prom_mult / 256))``
+
+``L`` is the slot's level before the point, and the multiples are unsigned
+16-bit values with 8 fraction bits. ``sat32`` limits to ``2^32 - 1``. The
+prominence test of a decision uses the ``P`` of the deciding point, which
+is formed from the candidate's own ``noise`` field, so a host can check
+every accepted candidate from its record.
+
+The multiples reset to values for an unattended search: a hysteresis of
+0.5 times the level (``0x0080``) and a prominence of 3 times the level
+(``0x0300``). With white noise of rms ``s`` per point the level is about
+``1.95 s``, so the prominence threshold is about ``5.9 s`` and the
+hysteresis about ``0.98 s``, which is 3.1 times the rms derivative noise of
+the reset filter (``h = 2``) and more for wider filters. A dip 20 dB above
+the noise (10 times ``s`` deep) has a prominence of about ``10 s`` or more
+and arms the slot even with 8 points per linewidth. The settings do not
+depend on the noise, so the same values serve every cooldown.
 
 Flags
 -----
@@ -201,7 +294,7 @@ candidate's step, the step of point ``c-1``):
   sub-band. Windows that opened in the slot's own data and are decided in
   the stitch pass are kept.
 
-Dropped windows make no candidate and do not count towards the limit. The
+Dropped windows make no candidate. The
 lowest sub-band drops nothing from its own data. The end of a stitch pass
 is the end of the slot's data, so open windows are decided there as edge
 candidates. The step of a candidate from a stitch pass counts on past
@@ -233,16 +326,16 @@ to. A window's candidates carry no ``stitched`` flag.
 so no point of the sweep or of its stitch pass is still in the detector when
 the rule changes. The derivative filter's checker asserts that it never
 rises during a stitch pass. Every window ends with ``sweep_last`` and so
-gives its own ``chain_done``. Window candidates count towards the job's
-candidate limit like those of the sweep.
+gives its own ``chain_done``. Window candidates are sent like those of the sweep.
 
-Candidate limit
+Candidates kept
 ---------------
 
-The first 64 accepted candidates of a job are sent. Each further accepted
-candidate is dropped and pulses ``err_events.cand_overflow`` for one cycle,
-for the error monitor to count. The count restarts at ``job.start``.
-Rejected windows (prominence too small) count for nothing.
+The detector drops no accepted candidate. Every one is sent on the
+``cands`` stream and becomes a DIP record, however many a job has. In a
+search the bin assigner keeps the 64 most prominent for assignment and
+reports the number it dropped (see *Bin assigner*). A track job's
+decisions take every candidate as it arrives.
 
 Candidate and record
 --------------------
@@ -274,15 +367,25 @@ Structure and timing
 
 - An ``lr_pacer`` at the input keeps points of one slot at least 32 cycles
   apart.
-- Per slot the detector holds its state (arming, previous derivative and the
-  open window, about 400 bits) and a 32-entry history of magnitudes and bad
-  flags, all in flops. The history is read in parallel: a balanced maximum
-  tree for ``left_max`` and 32 comparators against ``level`` whose lowest set
-  bit marks the left edge.
-- The point pipeline has six stages (input, slot read, window update and
-  maximum tree, level, edge search, slot write) and a seventh for the
-  prominence test. It reads a slot's state in its second stage and writes it
-  in its sixth.
+- Per slot the detector holds its state (arming, previous derivative, the
+  open window and the noise level, about 450 bits) and a 32-entry history
+  of magnitudes and bad flags, all in flops. The history is read in
+  parallel. Two comparators per entry against ``m[c-1]`` and ``m[c]`` mark
+  the entries below ``min``, a prefix OR from the newest entry masks every
+  entry from the first marked one back, and a balanced maximum tree over
+  the masked entries gives ``left_max``. Then 32 comparators against
+  ``level``, whose lowest set bit marks the left edge.
+- The point pipeline has seven stages (input, slot read, window update,
+  shoulder mask with the first three tree levels, level, edge search, slot
+  write) and an eighth for the prominence test. It reads a slot's state in
+  its second stage and writes it in its seventh.
+- The noise thresholds are formed from the level read in the slot read
+  stage. The 32 x 16 bit product of the level and a multiple is built from
+  four 32 x 4 bit partial products (window update stage), two pair sums
+  (shoulder stage) and their sum (level stage), each stage with at most one
+  adder, and is shifted and limited in the edge search stage. The arming
+  comparison runs in the slot write stage and the prominence comparison in
+  the eighth.
 - Decided windows go into a 4-entry decision queue that can take two
   entries in one cycle. The point pipeline moves only while the queue has
   room for two, so a slow record output stalls the detector and then its
@@ -291,7 +394,7 @@ Structure and timing
   cycles but not in stages, so the pacer's spacing is not enough. The input
   is also held while an older point of the same slot is in the pipeline.
 - ``lr_dip_cand_out`` takes one decision per cycle. It forms depth and
-  prominence, applies the limit, and runs three pipelined restoring
+  prominence, and runs three pipelined restoring
   dividers (16 quotient bits for ``frac``, 4 for each edge) with one request
   per cycle. Candidate bodies wait in a 4-entry queue, and the quotients
   arrive 17 cycles after the request.
@@ -365,7 +468,7 @@ Errors and flush
 
 ``job.halt`` clears the pacer, the pipeline, the decision queue, the
 dividers and the output queues in the cycle after it is seen. The slot states
-and the candidate count are cleared by ``job.start``. A halted job never gets
+are cleared by ``job.start``. A halted job never gets
 ``chain_done``.
 
 What the rules do not cover
@@ -378,6 +481,13 @@ What the rules do not cover
   and gives no candidate.
 - Two resonances less than one step apart give one crossing and one
   candidate.
+- With noise thresholds, a dip whose descent lies in the first 18 points of
+  a slot's data cannot arm the slot, and a dip in the first 8 points
+  raises the level for about 64 points (see *Noise level*).
+- Of two dips closer than the window, the shallower one's shoulder on the
+  side of the deeper one stops at the deeper dip's points, so its
+  prominence is measured against the saddle between them, as
+  ``find_peaks`` measures it.
 
 Verification
 ------------
@@ -444,8 +554,7 @@ Directed cases, each checked bit for bit as above:
 - two resonances less than one step apart give exactly one candidate,
 - dips 12 to 28 points after the start or 8 to 28 points before the end
   are found and flagged as edge candidates,
-- more than 64 dips: 64 candidates sent, the rest pulse the overflow event
-  (48 and 39 in the two builds),
+- more than 64 dips: every candidate sent, none dropped,
 - a clipped, overrange, clamped or unlocked point within 10 points of the
   dip makes the candidate unreliable, a retried point does not,
 - record output held back until the detector stalls, on one, two and three
@@ -478,6 +587,23 @@ Directed cases, each checked bit for bit as above:
   ``windows_on`` high, each with a dip in its first 32 steps on a slot above
   the lowest position. The windows start no stitch pass and both dips are
   reported.
+
+Noise thresholds have their own cases, each checked bit for bit as above
+and for position against ``find_peaks`` (prominence at the threshold the
+record reports, window of 65 points):
+
+- the same register values (``THRESH_MODE`` 1, the reset multiples,
+  ``h = 2`` and ``h = 4``) on sweeps whose noise spans 20 dB (0.002 to 0.02
+  rms per quadrature at full gain), every dip at least 20 dB above the rms
+  magnitude noise of one point. Every dip must be found, with no false
+  candidate,
+- deep (40 dB above the noise) and shallow (20 dB) dips side by side, 12
+  to 30 points apart, where the shallow dip must be found and no ripple on
+  the deep dip's shoulder may pass,
+- the same noise with and without deep dips, where the level reported at
+  each candidate of the sweep with dips must lie within the spread of the
+  level of the sweep without them at the same points (0.8 to 1.25 times),
+  and its median within 5 % of it.
 
 Random record back-pressure runs in every case. Both builds (16 and 8 slots)
 run the whole set under both simulators. Line coverage of the two builds

@@ -429,6 +429,20 @@ Each slot's magnitudes ``m[n]`` pass a Savitzky-Golay first derivative with
 ``h`` (``SG_TAPS``, 2 to 7) coefficients ``c_k`` in Q1.15:
 ``d[n] = sat32((sum_{k=1..h} c_k (m[n+k] - m[n-k])) >>> 15)`` for
 ``h <= n <= P - 1 - h``. The dip rules are in *Dip detector*.
+A candidate's prominence follows the data's topography: each shoulder is
+the highest magnitude on its side up to the nearest point deeper than the
+dip within the 32-point history or window, as SciPy's ``find_peaks``
+defines prominence, and the lower shoulder counts.
+Every slot measures its own noise level ``L`` from the second differences
+of its magnitudes, with the points of its armed and open windows left out,
+so dips do not raise it. ``THRESH_MODE`` selects the thresholds: the
+absolute ``HYSTERESIS`` and ``PROMINENCE`` (mode 0), or
+``floor(L * HYST_MULT / 256)`` and ``floor(L * PROM_MULT / 256)``, each
+limited to ``2^32 - 1``, from the slot's level before the point (mode 1).
+In mode 1 a slot does not arm before its level has 16 updates.
+The detector drops no candidate. Every accepted candidate is sent and
+written as a DIP record, and the bin assigner keeps the 64 most prominent of
+a search (see *Resonator assignment*).
 Points measured while ``windows_on`` is high (re-search windows after the
 job's own sweep) are never stitched and none of their candidates is
 suppressed, even in a comb search.
@@ -453,7 +467,30 @@ where ``freq`` and ``frac`` are the candidate's fields, ``step`` is the
 descriptor's step word read as signed and ``frac`` as unsigned, so the
 fraction is rounded half up to a whole frequency word. The list is ordered
 by ``cf`` read as signed, and candidates with equal ``cf`` keep their arrival
-order. The list holds 64 entries, which is the detector's own limit.
+order.
+
+The list holds 64 entries. While it has room, every candidate of the job's
+own sweep joins it. When it is full, the keep rule applies:
+
+- A candidate of the job's own sweep replaces the least prominent entry
+  when its prominence is larger (unsigned), and is dropped otherwise.
+- A re-search candidate that joins the list (see *Window re-search* below)
+  always gets a place. It replaces the least prominent entry of the job's
+  own sweep, whatever its prominence. Only when every entry is a re-search
+  candidate does it replace the least prominent one, and then only when its
+  prominence is larger, as above.
+- Of several least prominent entries, the one lowest in the list is
+  replaced. The new candidate then takes its sorted place among the others.
+- Each replaced entry and each candidate dropped this way counts as one
+  dropped candidate. It pulses ``err_events.cand_overflow`` once, which the
+  error record counts, and ``CAND_DROPS`` counts it for the host.
+
+So the list always holds the 64 most prominent candidates of the sweep,
+ties going to the earlier one, and no real dip is lost to earlier,
+shallower candidates. The DIP records are not affected: every candidate,
+kept or not, has its DIP record. The ASSIGN records report only the kept
+candidates. The dip detector sends at most one candidate in four cycles
+(a DIP record is four beats), which the keep rule relies on.
 
 Terms used below:
 
@@ -461,7 +498,8 @@ Terms used below:
   (its history or window held a clipped, overrange, gap, unlocked, clamped
   or flagged point). It is reported with its flags and never matched,
   counted or assigned. Every other candidate is usable.
-- ``w_min`` is the smallest width among the usable candidates of the list.
+- ``w_min`` is the smallest width among the usable candidates that joined
+  the list during the job, including those replaced later.
   A usable candidate is wide when ``width >= 2 * w_min + 16`` (widths in
   sixteenths of a step). A wide candidate is taken to hold two resonances
   closer than one step. It carries the wide flag and is otherwise treated
@@ -533,7 +571,9 @@ Re-search. When the first pass leaves any design index missing, the
 assigner requests one re-search window for each of them (see below) in the
 same job. Every candidate of the re-search pass that passes the match test
 against a design frequency that was missing after the first pass joins the
-list, and the others are dropped (they still have their DIP records). The
+list, under the keep rule above if the list is full, and the others are
+left out (they still have their DIP records, and are not counted as
+dropped). The
 matching is then computed again from the start over the whole list, and
 its result is final. There is one re-search pass per job at most.
 
@@ -766,8 +806,10 @@ In a track job there is no recorded grid. Windows are not clipped, read no
 reference and do not carry into a next position: their points have
 position 0 and steps 0 to ``N - 1``.
 
-The detector's limit of 64 candidates counts over the whole job, re-search
-windows included. The job's error and done records follow the last pass and
+The dip detector sends every candidate of every pass. In a search, the bin
+assigner's list keeps the 64 most prominent of the job's own sweep, and a
+re-search candidate that it takes always gets a place (see *Resonator
+assignment*). The job's error and done records follow the last pass and
 every record that its decisions produce.
 
 Tracking decisions
@@ -808,9 +850,12 @@ A window gives the first outcome of this list that applies:
 #. Otherwise, that is ``RETUNE_THRESHOLD <= |d| <= CAPTURE_RANGE``: retune
    to ``fc``.
 
-When the detector dropped a candidate beyond its limit during the pass, an
+When a candidate of the pass was dropped (``err_events.cand_overflow``), an
 outcome of retune or lost from that pass becomes a final lost, because the
-dropped candidate may have been the slot's nearest. A hold stands.
+dropped candidate may have been the slot's nearest. A hold stands. The dip
+detector drops no candidate and the keep rule acts only in a search, so in
+a track job this does not happen, and every candidate reaches the
+decisions.
 
 A lost outcome from a window of ``P`` points gives the slot one wide
 re-search in the next pass: ``2P`` points (at most 1,024, since ``P`` is at
@@ -1246,9 +1291,11 @@ Dip record body:
      - Flags: 7 edge, 6 unreliable, 5 stitched, 4 merged, 3 extra, 2 missing
    * - 3
      - 63:32
-     - Noise level of the slot at the decision, a running mean of
-       ``|m[n] - 2m[n-1] + m[n-2]|`` (about 1.95 times the rms magnitude
-       noise of one point)
+     - Noise level ``L`` of the slot before the deciding point, a running
+       mean of ``|m[n] - 2m[n-1] + m[n-2]|`` over points outside the slot's
+       dips (about 1.95 times the rms magnitude noise of one point). With
+       ``THRESH_MODE`` 1 the prominence threshold of the candidate was
+       ``floor(L * PROM_MULT / 256)``, limited to ``2^32 - 1``
 
 Segment record body: bits 1:0 attenuation, 3:2 clip retries, 5:4 gap
 retries, 8:6 final verdict (0 release, 1 retry lower, 2 released clipped,
@@ -1319,7 +1366,7 @@ Error record body, counters of points saturating at 65,535:
    * - 2
      - 15:0, 31:16, 47:32, 63:48
      - Clamped points, segment retries, flagged segments, candidates
-       dropped beyond 64
+       dropped by the bin assigner's keep rule
    * - 3
      - 31:0
      - Address of the failed AXI transaction
@@ -1329,7 +1376,7 @@ Error record body, counters of points saturating at 65,535:
    * - 3
      - 40:34
      - AXI error, bus fault, watchdog, descriptor error, FIFO overflow,
-       candidate overflow, host abort (bit 34 first)
+       candidate dropped, host abort (bit 34 first)
    * - 3
      - 45:41
      - Illegal instruction, stack overflow, stack underflow, program counter

@@ -93,6 +93,10 @@ Overview
      - ``RINGDOWN``
      - RW
      - Pulse-side ring-down time, shadowed
+   * - 0x140 to 0x148
+     - Detector thresholds
+     - RW
+     - Threshold mode and noise multiples, shadowed
    * - 0x200 to 0x25C
      - Rings
      - mixed
@@ -101,6 +105,10 @@ Overview
      - ``SHOT_DROPS``
      - RO
      - Dropped shot records
+   * - 0x264
+     - ``CAND_DROPS``
+     - RO
+     - Candidates dropped by the keep rule
    * - 0x400 to 0x4FC
      - ``TONE_STAGE``
      - RW
@@ -347,13 +355,35 @@ cycle, or during the job, affects only later jobs.
      - RW
      - 0x00000100
      - [15:0] ring-down time ``R``, cycles
+   * - 0x140
+     - ``THRESH_MODE``
+     - RW
+     - 0
+     - [0] 1 takes the detector thresholds from each slot's noise level,
+       0 from ``HYSTERESIS`` and ``PROMINENCE``
+   * - 0x144
+     - ``HYST_MULT``
+     - RW
+     - 0x00000080
+     - [15:0] hysteresis as a multiple of the noise level, 8 fraction bits
+   * - 0x148
+     - ``PROM_MULT``
+     - RW
+     - 0x00000300
+     - [15:0] prominence as a multiple of the noise level, 8 fraction bits
 
 The filter resets to the 5-tap Savitzky-Golay first derivative
 (``c1`` = 0.1, ``c2`` = 0.2). A write to ``SG_TAPS`` below 2 stores 2 and one
 above 7 stores 7. The clamp resets to a threshold of one unit, which only
-guards against a zero reference. The detector and assignment thresholds
-reset to zero, so they must be set to the scale of the measurement before a
-search that relies on them.
+guards against a zero reference. The absolute detector thresholds and the assignment
+thresholds reset to zero, so they must be set to the scale of the
+measurement before a search that relies on them. The noise multiples reset
+to 0.5 and 3 times the slot's noise level, which suit an unattended search
+at any noise level (see *Dip detector*, section *Thresholds*), so a host
+that writes only ``THRESH_MODE`` = 1 needs no threshold of its own.
+``THRESH_MODE`` resets to the absolute thresholds, which keeps the
+behaviour of hosts that set ``HYSTERESIS`` and ``PROMINENCE``. Unused bits
+of the three registers read as zero. Offset 0x14C is unmapped.
 
 ``RINGDOWN`` sets how long before the end of a free interval, and for how
 long at the start of every pulse job, the pulse side is not quiet (see
@@ -408,11 +438,19 @@ readout ring to the pulse side.
      - 0
      - [31:0] shot records dropped in the readout engine's queue or on a
        full readout ring, saturating
+   * - 0x264
+     - ``CAND_DROPS``
+     - RO
+     - 0
+     - [15:0] candidates dropped by the bin assigner's keep rule in the
+       current or last sweep-side job, saturating at 65,535
 
 Offsets +0x10 to +0x1C of each ring are unmapped. An accepted write to
 ``BASE`` or ``SIZE`` initializes the ring in the next cycle: its head and
 sequence number return to zero. ``SHOT_DROPS`` is cleared by reset and by an
-initialization of the readout ring. ``BUS_TIMEOUT`` is not
+initialization of the readout ring. ``CAND_DROPS`` is cleared by reset and
+at the start of every sweep-side job, and counts each cycle with
+``err_events.cand_overflow``. ``BUS_TIMEOUT`` is not
 shadowed and acts on the DMA at once.
 
 Tone table

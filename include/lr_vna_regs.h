@@ -141,12 +141,19 @@
 #define LR_CAPTURE_RANGE         0x134u
 #define LR_BUS_TIMEOUT           0x138u
 #define LR_RINGDOWN              0x13Cu
+#define LR_THRESH_MODE           0x140u
+#define LR_HYST_MULT             0x144u
+#define LR_PROM_MULT             0x148u
 
 #define LR_CLAMP_MANT_MASK       0x00FFFFFFu
 #define LR_CLAMP_EXP_SHIFT       24u
 #define LR_CLAMP_EXP_MASK        0xFF000000u
 #define LR_SG_TAPS_MIN           2u
 #define LR_SG_TAPS_MAX           7u
+#define LR_THRESH_NOISE          1u
+#define LR_MULT_ONE              0x100u
+#define LR_HYST_MULT_RESET       0x0080u
+#define LR_PROM_MULT_RESET       0x0300u
 
 /* RINGS */
 #define LR_RING_TRACE            0u
@@ -159,6 +166,7 @@
 #define LR_RING_TAIL(r)          (LR_RING(r) + 0xCu)
 #define LR_RING_OFFSET_MASK      0x00FFFFF8u
 #define LR_SHOT_DROPS            0x260u
+#define LR_CAND_DROPS            0x264u
 
 /* TONE TABLE */
 #define LR_TONE_STAGE(s)         (0x400u + 0x10u * (s))
