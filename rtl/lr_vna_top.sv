@@ -341,7 +341,6 @@ module lr_vna_top
       .job       (sweep_job),
       .in        (deriv_points),
       .cands     (cands),
-      .err_events(err_events),
       .chain_done(dip_chain_done)
   );
 
@@ -382,7 +381,8 @@ module lr_vna_top
       .windows       (research_windows),
       .tone_table    (assign_table),
       .records       (assign_records),
-      .assign_done   (assign_done)
+      .assign_done   (assign_done),
+      .cand_drop     (err_events.cand_overflow)
   );
 
 

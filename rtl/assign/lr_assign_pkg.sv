@@ -8,6 +8,7 @@ package lr_assign_pkg;
   localparam int unsigned GRID_W = 15;  // global grid index, up to 16 x 1,024
   localparam int unsigned WINDOW_HALF = RESEARCH_POINTS / 2;
   localparam int unsigned DIST_W = FREQ_W + 1;
+  localparam int unsigned KEEP_KEY_W = MAG_W + 1;  // re-search bit above the prominence
 
   // One candidate in the sorted list
   typedef struct packed {
@@ -15,6 +16,7 @@ package lr_assign_pkg;
     logic [FREQ_W-1:0] freq;
     logic [FRAC_W-1:0] frac;
     logic [15:0]       width;
+    logic [MAG_W-1:0]  prominence;
     cand_flags_t       flags;
     logic [SLOT_W-1:0] slot;
     logic              research;  // found by the re-search pass

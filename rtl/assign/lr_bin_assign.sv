@@ -18,7 +18,8 @@ module lr_bin_assign
            lr_window_if.requester         windows,
            lr_tone_table_if.writer        tone_table,
            lr_stream_if.source            records,
-    output logic                          assign_done
+    output logic                          assign_done,
+    output logic                          cand_drop
 );
 
   localparam int unsigned IDX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -139,6 +140,7 @@ module lr_bin_assign
     entry_cf.freq     = in_cand[2].freq;
     entry_cf.frac     = in_cand[2].frac;
     entry_cf.width    = in_cand[2].width;
+    entry_cf.prominence = in_cand[2].prominence;
     entry_cf.flags    = in_cand[2].flags;
     entry_cf.slot     = in_cand[2].slot;
     entry_cf.research = research;
@@ -174,33 +176,55 @@ module lr_bin_assign
   endfunction
 
   // SORTED LIST
-  assign_entry_t               entries   [DEPTH];
-  logic          [  DEPTH-1:0] filled;
-  logic          [COUNT_W-1:0] count;
-  logic                        list_full;
-  logic                        insert;
-  logic          [WIDTH_W-1:0] width_min;
+  assign_entry_t                  entries       [DEPTH];
+  logic          [     DEPTH-1:0] filled;
+  logic          [   COUNT_W-1:0] count;
+  logic                           list_full;
+  logic                           offered;  // a candidate for the list
+  logic                           replace;
+  logic                           insert;
+  logic          [KEEP_KEY_W-1:0] weakest_key;
+  logic          [     IDX_W-1:0] weakest_index;
+  logic          [   WIDTH_W-1:0] width_min;
 
-  assign insert = in_valid[4] && (keep || |near_missing);
+  // KEEP RULE
+  // A full list drops one candidate for every one offered: the new one, or
+  // the least prominent entry it replaces. A re-search candidate always
+  // replaces an entry of the own sweep when one is left.
+  assign offered = in_valid[4] && (keep || |near_missing);
+  assign replace = list_full && ((entry_insert.research && !weakest_key[KEEP_KEY_W-1]) ||
+                                 (entry_insert.prominence > weakest_key[MAG_W-1:0]));
+  assign insert = offered && (!list_full || replace);
 
   lr_assign_sort #(
       .DEPTH(DEPTH)
   ) u_sort (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (job.start),
-      .insert (insert),
-      .entry  (entry_insert),
-      .entries(entries),
-      .filled (filled),
-      .count  (count),
-      .full   (list_full)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (job.start),
+      .insert       (offered),
+      .replace      (replace),
+      .entry        (entry_insert),
+      .entries      (entries),
+      .filled       (filled),
+      .count        (count),
+      .full         (list_full),
+      .weakest_key  (weakest_key),
+      .weakest_index(weakest_index)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.halt || job.start) begin
+      cand_drop <= 1'b0;
+    end else begin
+      cand_drop <= offered && list_full;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || job.start) begin
       width_min <= '1;
-    end else if (insert && !list_full && !entry_insert.flags.unreliable &&
+    end else if (insert && !entry_insert.flags.unreliable &&
                  WIDTH_W'(entry_insert.width) < width_min) begin
       width_min <= WIDTH_W'(entry_insert.width);
     end
@@ -400,7 +424,9 @@ module lr_bin_assign
   logic          [    FREQ_W-1:0] last_freq;
   logic                           slot_free;
   logic          [    SLOT_W-1:0] slot_next;
-  assign_entry_t                  item;
+  /* verilator lint_off UNUSEDSIGNAL */
+  assign_entry_t                  item;  // its prominence served the keep rule
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [     IDX_W-1:0] item_index;
   logic                           item_record;
   logic                           item_counts;

@@ -16,7 +16,12 @@ module lr_bin_assign_checker
     input logic                                  assigning,
     input logic          [           SLOT_W-1:0] assign_slot,
     input logic          [        NUM_SLOTS-1:0] slot_used,
-    input logic                                  insert,
+    input logic                                  offered,
+    input logic                                  replace,
+    input logic          [                  5:0] replaced_index,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input assign_entry_t                         offer,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                  list_full,
     input logic          [            DEPTH-1:0] filled,
     input assign_entry_t                         entries      [DEPTH],
@@ -89,9 +94,49 @@ module lr_bin_assign_checker
     else $error("candidate list out of order at entry %0d", index);
   end
 
-  list_not_overrun :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) insert |-> !list_full)
-  else $error("candidate inserted into a full list");
+  // KEEP RULE
+  // The tree's result lags the list by two cycles, so candidates must come
+  // at least four cycles apart, as one DIP record each.
+  logic [1:0] offer_age;  // cycles since the last offer, up to 3
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      offer_age <= 2'd3;
+    end else if (offered) begin
+      offer_age <= '0;
+    end else if (offer_age != 2'd3) begin
+      offer_age <= offer_age + 1'b1;
+    end
+  end
+
+  offers_spaced :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || start) offered |-> offer_age == 2'd3)
+  else $error("candidates less than four cycles apart");
+
+  replace_only_full :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) replace |-> list_full)
+  else $error("replacement in a list with room");
+
+  logic replaced_weakest;
+  logic replace_earned;
+
+  always_comb begin
+    replaced_weakest = 1'b1;
+    for (int index = 0; index < DEPTH; index++) begin
+      if ({entries[index].research, entries[index].prominence} <
+          {entries[replaced_index[$clog2(DEPTH)-1:0]].research,
+           entries[replaced_index[$clog2(DEPTH)-1:0]].prominence}) begin
+        replaced_weakest = 1'b0;
+      end
+    end
+    replace_earned = (offer.research && !entries[replaced_index[$clog2(DEPTH)-1:0]].research) ||
+        offer.prominence > entries[replaced_index[$clog2(DEPTH)-1:0]].prominence;
+  end
+
+  replaces_least_prominent :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) offered && list_full |->
+      replaced_weakest && replace == replace_earned)
+  else $error("keep rule did not take the least prominent entry");
 
   // END ORDER
   commits_after_records :
@@ -146,7 +191,10 @@ bind lr_bin_assign lr_bin_assign_checker #(
     .assigning    (walking && item_assigns),
     .assign_slot  (slot_next),
     .slot_used    (slot_used),
-    .insert       (insert),
+    .offered       (offered),
+    .replace       (replace),
+    .replaced_index(6'(weakest_index)),
+    .offer         (entry_insert),
     .list_full    (list_full),
     .filled       (filled),
     .entries      (entries),

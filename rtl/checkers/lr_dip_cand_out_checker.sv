@@ -1,10 +1,9 @@
-// Candidate limit, divider alignment and output handshake of the dip detector's candidate stage.
+// Divider alignment and output handshake of the dip detector's candidate stage.
 module lr_dip_cand_out_checker
   import lr_pkg::*;
 #(
     parameter int unsigned OUT_DEPTH = 4,
-    parameter int unsigned OUT_COUNT_W = 3,
-    parameter int unsigned CAND_COUNT_W = 7
+    parameter int unsigned OUT_COUNT_W = 3
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -14,8 +13,6 @@ module lr_dip_cand_out_checker
     input logic                     frac_valid,
     input logic                     left_valid,
     input logic                     right_valid,
-    input logic [ CAND_COUNT_W-1:0] cand_count,
-    input logic                     cand_overflow,
     input logic                     cands_valid,
     input logic                     cands_ready,
     input logic [$bits(cand_t)-1:0] cands_data
@@ -47,17 +44,6 @@ module lr_dip_cand_out_checker
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) frac_valid |-> body_count != '0)
   else $error("quotient without a waiting body");
 
-  // CANDIDATE LIMIT
-  limit_held :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) cand_count <= CAND_COUNT_W'(MAX_CANDIDATES))
-  else $error("more than the candidate limit issued");
-
-  overflow_only_at_limit :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) cand_overflow |-> $past(
-      cand_count
-  ) == CAND_COUNT_W'(MAX_CANDIDATES))
-  else $error("overflow counted below the limit");
-
   // OUTPUT HANDSHAKE
   cands_valid_held :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
@@ -75,8 +61,7 @@ endmodule
 
 bind lr_dip_cand_out lr_dip_cand_out_checker #(
     .OUT_DEPTH   (OUT_DEPTH),
-    .OUT_COUNT_W (OUT_COUNT_W),
-    .CAND_COUNT_W(CAND_COUNT_W)
+    .OUT_COUNT_W(OUT_COUNT_W)
 ) u_lr_dip_cand_out_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -86,8 +71,6 @@ bind lr_dip_cand_out lr_dip_cand_out_checker #(
     .frac_valid   (frac_valid),
     .left_valid   (left_valid),
     .right_valid  (right_valid),
-    .cand_count   (cand_count),
-    .cand_overflow(cand_overflow),
     .cands_valid  (cands.valid),
     .cands_ready  (cands.ready),
     .cands_data   (cands.data)

@@ -1,10 +1,11 @@
-// Slot read-after-write order, decision queue bound and end of sweep of the dip detector.
+// Slot read-after-write order, decision queue bound, noise level and end of sweep of the dip detector.
 module lr_dip_detect_checker
   import lr_pkg::*;
 #(
     parameter int unsigned SLOT_BITS = 4,
     parameter int unsigned DECISION_DEPTH = 4,
-    parameter int unsigned DECISION_COUNT_W = 3
+    parameter int unsigned DECISION_COUNT_W = 3,
+    parameter int unsigned NOISE_COUNT_W = 7
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -12,13 +13,22 @@ module lr_dip_detect_checker
     input logic                                       advance,
     input logic                                       a_valid,
     input logic [       SLOT_BITS-1:0]                a_slot,
-    input logic [                 3:0]                later_valid,  // stages B to E
-    input logic [                 3:0][SLOT_BITS-1:0] later_slot,
+    input logic [                 4:0]                later_valid,  // stages B to E
+    input logic [                 4:0][SLOT_BITS-1:0] later_slot,
     input logic [DECISION_COUNT_W-1:0]                queue_count,
     input logic                                       push_first,
     input logic                                       push_second,
     input logic                                       cands_valid,
-    input logic                                       chain_done
+    input logic                                       chain_done,
+    input logic                                       write_valid,
+    input logic [   NOISE_COUNT_W-1:0]                old_count,
+    input logic [   NOISE_COUNT_W-1:0]                new_count,
+    input logic                                       write_last,
+    input logic                                       armed_before,
+    input logic                                       window_before,
+    input logic                                       noise_mode,
+    input logic                                       armed_after,
+    input logic                                       crossed
 );
 
   // Checks start after the first reset, because a clock edge may come before
@@ -36,12 +46,33 @@ module lr_dip_detect_checker
   // SLOT READ AFTER WRITE
   // A point reads its slot state on leaving stage A, so no older point of the
   // same slot may still be in stages B to E, whose write is still to come.
-  for (genvar stage = 0; stage < 4; stage++) begin : g_order
+  for (genvar stage = 0; stage < 5; stage++) begin : g_order
     slot_written_first :
     assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
         advance && a_valid |-> !(later_valid[stage] && later_slot[stage] == a_slot))
     else $error("slot state read before the previous point of the slot wrote it");
   end
+
+  // NOISE LEVEL
+  // The count moves by one at most, and never while the slot is in a dip
+  // once the level is ready.
+  noise_count_step :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
+      write_valid && !write_last |-> new_count == old_count ||
+      (new_count == old_count + 1'b1 && new_count <= NOISE_COUNT_W'(64)))
+  else $error("noise level count out of step");
+
+  noise_still_in_dip :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
+      write_valid && !write_last && old_count >= NOISE_COUNT_W'(16) &&
+      (armed_before || window_before) |-> new_count == old_count)
+  else $error("noise level updated inside a dip");
+
+  no_early_arming :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
+      write_valid && noise_mode && old_count < NOISE_COUNT_W'(16) && !armed_before && !crossed |->
+      !armed_after)
+  else $error("slot armed before its noise level was ready");
 
   // DECISION QUEUE
   decision_room :
@@ -67,7 +98,8 @@ endmodule
 bind lr_dip_detect lr_dip_detect_checker #(
     .SLOT_BITS       (SLOT_BITS),
     .DECISION_DEPTH  (DECISION_DEPTH),
-    .DECISION_COUNT_W(DECISION_COUNT_W)
+    .DECISION_COUNT_W(DECISION_COUNT_W),
+    .NOISE_COUNT_W   (NOISE_COUNT_W)
 ) u_lr_dip_detect_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -75,10 +107,11 @@ bind lr_dip_detect lr_dip_detect_checker #(
     .advance(advance),
     .a_valid(a_valid),
     .a_slot(a_slot),
-    .later_valid({e_valid, d_valid, c_valid, b_valid}),
+    .later_valid({e_valid, d_valid, s_valid, c_valid, b_valid}),
     .later_slot({
       e_point.slot[SLOT_BITS-1:0],
       d_point.slot[SLOT_BITS-1:0],
+      s_point.slot[SLOT_BITS-1:0],
       c_point.slot[SLOT_BITS-1:0],
       b_point.slot[SLOT_BITS-1:0]
     }),
@@ -86,5 +119,14 @@ bind lr_dip_detect lr_dip_detect_checker #(
     .push_first(u_queue.push_first),
     .push_second(u_queue.push_second),
     .cands_valid(cands.valid),
-    .chain_done(chain_done)
+    .chain_done(chain_done),
+    .write_valid(advance && e_valid),
+    .old_count(e_state.noise_count),
+    .new_count(next_state.noise_count),
+    .write_last(e_point.last),
+    .armed_before(e_state.armed),
+    .window_before(e_state.open && !e_state.start),
+    .noise_mode(thresh_noise),
+    .armed_after(next_state.armed),
+    .crossed(e_cross)
 );

@@ -1,4 +1,4 @@
-// Candidate limit, crossing and edge fractions, and candidate assembly of the dip detector.
+// Crossing and edge fractions and candidate assembly of the dip detector.
 module lr_dip_cand_out
   import lr_pkg::*;
   import lr_dip_pkg::*;
@@ -6,46 +6,22 @@ module lr_dip_cand_out
     input  logic               clk,
     input  logic               rst_n,
     input  logic               flush,
-    input  logic               start,
     input  logic               in_valid,
     output logic               in_ready,
     input  decision_t          decision,
            lr_stream_if.source cands,
-    output logic               cand_overflow,
     output logic               busy
 );
 
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned CAND_COUNT_W = CAND_INDEX_W + 1;
 
-  // CANDIDATE LIMIT AND DIVIDE ISSUE
-  logic [CAND_COUNT_W-1:0] cand_count;
-  logic                    over_limit;
-  logic                    body_ready;
-  logic                    issue;
-  logic                    overflow_drop;
+  // DIVIDE ISSUE
+  logic body_ready;
+  logic issue;
 
-  assign over_limit    = (cand_count == CAND_COUNT_W'(MAX_CANDIDATES));
-  assign issue         = in_valid && !over_limit && body_ready;
-  assign overflow_drop = in_valid && over_limit;
-  assign in_ready      = issue || overflow_drop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || start) begin
-      cand_count <= '0;
-    end else if (issue) begin
-      cand_count <= cand_count + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      cand_overflow <= 1'b0;
-    end else begin
-      cand_overflow <= overflow_drop;
-    end
-  end
+  assign issue    = in_valid && body_ready;
+  assign in_ready = issue;
 
   // Depth and prominence are formed at the issue so the queue stays narrow.
   body_t issue_body;

@@ -11,7 +11,6 @@ module lr_dip_detect
            lr_job_if.unit           job,
            lr_stream_if.sink        in,
            lr_stream_if.source      cands,
-           lr_err_event_if.detector err_events,
     output logic                    chain_done
 );
 
@@ -134,22 +133,15 @@ module lr_dip_detect
   logic        [  MAG_W-1:0]            b_prev_mag;
   logic                                 b_bad;
   logic                                 b_cross;
-  logic                                 b_below_arm;
   logic        [COUNT_W-1:0]            b_lag;
   logic                                 b_hits_level;
-  logic        [        3:0][MAG_W-1:0] b_group_max;
 
   assign b_deriv = b_point.deriv;
   assign b_mag = b_point.mag;
   assign b_prev_mag = b_history[0];
   assign b_bad = |(b_point.flags & BAD_FLAGS);
-  assign b_cross     = b_state.armed && (b_count != '0) && b_state.deriv_prev[DERIV_W-1] &&
+  assign b_cross = b_state.armed && (b_count != '0) && b_state.deriv_prev[DERIV_W-1] &&
       !b_deriv[DERIV_W-1];
-  assign b_below_arm = $signed(
-      {b_deriv[DERIV_W-1], b_deriv}
-  ) < -$signed(
-      {1'b0, job.cfg.hysteresis}
-  );
   assign b_lag = b_state.lag + 1'b1;
   assign b_hits_level = !b_state.right_found && (b_mag >= b_state.level);
 
@@ -157,21 +149,33 @@ module lr_dip_detect
     return (second > first) ? second : first;
   endfunction
 
-  // Balanced tree, three levels here and two in stage D
-  logic [15:0][MAG_W-1:0] b_max16;
-  logic [ 7:0][MAG_W-1:0] b_max8;
+  // Entries below the dip's minimum, compared with both of its candidates
+  // at once rather than with the minimum itself
+  logic [HIST-1:0] b_deeper;
 
   always_comb begin
-    for (int index = 0; index < 16; index++) begin
-      b_max16[index] = larger(b_history[2*index], b_history[2*index+1]);
-    end
-    for (int index = 0; index < 8; index++) begin
-      b_max8[index] = larger(b_max16[2*index], b_max16[2*index+1]);
-    end
-    for (int index = 0; index < 4; index++) begin
-      b_group_max[index] = larger(b_max8[2*index], b_max8[2*index+1]);
+    for (int index = 0; index < HIST; index++) begin
+      b_deeper[index] = (b_history[index] < b_mag) && (b_history[index] < b_prev_mag);
     end
   end
+
+  // THRESHOLD COPIES
+  // The multiples and the mode hold still for the whole job. The copies keep
+  // the configuration register's fan-out off the product stages.
+  logic              thresh_noise;
+  logic [THRESH_MULT_W-1:0] hyst_mult;
+  logic [THRESH_MULT_W-1:0] prom_mult;
+
+  always_ff @(posedge clk) begin
+    thresh_noise <= job.cfg.thresh_mode;
+    hyst_mult    <= job.cfg.hyst_mult;
+    prom_mult    <= job.cfg.prom_mult;
+  end
+
+  // Nibble products of the level and each multiple
+  logic [MAG_W-1:0] b_noise_level;
+
+  assign b_noise_level = b_state.noise_total[NOISE_W-1:NOISE_SHIFT];
 
   logic                                  c_valid;
   deriv_point_t                          c_point;
@@ -182,17 +186,19 @@ module lr_dip_detect
   logic                                  c_bad;
   logic                                  c_cross;
   logic                                  c_start;
-  logic                                  c_armed;
+  logic                                  c_arm_allowed;
   logic         [    MAG_W:0]            c_outer;  // m[n] + m[n-2]
   logic         [    MAG_W:0]            c_middle;  // 2 m[n-1]
-  logic         [NOISE_W-1:0]            c_noise_keep;  // the average less its 1/64 share
-  logic         [  MAG_W-1:0]            c_noise_limit;
+  logic         [  MAG_W-1:0]            c_noise_limit;  // four times the level
   logic                                  c_noise_update;
-  logic                                  c_noise_seed;
-  logic                                  c_noise_clip;
+  logic                                  c_noise_unlimited;
+  logic                                  c_noise_free;
+  logic         [          2:0]          c_noise_weight;
   logic                                  c_decide_old;
   logic         [  MAG_W-1:0]            c_min;
-  logic         [        3:0][MAG_W-1:0] c_group_max;
+  logic         [     HIST-1:0]          c_deeper;
+  logic         [          3:0][NIBBLE_PRODUCT_W-1:0] c_hyst_nibble;
+  logic         [          3:0][NIBBLE_PRODUCT_W-1:0] c_prom_nibble;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -213,19 +219,30 @@ module lr_dip_detect
       c_start <= (b_count == '0) && !b_point.last;
       c_outer <= {1'b0, b_mag} + {1'b0, b_history[1]};
       c_middle <= {b_prev_mag, 1'b0};
-      c_noise_keep <= b_state.noise_total - (b_state.noise_total >> NOISE_SHIFT);
       c_noise_update <= b_count >= COUNT_W'(2);
-      c_noise_seed <= b_count == COUNT_W'(2);
       c_noise_limit <= (b_state.noise_total[NOISE_W-1:MAG_W+NOISE_CLIP_SHIFT] != '0) ? '1 :
           b_state.noise_total[MAG_W+NOISE_CLIP_SHIFT-1:NOISE_CLIP_SHIFT];
-      c_noise_clip <= b_count >= COUNT_W'(NOISE_WARMUP);
-      c_armed <= !b_cross && (b_state.armed || b_below_arm);
+      c_noise_unlimited <= b_state.noise_count < NOISE_COUNT_W'(NOISE_LIMIT_AFTER);
+      c_noise_free <= (b_state.noise_count < NOISE_COUNT_W'(NOISE_READY)) ||
+          (!b_state.armed && !(b_state.open && !b_state.start));
+      c_noise_weight <= noise_weight(b_state.noise_count);
+      c_arm_allowed <= !thresh_noise || (b_state.noise_count >= NOISE_COUNT_W'(NOISE_READY));
       c_decide_old  <= b_state.open && ((b_lag == COUNT_W'(DECISION_LAG)) || b_cross || b_point.last);
       c_min <= (b_count != '0 && b_prev_mag < b_mag) ? b_prev_mag : b_mag;
-      c_group_max <= b_group_max;
+      c_deeper <= b_deeper;
+      for (int nibble = 0; nibble < 4; nibble++) begin
+        c_hyst_nibble[nibble] <= b_noise_level * hyst_mult[4*nibble+:4];
+        c_prom_nibble[nibble] <= b_noise_level * prom_mult[4*nibble+:4];
+      end
 
       c_state <= b_state;
-      c_state.right_max <= (b_mag > b_state.right_max) ? b_mag : b_state.right_max;
+      if (!b_state.right_stop) begin
+        if (b_mag < b_state.min_mag) begin
+          c_state.right_stop <= 1'b1;
+        end else if (b_mag > b_state.right_max) begin
+          c_state.right_max <= b_mag;
+        end
+      end
       c_state.unreliable <= b_state.unreliable || b_bad;
       c_state.lag <= b_lag;
       if (b_hits_level) begin
@@ -244,11 +261,102 @@ module lr_dip_detect
     end
   end
 
-  // STAGE D LEFT SHOULDER AND LEVEL
-  logic [MAG_W-1:0] c_left_max;
+  // STAGE S SHOULDER MASK
+  // Entries from the newest one below the minimum backwards are masked to
+  // zero, which never wins the maximum. A prefix OR marks them.
+  logic [HIST-1:0]            c_masked_out;
+  logic [HIST-1:0][MAG_W-1:0] c_shoulder;
+  logic [  15:0][MAG_W-1:0] c_max16;
+  logic [   7:0][MAG_W-1:0] c_max8;
+  logic [   3:0][MAG_W-1:0] c_group_max;
 
-  assign c_left_max = larger(
-      larger(c_group_max[0], c_group_max[1]), larger(c_group_max[2], c_group_max[3])
+  always_comb begin
+    c_masked_out = c_deeper;
+    for (int span = 1; span < HIST; span = span * 2) begin
+      c_masked_out = c_masked_out | (c_masked_out << span);
+    end
+    for (int index = 0; index < HIST; index++) begin
+      c_shoulder[index] = c_masked_out[index] ? '0 : c_history[index];
+    end
+
+    // Balanced tree, three levels here and two in stage D
+    for (int index = 0; index < 16; index++) begin
+      c_max16[index] = larger(c_shoulder[2*index], c_shoulder[2*index+1]);
+    end
+    for (int index = 0; index < 8; index++) begin
+      c_max8[index] = larger(c_max16[2*index], c_max16[2*index+1]);
+    end
+    for (int index = 0; index < 4; index++) begin
+      c_group_max[index] = larger(c_max8[2*index], c_max8[2*index+1]);
+    end
+  end
+
+  logic                                  s_valid;
+  deriv_point_t                          s_point;
+  slot_state_t                           s_state;
+  logic         [   HIST-1:0][MAG_W-1:0] s_history;
+  logic                                  s_history_bad;
+  logic         [COUNT_W-1:0]            s_count;
+  logic                                  s_bad;
+  logic                                  s_cross;
+  logic                                  s_start;
+  logic                                  s_arm_allowed;
+  logic signed  [  MAG_W+1:0]            s_second;  // m[n] - 2 m[n-1] + m[n-2]
+  logic signed  [  MAG_W+1:0]            s_second_negated;
+  logic         [  MAG_W-1:0]            s_noise_limit;
+  logic                                  s_noise_update;
+  logic                                  s_noise_unlimited;
+  logic                                  s_noise_free;
+  logic         [        2:0]            s_noise_weight;
+  logic                                  s_decide_old;
+  logic         [  MAG_W-1:0]            s_min;
+  logic         [        3:0][MAG_W-1:0] s_group_max;
+  logic         [        1:0][PAIR_PRODUCT_W-1:0] s_hyst_pair;
+  logic         [        1:0][PAIR_PRODUCT_W-1:0] s_prom_pair;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s_valid <= 1'b0;
+    end else if (advance) begin
+      s_valid <= c_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s_point           <= c_point;
+      s_state           <= c_state;
+      s_history         <= c_history;
+      s_history_bad     <= c_history_bad;
+      s_count           <= c_count;
+      s_bad             <= c_bad;
+      s_cross           <= c_cross;
+      s_start           <= c_start;
+      s_arm_allowed     <= c_arm_allowed;
+      s_second          <= $signed({1'b0, c_outer}) - $signed({1'b0, c_middle});
+      s_second_negated  <= $signed({1'b0, c_middle}) - $signed({1'b0, c_outer});
+      s_noise_limit     <= c_noise_limit;
+      s_noise_update    <= c_noise_update;
+      s_noise_unlimited <= c_noise_unlimited;
+      s_noise_free      <= c_noise_free;
+      s_noise_weight    <= c_noise_weight;
+      s_decide_old      <= c_decide_old;
+      s_min             <= c_min;
+      s_group_max       <= c_group_max;
+      for (int pair = 0; pair < 2; pair++) begin
+        s_hyst_pair[pair] <= PAIR_PRODUCT_W'(c_hyst_nibble[2*pair]) +
+            (PAIR_PRODUCT_W'(c_hyst_nibble[2*pair+1]) << 4);
+        s_prom_pair[pair] <= PAIR_PRODUCT_W'(c_prom_nibble[2*pair]) +
+            (PAIR_PRODUCT_W'(c_prom_nibble[2*pair+1]) << 4);
+      end
+    end
+  end
+
+  // STAGE D LEFT SHOULDER AND LEVEL
+  logic [MAG_W-1:0] s_left_max;
+
+  assign s_left_max = larger(
+      larger(s_group_max[0], s_group_max[1]), larger(s_group_max[2], s_group_max[3])
   );
 
   logic                                  d_valid;
@@ -260,14 +368,12 @@ module lr_dip_detect
   logic                                  d_bad;
   logic                                  d_cross;
   logic                                  d_start;
-  logic                                  d_armed;
-  logic signed  [  MAG_W+1:0]            d_second;  // m[n] - 2 m[n-1] + m[n-2]
-  logic signed  [  MAG_W+1:0]            d_second_negated;
-  logic         [NOISE_W-1:0]            d_noise_keep;
-  logic         [  MAG_W-1:0]            d_noise_limit;
-  logic                                  d_noise_update;
-  logic                                  d_noise_seed;
-  logic                                  d_noise_clip;
+  logic                                  d_arm_allowed;
+  logic         [  MAG_W-1:0]            d_second;  // |m[n] - 2 m[n-1] + m[n-2]|, saturated
+  logic                                  d_noise_take;
+  logic         [        2:0]            d_noise_weight;
+  logic         [THRESH_PRODUCT_W-1:0]   d_hyst_product;
+  logic         [THRESH_PRODUCT_W-1:0]   d_prom_product;
   logic                                  d_decide_old;
   logic         [  MAG_W-1:0]            d_min;
   logic         [  MAG_W-1:0]            d_left_max;
@@ -277,32 +383,33 @@ module lr_dip_detect
     if (!rst_n || flush) begin
       d_valid <= 1'b0;
     end else if (advance) begin
-      d_valid <= c_valid;
+      d_valid <= s_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      d_point          <= c_point;
-      d_state          <= c_state;
-      d_history        <= c_history;
-      d_history_bad    <= c_history_bad;
-      d_count          <= c_count;
-      d_bad            <= c_bad;
-      d_cross          <= c_cross;
-      d_start          <= c_start;
-      d_second         <= $signed({1'b0, c_outer}) - $signed({1'b0, c_middle});
-      d_second_negated <= $signed({1'b0, c_middle}) - $signed({1'b0, c_outer});
-      d_noise_keep     <= c_noise_keep;
-      d_noise_limit    <= c_noise_limit;
-      d_noise_update   <= c_noise_update;
-      d_noise_seed     <= c_noise_seed;
-      d_noise_clip     <= c_noise_clip;
-      d_armed          <= c_armed;
-      d_decide_old     <= c_decide_old;
-      d_min            <= c_min;
-      d_left_max       <= c_left_max;
-      d_level          <= MAG_W'(({1'b0, c_left_max} + {1'b0, c_min}) >> 1);
+      d_point        <= s_point;
+      d_state        <= s_state;
+      d_history      <= s_history;
+      d_history_bad  <= s_history_bad;
+      d_count        <= s_count;
+      d_bad          <= s_bad;
+      d_cross        <= s_cross;
+      d_start        <= s_start;
+      d_arm_allowed  <= s_arm_allowed;
+      d_second       <= second_size(s_second, s_second_negated);
+      d_noise_take   <= s_noise_update && s_noise_free &&
+          (s_noise_unlimited || second_size(s_second, s_second_negated) <= s_noise_limit);
+      d_noise_weight <= s_noise_weight;
+      d_hyst_product <= THRESH_PRODUCT_W'(s_hyst_pair[0]) +
+          (THRESH_PRODUCT_W'(s_hyst_pair[1]) << 8);
+      d_prom_product <= THRESH_PRODUCT_W'(s_prom_pair[0]) +
+          (THRESH_PRODUCT_W'(s_prom_pair[1]) << 8);
+      d_decide_old   <= s_decide_old;
+      d_min          <= s_min;
+      d_left_max     <= s_left_max;
+      d_level        <= MAG_W'(({1'b0, s_left_max} + {1'b0, s_min}) >> 1);
     end
   end
 
@@ -338,11 +445,11 @@ module lr_dip_detect
   logic                                     e_bad;
   logic                                     e_cross;
   logic                                     e_start;
-  logic                                     e_armed;
-  logic         [     MAG_W-1:0]            e_second;  // |m[n] - 2 m[n-1] + m[n-2]|, limited
-  logic         [   NOISE_W-1:0]            e_noise_keep;
-  logic                                     e_noise_update;
-  logic                                     e_noise_seed;
+  logic                                     e_arm_allowed;
+  logic signed  [NOISE_STEP_W-1:0]          e_noise_step;  // (64 a - T) / 2^s, rounded down
+  logic                                     e_noise_take;
+  logic         [     MAG_W-1:0]            e_hysteresis;
+  logic         [     MAG_W-1:0]            e_prominence;
   logic                                     e_decide_old;
   logic         [     MAG_W-1:0]            e_min;
   logic         [     MAG_W-1:0]            e_left_max;
@@ -368,11 +475,12 @@ module lr_dip_detect
       e_bad          <= d_bad;
       e_cross        <= d_cross;
       e_start        <= d_start;
-      e_second       <= second_size(d_second, d_second_negated, d_noise_limit, d_noise_clip);
-      e_noise_keep   <= d_noise_keep;
-      e_noise_update <= d_noise_update;
-      e_noise_seed   <= d_noise_seed;
-      e_armed        <= d_armed;
+      e_arm_allowed  <= d_arm_allowed;
+      e_noise_step   <= ($signed({1'b0, d_second, NOISE_SHIFT'(0)}) -
+          $signed({1'b0, d_state.noise_total})) >>> d_noise_weight;
+      e_noise_take   <= d_noise_take;
+      e_hysteresis   <= thresh_noise ? scaled_threshold(d_hyst_product) : job.cfg.hysteresis;
+      e_prominence   <= thresh_noise ? scaled_threshold(d_prom_product) : job.cfg.prominence;
       e_decide_old   <= d_decide_old;
       e_min          <= d_min;
       e_left_max     <= d_left_max;
@@ -394,6 +502,7 @@ module lr_dip_detect
   assign slot_in_flight = (a_valid && a_point.slot[SLOT_BITS-1:0] == in_slot) ||
       (b_valid && b_point.slot[SLOT_BITS-1:0] == in_slot) ||
       (c_valid && c_point.slot[SLOT_BITS-1:0] == in_slot) ||
+      (s_valid && s_point.slot[SLOT_BITS-1:0] == in_slot) ||
       (d_valid && d_point.slot[SLOT_BITS-1:0] == in_slot) ||
       (e_valid && e_point.slot[SLOT_BITS-1:0] == in_slot);
 
@@ -406,6 +515,7 @@ module lr_dip_detect
   slot_state_t                 opened;
   slot_state_t                 started;
   slot_state_t                 next_state;
+  logic                        e_below_arm;
   decision_t                   old_decision;
   decision_t                   new_decision;
 
@@ -414,6 +524,11 @@ module lr_dip_detect
   assign e_slot     = e_point.slot[SLOT_BITS-1:0];
   logic [HIST-1:0][MAG_W-1:0] e_below_row;  // the point after each history entry
   assign e_below_row = {e_history[HIST-2:0], e_mag};
+  assign e_below_arm = e_arm_allowed && ($signed(
+      {e_point.deriv[DERIV_W-1], e_point.deriv}
+  ) < -$signed(
+      {1'b0, e_hysteresis}
+  ));
 
   always_comb begin
     e_above_mag = '0;
@@ -438,6 +553,7 @@ module lr_dip_detect
     opened.min_mag      = e_min;
     opened.left_max     = e_left_max;
     opened.right_max    = e_mag;
+    opened.right_stop   = 1'b0;
     opened.level        = e_level;
     opened.left_k       = COUNT_W'(e_edge_index) + 1'b1;
     opened.left_num     = e_above_mag - e_level;
@@ -462,6 +578,7 @@ module lr_dip_detect
     started.min_mag     = e_mag;
     started.left_max    = '0;
     started.right_max   = e_mag;
+    started.right_stop  = 1'b0;
     started.level       = '0;
     started.left_k      = COUNT_W'(1);
     started.left_num    = '0;
@@ -488,19 +605,21 @@ module lr_dip_detect
     if (e_decide_old && !e_cross) begin
       next_state.open = 1'b0;
     end
-    next_state.armed      = e_armed && !e_point.last;
+    next_state.armed      = !e_cross && (e_state.armed || e_below_arm) && !e_point.last;
     next_state.deriv_prev = e_point.deriv;
 
-    // Noise level, from the slot's third point on
-    if (e_noise_seed) begin
-      next_state.noise_total = {e_second, NOISE_SHIFT'(0)};
-    end else if (e_noise_update) begin
-      next_state.noise_total = e_noise_keep + NOISE_W'(e_second);
+    // Noise level
+    if (e_noise_take) begin
+      next_state.noise_total = NOISE_W'($signed({1'b0, e_state.noise_total}) + e_noise_step);
+      if (e_state.noise_count != NOISE_COUNT_W'(NOISE_FULL)) begin
+        next_state.noise_count = e_state.noise_count + 1'b1;
+      end
     end
 
     if (e_point.last) begin
       next_state.open        = 1'b0;
       next_state.noise_total = '0;
+      next_state.noise_count = '0;
     end
   end
 
@@ -510,6 +629,7 @@ module lr_dip_detect
         state[slot].armed       <= 1'b0;
         state[slot].open        <= 1'b0;
         state[slot].noise_total <= '0;
+        state[slot].noise_count <= '0;
       end
       history_count <= '0;
     end else if (advance && e_valid) begin
@@ -580,6 +700,7 @@ module lr_dip_detect
   logic      f_sweep_last;
   decision_t f_old_decision;
   decision_t f_new_decision;
+  logic [MAG_W-1:0] f_prominence;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -596,6 +717,7 @@ module lr_dip_detect
       f_sweep_last   <= e_point.sweep_last;
       f_old_decision <= old_decision;
       f_new_decision <= new_decision;
+      f_prominence   <= e_prominence;
     end
   end
 
@@ -606,10 +728,10 @@ module lr_dip_detect
 
   assign old_pass = f_valid && f_old && (prominence_of(
       f_old_decision.left_max, f_old_decision.right_max, f_old_decision.min_mag
-  ) >= job.cfg.prominence);
+  ) >= f_prominence);
   assign new_pass = f_valid && f_new && (prominence_of(
       f_new_decision.left_max, f_new_decision.right_max, f_new_decision.min_mag
-  ) >= job.cfg.prominence);
+  ) >= f_prominence);
 
   // DECISION QUEUE
   decision_t queue_head;
@@ -640,12 +762,10 @@ module lr_dip_detect
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
-      .start        (job.start),
       .in_valid     (queue_valid),
       .in_ready     (queue_pop),
       .decision     (queue_head),
       .cands        (cands),
-      .cand_overflow(err_events.cand_overflow),
       .busy         (cand_busy)
   );
 

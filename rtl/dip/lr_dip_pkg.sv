@@ -7,9 +7,16 @@ package lr_dip_pkg;
   localparam int unsigned HEAD_POINTS = 64;  // head window of a comb sub-band
   localparam int unsigned SUPPRESS_POINTS = 32;  // head points left to the sub-band below
   localparam int unsigned NOISE_SHIFT = 6;  // the noise average weighs each point by 1/64
-  localparam int unsigned NOISE_CLIP_SHIFT = 4;  // later values limited to four times the average
-  localparam int unsigned NOISE_WARMUP = 16;  // points before the limit applies
+  localparam int unsigned NOISE_CLIP_SHIFT = 4;  // later values above four times the level dropped
+  localparam int unsigned NOISE_LIMIT_AFTER = 8;  // updates before large values are dropped
+  localparam int unsigned NOISE_READY = 16;  // updates before the level holds still in dips
+  localparam int unsigned NOISE_FULL = 64;
   localparam int unsigned NOISE_W = MAG_W + NOISE_SHIFT;
+  localparam int unsigned NOISE_COUNT_W = $clog2(NOISE_FULL + 1);
+  localparam int unsigned NOISE_STEP_W = NOISE_W + 1;
+  localparam int unsigned NIBBLE_PRODUCT_W = MAG_W + 4;
+  localparam int unsigned PAIR_PRODUCT_W = MAG_W + 8;
+  localparam int unsigned THRESH_PRODUCT_W = MAG_W + THRESH_MULT_W;
 
   // A point as the derivative filter takes it, from the input or a stitch pass
   typedef struct packed {
@@ -88,6 +95,7 @@ package lr_dip_pkg;
     logic [MAG_W-1:0]          min_mag;
     logic [MAG_W-1:0]          left_max;
     logic [MAG_W-1:0]          right_max;
+    logic                      right_stop;   // a window point fell below the minimum
     logic [MAG_W-1:0]          level;        // half-depth level
     logic [HIST_COUNT_W-1:0]   left_k;       // left edge lies between points c-k and c-k+1
     logic [MAG_W-1:0]          left_num;
@@ -101,6 +109,7 @@ package lr_dip_pkg;
     logic                      short_left;
     logic                      start;        // window opened at the first point of the data
     logic [NOISE_W-1:0]        noise_total;  // 64 times the noise level
+    logic [NOISE_COUNT_W-1:0]  noise_count;  // level updates, saturating
   } slot_state_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -129,15 +138,39 @@ package lr_dip_pkg;
     return decision;
   endfunction
 
-  // Both signs of the second difference are formed in stage D, so stage E
-  // only selects, saturates and applies the limit, with one comparator.
+  // Both signs of the second difference are formed in the stage before, so
+  // this one only selects and saturates.
   function automatic logic [MAG_W-1:0] second_size(logic signed [MAG_W+1:0] second,
-                                                   logic signed [MAG_W+1:0] negated,
-                                                   logic [MAG_W-1:0] limit, logic clip);
+                                                   logic signed [MAG_W+1:0] negated);
     logic [MAG_W+1:0] size;
-    logic [MAG_W-1:0] saturated;
     size = second[MAG_W+1] ? negated : second;
-    saturated = (size[MAG_W+1:MAG_W] != '0) ? '1 : size[MAG_W-1:0];
-    return (clip && saturated > limit) ? limit : saturated;
+    return (size[MAG_W+1:MAG_W] != '0) ? '1 : size[MAG_W-1:0];
+  endfunction
+
+  // Update weight of the noise level, min(6, floor(log2(n + 1)))
+  function automatic logic [2:0] noise_weight(logic [NOISE_COUNT_W-1:0] count);
+    logic [2:0] weight;
+    if (count >= NOISE_COUNT_W'(63)) begin
+      weight = 3'd6;
+    end else if (count >= NOISE_COUNT_W'(31)) begin
+      weight = 3'd5;
+    end else if (count >= NOISE_COUNT_W'(15)) begin
+      weight = 3'd4;
+    end else if (count >= NOISE_COUNT_W'(7)) begin
+      weight = 3'd3;
+    end else if (count >= NOISE_COUNT_W'(3)) begin
+      weight = 3'd2;
+    end else if (count >= NOISE_COUNT_W'(1)) begin
+      weight = 3'd1;
+    end else begin
+      weight = 3'd0;
+    end
+    return weight;
+  endfunction
+
+  // Threshold from the product of the level and a multiple with 8 fraction bits
+  function automatic logic [MAG_W-1:0] scaled_threshold(logic [THRESH_PRODUCT_W-1:0] product);
+    return (product[THRESH_PRODUCT_W-1:MAG_W+THRESH_FRAC_W] != '0) ? '1 :
+        product[MAG_W+THRESH_FRAC_W-1:THRESH_FRAC_W];
   endfunction
 endpackage

@@ -52,7 +52,6 @@ package lr_pkg;
   localparam int unsigned MIN_COMB_POINTS = 64;
   localparam int unsigned DECISION_LAG = 32;
   localparam int unsigned MAX_CANDIDATES = 64;
-  localparam int unsigned CAND_INDEX_W = 6;
   localparam int unsigned MAG_W = 32;
   localparam int unsigned DERIV_W = 32;
   localparam int unsigned COEF_W = 16;
@@ -188,6 +187,11 @@ package lr_pkg;
     return d;
   endfunction
 
+  localparam int unsigned THRESH_MULT_W = 16;
+  localparam int unsigned THRESH_FRAC_W = 8;
+  localparam logic [THRESH_MULT_W-1:0] HYST_MULT_RESET = 16'h0080;  // 0.5 times the noise level
+  localparam logic [THRESH_MULT_W-1:0] PROM_MULT_RESET = 16'h0300;  // 3 times the noise level
+
   // Global configuration, shadowed for each job when it starts.
   typedef struct packed {
     logic [23:0] delay;  // loop and cable delay, samples, 8 fraction bits
@@ -204,6 +208,9 @@ package lr_pkg;
     logic [FREQ_W-1:0] capture_range;
     logic [15:0] bus_timeout;  // cycles, zero disables
     logic [15:0] ringdown;  // pulse side, cycles without quiet before a free interval ends
+    logic thresh_mode;  // detector thresholds from each slot's noise level
+    logic [THRESH_MULT_W-1:0] hyst_mult;  // multiples of the noise level, 8 fraction bits
+    logic [THRESH_MULT_W-1:0] prom_mult;
   } cfg_t;
 
   // TONE TABLE

@@ -51,6 +51,7 @@ module lr_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_PULSE_ABORT = 12'h064;
   localparam logic [APB_ADDR_W-1:0] ADDR_PULSE_FAIL_ADDR = 12'h068;
   localparam logic [APB_ADDR_W-1:0] ADDR_SHOT_DROPS = 12'h260;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CAND_DROPS = 12'h264;
   localparam logic [APB_ADDR_W-1:0] ADDR_TONE_COMMIT = 12'h500;
   localparam logic [APB_ADDR_W-1:0] ADDR_TONE_PENDING = 12'h504;
   localparam logic [APB_ADDR_W-1:0] ADDR_MEM_SELECT = 12'h800;
@@ -63,7 +64,7 @@ module lr_regs
   localparam logic [3:0] PAGE_TONE_STAGE = 4'h4;
   localparam logic [3:0] PAGE_TONE_ACTIVE = 4'h6;
 
-  localparam int unsigned CFG_REGS = 16;
+  localparam int unsigned CFG_REGS = 19;
   localparam int unsigned RING_BASE = 0;
   localparam int unsigned RING_SIZE = 1;
   localparam int unsigned RING_HEAD = 2;
@@ -152,7 +153,7 @@ module lr_regs
           end
           ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_SWEEP_RUN, ADDR_SWEEP_ABORT,
           ADDR_SWEEP_FAIL_ADDR, ADDR_PULSE_RUN, ADDR_PULSE_ABORT, ADDR_PULSE_FAIL_ADDR,
-          ADDR_SHOT_DROPS, ADDR_TONE_PENDING: begin
+          ADDR_SHOT_DROPS, ADDR_CAND_DROPS, ADDR_TONE_PENDING: begin
             addr_mapped    = 1'b1;
             addr_read_only = 1'b1;
           end
@@ -242,6 +243,9 @@ module lr_regs
       6'd13: cfg_word = cfg.capture_range;
       6'd14: cfg_word = {16'b0, cfg.bus_timeout};
       6'd15: cfg_word = {16'b0, cfg.ringdown};
+      6'd16: cfg_word = {31'b0, cfg.thresh_mode};
+      6'd17: cfg_word = {16'b0, cfg.hyst_mult};
+      6'd18: cfg_word = {16'b0, cfg.prom_mult};
       default: cfg_word = '0;
     endcase
   end
@@ -267,6 +271,8 @@ module lr_regs
       cfg.sg_coef[1]   <= SG_C2_RESET;
       cfg.bus_timeout  <= BUS_TIMEOUT_RESET;
       cfg.ringdown     <= RINGDOWN_RESET;
+      cfg.hyst_mult    <= HYST_MULT_RESET;
+      cfg.prom_mult    <= PROM_MULT_RESET;
     end else if (write_access && page_cfg) begin
       case (cfg_index)
         6'd0: cfg.delay <= cfg_new[23:0];
@@ -285,6 +291,9 @@ module lr_regs
         6'd13: cfg.capture_range <= cfg_new;
         6'd14: cfg.bus_timeout <= cfg_new[15:0];
         6'd15: cfg.ringdown <= cfg_new[15:0];
+        6'd16: cfg.thresh_mode <= cfg_new[0];
+        6'd17: cfg.hyst_mult <= cfg_new[15:0];
+        6'd18: cfg.prom_mult <= cfg_new[15:0];
         default: ;
       endcase
     end
@@ -516,6 +525,7 @@ module lr_regs
 
   // READ DATA
   logic [31:0] read_value;
+  logic [15:0] cand_drops;
   logic [31:0] build_word;
   logic [31:0] status_word;
   logic [31:0] pending_word;
@@ -559,12 +569,22 @@ module lr_regs
           ADDR_PULSE_ABORT:     read_value = abort_word[SIDE_PULSE];
           ADDR_PULSE_FAIL_ADDR: read_value = fail_addr[SIDE_PULSE];
           ADDR_SHOT_DROPS:      read_value = dma_csr.shot_drops;
+          ADDR_CAND_DROPS:      read_value = 32'(cand_drops);
           ADDR_TONE_PENDING:    read_value = pending_word;
           ADDR_MEM_SELECT:      read_value = 32'(mem_select);
           ADDR_MEM_ADDR:        read_value = 32'(mem_addr);
           default:              read_value = '0;
         endcase
       end
+    end
+  end
+
+  // CANDIDATES DROPPED BY THE KEEP RULE
+  always_ff @(posedge clk) begin
+    if (!rst_n || sweep_job.start) begin
+      cand_drops <= '0;
+    end else if (err_events.cand_overflow && cand_drops != '1) begin
+      cand_drops <= cand_drops + 1'b1;
     end
   end
 
@@ -579,6 +599,6 @@ module lr_regs
   // UNUSED INPUTS
   logic unused_inputs;
   assign unused_inputs = ^{pprot, dma_csr.ring_idle, err_events.bus_fault,
-                           err_events.fifo_overflow, err_events.cand_overflow};
+                           err_events.fifo_overflow};
 
 endmodule
