@@ -62,18 +62,27 @@ the nearest point deeper than the dip.
      - ``min(m[c-1], m[c])``
    * - ``left_max``
      - largest magnitude of the history entries from ``c-1`` backwards up to,
-       and not including, the newest entry with ``m < min``. When no entry
-       is below ``min``, the whole history
+       and not including, the newest entry from ``c-4`` back with
+       ``m < min``. When no such entry exists, the whole history
    * - ``level``
      - ``floor((left_max + min) / 2)``, the half-depth level
    * - ``right_max``
      - largest magnitude of the window points from ``c`` on, up to and not
-       including the first window point with ``m < min``, updated as they
-       arrive. Window points after that point leave it unchanged
+       including the first window point from ``c+3`` on with ``m < min``,
+       updated as they arrive. Window points after that point leave it
+       unchanged
    * - ``depth``
      - ``floor((left_max + right_max) / 2) - min``, set at the decision
    * - ``prominence``
      - ``min(left_max, right_max) - min``, set at the decision
+
+The three points on each side nearest the crossing (``c-3`` to ``c-1`` in
+the history, ``c`` to ``c+2`` in the window) never stop a shoulder, even
+when they lie below ``min``. Under noise the lowest point of a dip is often
+one or two steps away from the derivative's crossing, and a stop there
+would give a real dip a prominence of about zero. Such a dip's prominence
+is taken against ``min``, so it comes out lower than ``find_peaks`` gives
+at the lowest point, by the difference of the two points.
 
 The candidate is accepted when ``prominence >= P``, with ``P`` the
 prominence threshold of the deciding point (see *Thresholds*). ``left_max``
@@ -148,7 +157,8 @@ A start window follows the rules of a crossing window, with these values:
      - magnitude of point ``s``
    * - ``right_max``
      - largest magnitude of the window points from ``s`` on, up to and not
-       including the first one with ``m < min``, as for a crossing window
+       including the first one from ``s+3`` on with ``m < min``, as for a
+       crossing window
    * - ``left_max``
      - ``right_max`` at the decision, so ``depth = prominence = right_max - min``
    * - ``frac``, ``width``
@@ -176,56 +186,49 @@ slot's hysteresis and prominence thresholds. From the slot's third point on
    ``a = min(|m[i] - 2 m[i-1] + m[i-2]|, 2^32 - 1)``
 
 The slot keeps ``T``, 64 times the level (38 bits, unsigned), and ``n``,
-the number of updates so far (0 to 64). A point updates the level when all
-of these hold, each taken from the slot's state before the point:
-
-- ``i >= 2``,
-- ``n < 8``, or ``a <= floor(T / 16)`` (about four times the level),
-- ``n < 16``, or the slot is quiet: not armed, and no crossing window open
-  (an open start window does not count).
-
-An update sets
+the number of updates so far (0 to 64). A point with ``i >= 2`` updates the
+level when ``n < 8`` or ``a <= floor(T / 16)`` (about four times the
+level), both taken from the slot's state before the point. An update sets
 
    ``T = T + floor((64 a - T) / 2^s)``, with ``s = min(6, floor(log2(n + 1)))``
 
 taken as a signed difference with the division rounding towards minus
 infinity, and then ``n = min(n + 1, 64)``. The first update (``n = 0``)
-therefore sets ``T = 64 a``, the first 63 follow a running mean of roughly
-all values so far, and later ones weigh each value by 1/64. ``T`` and ``n``
-are cleared at ``job.start`` and after the slot's last point. A point that
-does not update leaves both unchanged. The level of a point is
-``L = floor(T / 64)`` as it stood before the point, and a candidate
-carries the level of its deciding point as ``noise``.
+therefore sets ``T = 64 a``, the next ones follow a running mean of
+roughly all values so far, and from the 64th update on each value weighs
+1/64. A point that does not update leaves ``T`` and ``n`` unchanged.
+``T`` and ``n`` are cleared at ``job.start`` and after the slot's last
+point. The level of a point is ``L = floor(T / 64)`` as it stood before the
+point, and a candidate carries the level of its deciding point as
+``noise``.
 
 The second difference ignores a straight baseline, and for white noise of
 rms ``s`` on every point its mean is about ``1.95 s``.
 
-The level is not raised by the dips themselves. A dip arms the slot on its
-descent, its window stays open for 32 points after the crossing, and the
-level stands still over that whole stretch, so the values of the dip never
-enter it. A value above four times the level is dropped, which keeps out
-the steepest points of a dip that did not arm the slot. A sweep with deep
-dips therefore gives the level of the same noise without them, up to which
-of the noise points are left out.
+A dip gives large second differences near its minimum, and these are
+dropped, because they exceed four times the level. A white-noise value
+exceeds it in about 0.14 % of the points, so the rule costs the level
+almost nothing. What a dip still adds comes from its flanks, whose values
+lie below the limit. In a short Python run of the rule alone (not part of
+the testbench, 30 sweeps per case), dips 100 to 450 times the noise deep
+with 2.5 to 8 points per linewidth raised the level 30 points after the
+dip by a median of 4 % to 10 % over the same noise without the dip. The rule holds no state beyond ``T`` and ``n``. We also tried to
+hold the level still while the slot is armed or holds a window, which
+kept the dips out completely, but a level that starts low then arms the
+slot on noise, never updates again and stays low, so that rule was
+dropped.
 
-The decisions use the level as it was measured before them. A dip's arming
-test uses the level before the point, and its prominence test the level
-before the deciding point, which is the level that stood when the slot
-armed for the dip, because nothing updates it in between. So the level is
-never measured ahead of the data, and the detector holds no extra points
-for it. It costs no buffering beyond the state above (45 bits per slot) and
-no latency. The price is at the start of the data: the first 16 updates
-(the slot's points 2 to 17 when none is dropped) take every value, and with
-noise thresholds the slot cannot arm before them, so a dip whose descent
-lies in the first 18 points of a slot's data is found only by the start
-window. In a 64-point re-search window, whose design frequency lies near
-point 32, that leaves the descent enough room. A dip in the first 8 points
-raises the level until about 64 points of noise have followed.
-
-With a hysteresis far below the noise (absolute thresholds, for example the
-reset value 0) a slot is armed or holds an open window for most of its
-points, and the level then stands mostly at the value of its first 16
-updates.
+The decisions use the level as it was measured before them: a point's
+arming test uses the level before the point, and a window's prominence
+test the level before its deciding point, 32 points after the crossing
+in the normal case. The level is never measured ahead of the data, so the
+detector buffers no points for it (45 bits of state per slot) and adds no
+latency. With noise thresholds the slot does not arm before ``n = 16``, so
+that no threshold comes from fewer values. A dip whose descent lies in the
+first 18 points of a slot's data is then found only by the start window,
+and a dip in the first 8 points raises the level until about 64 points of
+noise have followed. In a 64-point re-search window the design frequency
+lies near point 32, which leaves the descent enough room.
 
 Thresholds
 ----------
@@ -254,14 +257,18 @@ is formed from the candidate's own ``noise`` field, so a host can check
 every accepted candidate from its record.
 
 The multiples reset to values for an unattended search: a hysteresis of
-0.5 times the level (``0x0080``) and a prominence of 3 times the level
+0.25 times the level (``0x0040``) and a prominence of 3 times the level
 (``0x0300``). With white noise of rms ``s`` per point the level is about
 ``1.95 s``, so the prominence threshold is about ``5.9 s`` and the
-hysteresis about ``0.98 s``, which is 3.1 times the rms derivative noise of
-the reset filter (``h = 2``) and more for wider filters. A dip 20 dB above
-the noise (10 times ``s`` deep) has a prominence of about ``10 s`` or more
-and arms the slot even with 8 points per linewidth. The settings do not
-depend on the noise, so the same values serve every cooldown.
+hysteresis about ``0.49 s``. That is 3.8 times the rms derivative noise of
+the 9-tap filter (``h = 4``) and 1.5 times that of the reset 5-tap filter,
+whose noise then arms the slot often. The prominence test rejects those
+windows, because the topographic prominence of noise alone rarely reaches
+``5.9 s``. A dip 20 dB above the noise (10 times ``s`` deep) has a
+prominence of about ``10 s`` and its derivative falls to ``-0.8 s`` or
+lower even with 8 points per linewidth and ``h = 4``, so it arms the slot.
+The settings do not depend on the noise, so the same values serve every
+cooldown.
 
 Flags
 -----
@@ -368,10 +375,10 @@ Structure and timing
 - An ``lr_pacer`` at the input keeps points of one slot at least 32 cycles
   apart.
 - Per slot the detector holds its state (arming, previous derivative, the
-  open window and the noise level, about 450 bits) and a 32-entry history
+  open window and the noise level, about 440 bits) and a 32-entry history
   of magnitudes and bad flags, all in flops. The history is read in
   parallel. Two comparators per entry against ``m[c-1]`` and ``m[c]`` mark
-  the entries below ``min``, a prefix OR from the newest entry masks every
+  the entries from ``c-4`` back that lie below ``min``, a prefix OR from the newest entry masks every
   entry from the first marked one back, and a balanced maximum tree over
   the masked entries gives ``left_max``. Then 32 comparators against
   ``level``, whose lowest set bit marks the left edge.
@@ -484,6 +491,8 @@ What the rules do not cover
 - With noise thresholds, a dip whose descent lies in the first 18 points of
   a slot's data cannot arm the slot, and a dip in the first 8 points
   raises the level for about 64 points (see *Noise level*).
+- Deep dips raise the level a little through their flanks (see *Noise
+  level*).
 - Of two dips closer than the window, the shallower one's shoulder on the
   side of the deeper one stops at the deeper dip's points, so its
   prominence is measured against the saddle between them, as
@@ -601,9 +610,9 @@ record reports, window of 65 points):
   to 30 points apart, where the shallow dip must be found and no ripple on
   the deep dip's shoulder may pass,
 - the same noise with and without deep dips, where the level reported at
-  each candidate of the sweep with dips must lie within the spread of the
-  level of the sweep without them at the same points (0.8 to 1.25 times),
-  and its median within 5 % of it.
+  each candidate of the sweep with dips must lie within 0.8 to 1.25 times
+  the level of the sweep without them at the same point, and the median
+  ratio within 0.95 to 1.12.
 
 Random record back-pressure runs in every case. Both builds (16 and 8 slots)
 run the whole set under both simulators. Line coverage of the two builds

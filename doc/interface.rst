@@ -432,10 +432,11 @@ Each slot's magnitudes ``m[n]`` pass a Savitzky-Golay first derivative with
 A candidate's prominence follows the data's topography: each shoulder is
 the highest magnitude on its side up to the nearest point deeper than the
 dip within the 32-point history or window, as SciPy's ``find_peaks``
-defines prominence, and the lower shoulder counts.
-Every slot measures its own noise level ``L`` from the second differences
-of its magnitudes, with the points of its armed and open windows left out,
-so dips do not raise it. ``THRESH_MODE`` selects the thresholds: the
+defines prominence, and the lower shoulder counts. The three points on
+each side nearest the crossing never stop a shoulder.
+Every slot measures its own noise level ``L`` as a running mean of the
+second differences of its magnitudes, with values above four times the
+level dropped, so the dips' own points do not raise it. ``THRESH_MODE`` selects the thresholds: the
 absolute ``HYSTERESIS`` and ``PROMINENCE`` (mode 0), or
 ``floor(L * HYST_MULT / 256)`` and ``floor(L * PROM_MULT / 256)``, each
 limited to ``2^32 - 1``, from the slot's level before the point (mode 1).
@@ -485,9 +486,9 @@ own sweep joins it. When it is full, the keep rule applies:
   dropped candidate. It pulses ``err_events.cand_overflow`` once, which the
   error record counts, and ``CAND_DROPS`` counts it for the host.
 
-So the list always holds the 64 most prominent candidates of the sweep,
-ties going to the earlier one, and no real dip is lost to earlier,
-shallower candidates. The DIP records are not affected: every candidate,
+So no candidate dropped from the list is more prominent than one kept, and
+no real dip is lost to earlier, shallower candidates. Of equal
+prominences, the place in the list decides, not the order of arrival. The DIP records are not affected: every candidate,
 kept or not, has its DIP record. The ASSIGN records report only the kept
 candidates. The dip detector sends at most one candidate in four cycles
 (a DIP record is four beats), which the keep rule relies on.
@@ -1292,8 +1293,9 @@ Dip record body:
    * - 3
      - 63:32
      - Noise level ``L`` of the slot before the deciding point, a running
-       mean of ``|m[n] - 2m[n-1] + m[n-2]|`` over points outside the slot's
-       dips (about 1.95 times the rms magnitude noise of one point). With
+       mean of ``|m[n] - 2m[n-1] + m[n-2]|`` without the values above four
+       times the level (about 1.95 times the rms magnitude noise of one
+       point). With
        ``THRESH_MODE`` 1 the prominence threshold of the candidate was
        ``floor(L * PROM_MULT / 256)``, limited to ``2^32 - 1``
 

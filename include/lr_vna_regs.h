@@ -152,7 +152,7 @@
 #define LR_SG_TAPS_MAX           7u
 #define LR_THRESH_NOISE          1u
 #define LR_MULT_ONE              0x100u
-#define LR_HYST_MULT_RESET       0x0080u
+#define LR_HYST_MULT_RESET       0x0040u
 #define LR_PROM_MULT_RESET       0x0300u
 
 /* RINGS */

@@ -25,7 +25,6 @@ module lr_dip_detect_checker
     input logic [   NOISE_COUNT_W-1:0]                new_count,
     input logic                                       write_last,
     input logic                                       armed_before,
-    input logic                                       window_before,
     input logic                                       noise_mode,
     input logic                                       armed_after,
     input logic                                       crossed
@@ -54,19 +53,12 @@ module lr_dip_detect_checker
   end
 
   // NOISE LEVEL
-  // The count moves by one at most, and never while the slot is in a dip
-  // once the level is ready.
+  // The count moves by one at most.
   noise_count_step :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
       write_valid && !write_last |-> new_count == old_count ||
       (new_count == old_count + 1'b1 && new_count <= NOISE_COUNT_W'(64)))
   else $error("noise level count out of step");
-
-  noise_still_in_dip :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
-      write_valid && !write_last && old_count >= NOISE_COUNT_W'(16) &&
-      (armed_before || window_before) |-> new_count == old_count)
-  else $error("noise level updated inside a dip");
 
   no_early_arming :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
@@ -125,7 +117,6 @@ bind lr_dip_detect lr_dip_detect_checker #(
     .new_count(next_state.noise_count),
     .write_last(e_point.last),
     .armed_before(e_state.armed),
-    .window_before(e_state.open && !e_state.start),
     .noise_mode(thresh_noise),
     .armed_after(next_state.armed),
     .crossed(e_cross)

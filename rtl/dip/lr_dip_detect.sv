@@ -150,12 +150,15 @@ module lr_dip_detect
   endfunction
 
   // Entries below the dip's minimum, compared with both of its candidates
-  // at once rather than with the minimum itself
+  // at once rather than with the minimum itself. The entries nearest the
+  // crossing never stop the shoulder, because noise often puts the lowest
+  // point one or two steps away from the derivative's crossing.
   logic [HIST-1:0] b_deeper;
 
   always_comb begin
     for (int index = 0; index < HIST; index++) begin
-      b_deeper[index] = (b_history[index] < b_mag) && (b_history[index] < b_prev_mag);
+      b_deeper[index] = (index >= NEAR_POINTS) && (b_history[index] < b_mag) &&
+          (b_history[index] < b_prev_mag);
     end
   end
 
@@ -192,7 +195,6 @@ module lr_dip_detect
   logic         [  MAG_W-1:0]            c_noise_limit;  // four times the level
   logic                                  c_noise_update;
   logic                                  c_noise_unlimited;
-  logic                                  c_noise_free;
   logic         [          2:0]          c_noise_weight;
   logic                                  c_decide_old;
   logic         [  MAG_W-1:0]            c_min;
@@ -223,8 +225,6 @@ module lr_dip_detect
       c_noise_limit <= (b_state.noise_total[NOISE_W-1:MAG_W+NOISE_CLIP_SHIFT] != '0) ? '1 :
           b_state.noise_total[MAG_W+NOISE_CLIP_SHIFT-1:NOISE_CLIP_SHIFT];
       c_noise_unlimited <= b_state.noise_count < NOISE_COUNT_W'(NOISE_LIMIT_AFTER);
-      c_noise_free <= (b_state.noise_count < NOISE_COUNT_W'(NOISE_READY)) ||
-          (!b_state.armed && !(b_state.open && !b_state.start));
       c_noise_weight <= noise_weight(b_state.noise_count);
       c_arm_allowed <= !thresh_noise || (b_state.noise_count >= NOISE_COUNT_W'(NOISE_READY));
       c_decide_old  <= b_state.open && ((b_lag == COUNT_W'(DECISION_LAG)) || b_cross || b_point.last);
@@ -237,7 +237,7 @@ module lr_dip_detect
 
       c_state <= b_state;
       if (!b_state.right_stop) begin
-        if (b_mag < b_state.min_mag) begin
+        if (b_mag < b_state.min_mag && b_state.lag >= COUNT_W'(NEAR_POINTS)) begin
           c_state.right_stop <= 1'b1;
         end else if (b_mag > b_state.right_max) begin
           c_state.right_max <= b_mag;
@@ -306,7 +306,6 @@ module lr_dip_detect
   logic         [  MAG_W-1:0]            s_noise_limit;
   logic                                  s_noise_update;
   logic                                  s_noise_unlimited;
-  logic                                  s_noise_free;
   logic         [        2:0]            s_noise_weight;
   logic                                  s_decide_old;
   logic         [  MAG_W-1:0]            s_min;
@@ -338,7 +337,6 @@ module lr_dip_detect
       s_noise_limit     <= c_noise_limit;
       s_noise_update    <= c_noise_update;
       s_noise_unlimited <= c_noise_unlimited;
-      s_noise_free      <= c_noise_free;
       s_noise_weight    <= c_noise_weight;
       s_decide_old      <= c_decide_old;
       s_min             <= c_min;
@@ -399,7 +397,7 @@ module lr_dip_detect
       d_start        <= s_start;
       d_arm_allowed  <= s_arm_allowed;
       d_second       <= second_size(s_second, s_second_negated);
-      d_noise_take   <= s_noise_update && s_noise_free &&
+      d_noise_take   <= s_noise_update &&
           (s_noise_unlimited || second_size(s_second, s_second_negated) <= s_noise_limit);
       d_noise_weight <= s_noise_weight;
       d_hyst_product <= THRESH_PRODUCT_W'(s_hyst_pair[0]) +
