@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 MASK32 = (1 << 32) - 1
 RESEARCH_POINTS = 64
+LIST_ENTRIES = 64
 MAX_REPEATS_LOG2 = 4
 REC_ASSIGN = 0x03
 ASSIGN_WORDS = 3
@@ -145,6 +146,8 @@ class BinAssignModel:
         self.missing_first = set()
         self.researched = False
         self.windows = []
+        self.widths = []  # usable widths that joined the list, replaced ones included
+        self.dropped = 0
 
     def add(self, cand, research=False):
         cand.research = research
@@ -156,7 +159,18 @@ class BinAssignModel:
             )
             if not near:
                 return
+        # Keep rule: own-sweep entries rank below re-search ones, ties go to the lowest entry
+        if len(self.entries) == LIST_ENTRIES:
+            least = min(range(LIST_ENTRIES),
+                        key=lambda index: (self.entries[index][1].research, self.entries[index][1].prominence, index))
+            victim = self.entries[least][1]
+            self.dropped += 1
+            if not ((research and not victim.research) or cand.prominence > victim.prominence):
+                return
+            del self.entries[least]
         self.entries = sort_list(self.entries + [(cf, cand)])
+        if not cand.unreliable:
+            self.widths.append(cand.width)
 
     def first_pass(self):
         """Windows to request after the first pass, empty when none."""
@@ -187,8 +201,7 @@ class BinAssignModel:
         return (header, word1, word2)
 
     def _wide(self, cand):
-        usable = [c.width for _, c in self.entries if not c.unreliable]
-        return bool(usable) and cand.width >= 2 * min(usable) + 16
+        return bool(self.widths) and cand.width >= 2 * min(self.widths) + 16
 
     def finish(self):
         job = self.job

@@ -32,7 +32,8 @@ module lr_bin_assign_tb
     output logic                                     records_valid,
     input  logic                                     records_ready,
     output logic [            $bits(rec_beat_t)-1:0] records_data,
-    output logic                                     assign_done
+    output logic                                     assign_done,
+    output logic                                     cand_drop
 );
 
   lr_job_if job ();
@@ -88,7 +89,8 @@ module lr_bin_assign_tb
       .windows       (windows.requester),
       .tone_table    (tone_table.writer),
       .records       (records.source),
-      .assign_done   (assign_done)
+      .assign_done   (assign_done),
+      .cand_drop     (cand_drop)
   );
 
 endmodule

@@ -12,6 +12,7 @@ from assign_model import (
     EXTRA,
     FLAG_UNRELIABLE,
     MASK32,
+    MATCHED,
     MERGED,
     MISSING,
     FROM_RESEARCH,
@@ -28,6 +29,7 @@ from common.runner import run, simulator
 
 DONE_TIMEOUT = 20000
 MEM_DESIGN_LIST = 3
+CAND_SPACING = 4  # cycles between candidates, one DIP record each
 
 
 # PACKING
@@ -136,6 +138,7 @@ class Bench:
         self.windows = []
         self.commits = []
         self.done_count = 0
+        self.drops = 0
         self.last_record_cycle = None
         self.first_commit_cycle = None
         self.done_cycle = None
@@ -188,6 +191,8 @@ class Bench:
                 self.commits.append((int(dut.commit_slot.value),) + entry)
                 if self.first_commit_cycle is None:
                     self.first_commit_cycle = self.cycle
+            if dut.cand_drop.value:
+                self.drops += 1
             if dut.assign_done.value:
                 self.done_count += 1
                 self.done_cycle = self.cycle
@@ -219,9 +224,10 @@ class Bench:
                 await RisingEdge(dut.clk)
                 if ready:
                     break
+            # The dip detector sends one candidate per four-beat DIP record.
             dut.cands_valid.value = 0
             dut.cands_ready.value = 0
-            for _ in range(self.rng.choice([0, 0, 1, 3])):
+            for _ in range(CAND_SPACING - 1 + self.rng.choice([0, 0, 1, 3])):
                 await RisingEdge(dut.clk)
         dut.cands_valid.value = 0
         dut.cands_ready.value = 0
@@ -234,6 +240,7 @@ class Bench:
     def reset_log(self):
         self.records, self.beats, self.windows, self.commits = [], [], [], []
         self.done_count = 0
+        self.drops = 0
         self.last_record_cycle = self.first_commit_cycle = self.done_cycle = None
 
     async def begin(self, job, active):
@@ -299,6 +306,7 @@ async def run_case(bench, job, designs, first, research_for=None, label=""):
         await RisingEdge(bench.dut.clk)
     outcome = model.finish()
     assert bench.done_count == 1, f"{label}: {bench.done_count} done pulses"
+    assert bench.drops == model.dropped, f"{label}: {bench.drops} drops, expected {model.dropped}"
     assert len(bench.records) == len(outcome.records), (
         f"{label}: {len(bench.records)} records, expected {len(outcome.records)}")
     for index, (got, exp) in enumerate(zip(bench.records, outcome.records)):
@@ -454,6 +462,29 @@ async def directed(dut):
              for _ in range(64)]
     outcome = await run_case(bench, job, [], cands, label="64 candidates")
     assert len(outcome.records) == 64
+
+    # 90 candidates with repeated prominences: the 64 most prominent are kept
+    job = random_job(rng, num_slots, comb=False, points=1024, expected=0, step=8192)
+    cands = [at_frequency((job.start + rng.randrange(1000) * 8192 + rng.randrange(8192)) & MASK32, job, rng,
+                          prominence=rng.choice([5, 6, 7, 1000 + rng.randrange(1000)]))
+             for _ in range(90)]
+    outcome = await run_case(bench, job, [], cands, label="keep the most prominent")
+    assert len(outcome.records) == 64 and bench.drops == 26
+    kept = {record[1] for record in outcome.records}
+    for cand in cands:
+        if cand.prominence >= 1000:
+            assert (cand.freq | cand.frac << 32 | cand.width << 48) in kept, "a prominent candidate was dropped"
+
+    # A full list still gives the re-search candidate a place
+    job = random_job(rng, num_slots, slot_mask=1, comb=False, points=1024, use_design=True, expected=2,
+                     tolerance=4000, step=8192)
+    designs = [(job.start + 200 * 8192 + 100) & MASK32, (job.start + 700 * 8192 + 100) & MASK32]
+    cands = [at_frequency(designs[0], job, rng, prominence=2000)]
+    cands += [at_frequency((job.start + (300 + 5 * n) * 8192) & MASK32, job, rng, prominence=1000)
+              for n in range(70)]
+    found = lambda window: [at_frequency(designs[1], job, rng, prominence=3)]
+    outcome = await run_case(bench, job, designs, cands, found, label="re-search into a full list")
+    assert flags_of(outcome)[1] & FROM_RESEARCH and flags_of(outcome)[1] & MATCHED
 
     # Design list longer than the mask, windows at both ends of the span
     job = random_job(rng, num_slots, slot_mask=0b110, comb=True, points=100, use_design=True,

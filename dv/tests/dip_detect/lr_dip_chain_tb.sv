@@ -20,6 +20,9 @@ module lr_dip_chain_tb
     input  logic         [MAX_HALF_TAPS-1:0][COEF_W-1:0] sg_coef,
     input  logic         [      DERIV_W-1:0]             hysteresis,
     input  logic         [        MAG_W-1:0]             prominence,
+    input  logic                                         thresh_mode,
+    input  logic         [THRESH_MULT_W-1:0]             hyst_mult,
+    input  logic         [THRESH_MULT_W-1:0]             prom_mult,
     input  logic                                         in_valid,
     output logic                                         in_ready,
     input  norm_point_t                                  in_data,
@@ -32,12 +35,10 @@ module lr_dip_chain_tb
     output logic                                         rec_valid,
     input  logic                                         rec_ready,
     output rec_beat_t                                    rec_data,
-    output logic                                         cand_overflow,
     output logic                                         chain_done
 );
 
   lr_job_if job ();
-  lr_err_event_if err_events ();
   lr_stream_if #(.T(norm_point_t)) points ();
   lr_stream_if #(.T(deriv_point_t)) derivs ();
   lr_stream_if #(.T(cand_t)) cands ();
@@ -61,6 +62,9 @@ module lr_dip_chain_tb
     job.cfg.sg_coef      = sg_coef;
     job.cfg.hysteresis   = hysteresis;
     job.cfg.prominence   = prominence;
+    job.cfg.thresh_mode  = thresh_mode;
+    job.cfg.hyst_mult    = hyst_mult;
+    job.cfg.prom_mult    = prom_mult;
   end
 
   // STREAMS
@@ -76,7 +80,6 @@ module lr_dip_chain_tb
   assign rec_valid     = records.valid;
   assign rec_data      = records.data;
   assign records.ready = rec_ready;
-  assign cand_overflow = err_events.cand_overflow;
 
   lr_deriv_filter #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -98,7 +101,6 @@ module lr_dip_chain_tb
       .job       (job),
       .in        (derivs),
       .cands     (cands),
-      .err_events(err_events),
       .chain_done(chain_done)
   );
 

@@ -218,7 +218,6 @@ class JobResult:
         self.derivs = []
         self.cands = []
         self.beats = []
-        self.overflow = 0
         self.done_count = 0
         self.cycles = 0
         self.stalls = 0
@@ -369,8 +368,6 @@ class Bench:
             if dut.rec_valid.value and dut.rec_ready.value:
                 beat = int(dut.rec_data.value)
                 result.beats.append((beat >> 1, beat & 1))
-            if dut.cand_overflow.value:
-                result.overflow += 1
             if dut.chain_done.value:
                 result.done_count += 1
                 if after_done is None and result.done_count == ends:
@@ -432,7 +429,6 @@ def check_exact(dut, points, settings, result):
         record = dip_record(want, settings.tag)
         beats += [(word, int(position == 3)) for position, word in enumerate(record)]
     assert result.beats == beats, "DIP records differ from the model's candidates"
-    assert result.overflow == detector.overflow, f"{result.overflow} overflow events, model {detector.overflow}"
     ends = settings.sweep_ends(points)
     assert result.done_count == ends, f"chain_done pulsed {result.done_count} times, {ends} sweep ends"
     return stream, detector
@@ -683,8 +679,7 @@ async def candidate_overflow(dut):
     _, detector = check_exact(dut, points, settings, result)
     accepted = sum(1 for _, prominence in detector.decisions if prominence >= settings.prominence)
     assert len(result.cands) == accepted > MAX_CANDIDATES, f"{len(result.cands)} candidates sent, {accepted} accepted"
-    assert result.overflow == 0, f"{result.overflow} overflow pulses from the detector"
-    dut._log.info("%d candidates sent, no overflow pulse", len(result.cands))
+    dut._log.info("%d candidates sent, none dropped", len(result.cands))
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
