@@ -450,7 +450,13 @@ class FullListResearch(UnattendedTest):
         build = self.build
         self.setup_line()
         await self.host.setup_rings()
-        small = [position + 0.3 for position in range(12, 500, 7) if all(abs(position - d) > 5 for d in self.design_steps)]
+        # No small dip in the first points of a re-search window (design step - 32), where only a start
+        # candidate would report it, which the float model of the window does not give
+        small = [
+            position + 0.3
+            for position in range(12, 500, 7)
+            if all(abs(position - d) > 5 and not 0 <= position - (round(d) - 32) < 10 for d in self.design_steps)
+        ]
         self.feedline.resonators = [resonator(position, 0.9, 12_000) for position in self.design_steps] + [resonator(position, 0.25, 30_000) for position in small]
         self.feedline.resonators.sort(key=lambda item: item.frequency)
         descriptor = single_tone(build, 0x58, points=512, dwell=16, trace_normalized=True, expected=len(self.design_steps), match_design=True)
