@@ -23,13 +23,14 @@ SUPPRESS_POINTS = 32
 NOISE_SHIFT = 6  # the level is T / 64, and a settled level weighs each value by 1/64
 NOISE_CLIP_SHIFT = 4  # values above T / 16, four times the level, are left out
 NOISE_CLIP_FROM = 8  # updates before values are left out
-NOISE_QUIET_FROM = 16  # updates before armed and open stretches are left out
+NOISE_ARM_FROM = 24  # with noise thresholds a slot arms from this many level updates on
 NOISE_COUNT_MAX = 64
 MULT_SHIFT = 8  # the threshold multiples have 8 fraction bits
 THRESH_ABSOLUTE = 0
 THRESH_NOISE = 1
 HYST_MULT_RESET = 0x0040
-PROM_MULT_RESET = 0x0300
+PROM_MULT_RESET = 0x0380
+START_PROM_FACTOR = 2  # with noise thresholds a start window must reach 2 P
 
 # point_flags_t, MSB first
 FLAG_ADC_OVER = 0x80
@@ -361,7 +362,7 @@ class DipDetector:
         start = not have_prev and not point.last
         noise = self._level(slot.noise_mag)
         hysteresis = self._threshold(noise, self.hysteresis, self.hyst_mult)
-        may_arm = self.thresh_mode != THRESH_NOISE or slot.noise_count >= NOISE_QUIET_FROM
+        may_arm = self.thresh_mode != THRESH_NOISE or slot.noise_count >= NOISE_ARM_FROM
         armed_next = (not cross) and (slot.armed or (may_arm and deriv < -hysteresis))
         self.thresholds.append((point.slot, point.step, noise, hysteresis))
         second = None
@@ -494,7 +495,10 @@ class DipDetector:
         prominence = min(left_max, window.right_max) - window.min_mag
         depth = self._half(left_max + window.right_max) - window.min_mag
         self.decisions.append((window, prominence))
-        if prominence < self._threshold(window.noise, self.prominence, self.prom_mult):
+        threshold = self._threshold(window.noise, self.prominence, self.prom_mult)
+        if window.start and self.thresh_mode == THRESH_NOISE:
+            threshold *= START_PROM_FACTOR
+        if prominence < threshold:
             return
         integer = self.integer
         frac = _fraction(-window.deriv_left, window.deriv_right - window.deriv_left, FRAC_BITS, integer)
