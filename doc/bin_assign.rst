@@ -172,13 +172,14 @@ Verification
 ------------
 
 The unit testbench (``dv/tests/bin_assign``) drives the unit through a
-flat-port wrapper. The test plays the dip detector (candidates with random
-gaps and a random ready on the monitored stream, then ``chain_done``), the
+flat-port wrapper. The test plays the dip detector (candidates at least four
+cycles apart with random further gaps and a random ready on the monitored stream, then ``chain_done``), the
 sweep sequencer (window ready at random, re-search candidates after the
 last window) and the tone table (random active entries). A Python model
 written from the specification computes the windows, the ASSIGN records
 and the commits, and every job is compared word for word. The test also
-checks that every record is three beats long, that no slot is committed
+checks the number of ``cand_drop`` pulses against the model's count of
+dropped candidates, that every record is three beats long, that no slot is committed
 twice, that the commits follow the last record and that ``assign_done``
 follows the commits and is pulsed once.
 
@@ -196,6 +197,12 @@ Directed cases:
 - no design list with an expected count, spacing, extra and unreliable,
 - more resonances than masked slots, and missing records,
 - 64 candidates with no count limit,
+- 90 candidates with repeated prominences, of which the 64 most prominent
+  must be kept, with 26 drop pulses and every candidate above the
+  repeated values kept,
+- a design list whose first pass fills the list with 71 candidates, where
+  the re-search candidate of the missing design frequency, less prominent
+  than every kept one, must still get a place and be matched,
 - a design list longer than the mask, with windows clipped at both ends of
   the span,
 - an empty pass, and a track job, which the unit must leave alone,
@@ -223,8 +230,10 @@ boundary cases were added.
 
 The bound checker ``lr_bin_assign_checker`` asserts that no slot is
 assigned or committed twice in a job, that every commit is to a masked
-slot, that the list stays sorted and is never overrun, that no commit
-happens while a record is pending, that ``assign_done`` is one cycle long
+slot, that the list stays sorted, the keep rule (a replacement only on a
+full list, the replaced entry the least prominent, the decision to replace
+as the rule gives it, candidates at least four cycles apart), that no
+commit happens while a record is pending, that ``assign_done`` is one cycle long
 and nothing follows it, and the handshakes of the record and window
 streams. With a fault applied to a copy that never takes a slot off the
 free slots, its ``slot_assigned_once`` assertion stopped the unit test. The proof ``lr_bin_assign`` in *Formal proofs* shows the slot

@@ -411,6 +411,15 @@ Structure and timing
 
 The detector sustains one point per cycle while the decision queue has room.
 
+The history stays in flops. Every point reads all 32 entries of its slot
+at once (the shoulder mask, the maximum tree and the edge comparators), so
+a RAM behind ``lr_ram_sp`` or ``lr_ram_2p`` would need 32 reads per point,
+or a 1,024-bit word per slot that is rewritten whole at every point, which
+is the same storage as a shifting register file plus the RAM's read and
+write ports. Neither keeps one point per cycle without a much wider RAM
+than the macros offer, so the history and the slot states were left in
+flops.
+
 We synthesized the filter, the detector and the record formatter together
 at the slow corner (1.08 V, 125 C) with the project's constraints, using the
 testbench top as the boundary. The synthesis layout estimate meets the
@@ -437,8 +446,10 @@ area.
      - 0.22
      - detector level after the maximum tree
 
-The table was taken before the start window and the noise level were
-added. After them, the same synthesis of the testbench top gave 236,969
+The tables were taken before the topographic shoulders, the noise
+thresholds and the eighth pipeline stage were added, and have not been
+measured again since. The table was taken before the start window and the
+noise level were added. After them, the same synthesis of the testbench top gave 236,969
 cells with 0.22 ns to spare (16 slots) and 164,719 cells with 0.30 ns
 (8 slots), the latest path still lying in the detector's history read and
 maximum tree. A

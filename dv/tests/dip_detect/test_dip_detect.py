@@ -57,6 +57,9 @@ NEAR_POINTS = 3  # points beside a crossing that never stop a shoulder
 NEAR_NOISE_HYSTERESIS = 2.0  # in rms derivative noise
 NOISE_LEVEL_PER_RMS = 6**0.5 * (2 / np.pi) ** 0.5  # mean |second difference| of white noise, in rms
 NOISE_RATIO_RANGE = (0.8, 1.5)  # median reported level over the expected one, dips included
+LEVEL_RATIO_EACH = (0.8, 1.25)  # level with deep dips over the level of the same noise without them
+LEVEL_RATIO_MEDIAN = (0.95, 1.12)
+DECISION_POINTS = 31  # window points after the crossing's own
 JOB_SEARCH = 0
 JOB_TRACK = 1
 START_WORD = 0x1234_5678
@@ -1163,6 +1166,118 @@ async def detection_near_noise(dut):
     score, found, false = await measure_detection(dut, "detection_near_noise", NEAR_NOISE_RATIO, near_noise_settings())
     assert found >= FOUND_MIN, f"detection target missed near the noise ({score.found} of {score.dips})"
     assert false <= FALSE_MAX, f"false detection target missed near the noise ({score.false} of {score.candidates})"
+
+
+def noise_settings(half_taps):
+    """Noise thresholds at their reset multiples, with the given filter."""
+    return Settings(half_taps=half_taps, hysteresis=0, prominence=0, thresh_mode=THRESH_NOISE)
+
+
+def expected_level(noise, gain):
+    return NOISE_LEVEL_PER_RMS * gain * magnitude_noise(noise) * FULL_SCALE
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def noise_thresholds_span(dut):
+    """The same register values on noise from 0.002 to 0.02 per quadrature, every dip 20 dB or more above it."""
+    bench = Bench(dut, seeded(dut, "noise_thresholds_span"))
+    rng = np.random.default_rng(seeded(dut, "noise_thresholds_span"))
+    await bench.reset()
+    score = Score()
+    for job in range(192 // bench.num_slots):
+        settings = noise_settings(2 if job % 2 else 4)
+        points_per_slot = int(rng.integers(128, 513))
+        noise = float(10 ** rng.uniform(np.log10(0.002), np.log10(0.02)))
+        sweeps = [random_sweep(rng, slot, points_per_slot, noise) for slot in range(bench.num_slots)]
+        points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings, ready_chance=0.5)
+        check_exact(dut, points, settings, result)
+        level = float(np.mean([expected_level(noise, sweep.gain) for sweep in sweeps]))
+        score.add(sweeps, points_per_slot, settings, result.cands, settings.float_model(points).candidates,
+                  settings.prom_mult * level / (1 << MULT_SHIFT))
+        dut._log.info("job %d: h = %d, noise %.4f, %d candidates", job, settings.half_taps, noise, len(result.cands))
+    _, found, false, _ = score.report(dut._log)
+    assert score.found == score.dips and score.false == 0, (
+        f"{score.found} of {score.dips} dips found, {score.false} of {score.candidates} candidates false")
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def deep_and_shallow(dut):
+    """A dip 40 dB above the noise beside one 20 dB above it, 12 to 30 points apart, on every slot."""
+    bench = Bench(dut, seeded(dut, "deep_and_shallow"))
+    rng = np.random.default_rng(seeded(dut, "deep_and_shallow"))
+    await bench.reset()
+    score = Score()
+    for job in range(128 // bench.num_slots):
+        settings = noise_settings(2 if job % 2 else 4)
+        points_per_slot = int(rng.integers(160, 513))
+        deep = float(rng.uniform(0.8, 0.95))
+        noise = noise_for_depth(deep, 100.0)
+        shallow = 10 * magnitude_noise(noise)
+        sweeps = []
+        for slot in range(bench.num_slots):
+            centre = float(rng.uniform(50, points_per_slot - 80))
+            beside = centre + float(rng.choice([-1, 1]) * rng.uniform(12, 30))
+            notches = [
+                Notch(centre, 20000.0, 20000.0 / ratio, 0.0, float(rng.uniform(2.5, 8.0)))
+                for centre, ratio in sorted([(centre, deep), (beside, shallow)])
+            ]
+            sweeps.append(make_sweep(rng, slot, points_per_slot, notches, noise))
+        points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings, ready_chance=0.5)
+        check_exact(dut, points, settings, result)
+        level = float(np.mean([expected_level(noise, sweep.gain) for sweep in sweeps]))
+        score.add(sweeps, points_per_slot, settings, result.cands, settings.float_model(points).candidates,
+                  settings.prom_mult * level / (1 << MULT_SHIFT))
+    _, found, false, _ = score.report(dut._log)
+    assert score.found == score.dips and score.false == 0, (
+        f"{score.found} of {score.dips} dips found, {score.false} of {score.candidates} candidates false")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def noise_level_with_deep_dips(dut):
+    """The level at each candidate against the level of the same noise without the dips."""
+    bench = Bench(dut, seeded(dut, "noise_level_with_deep_dips"))
+    rng = np.random.default_rng(seeded(dut, "noise_level_with_deep_dips"))
+    await bench.reset()
+    ratios = []
+    for job in range(64 // bench.num_slots):
+        settings = noise_settings(4)
+        points_per_slot = int(rng.integers(256, 513))
+        index = np.arange(points_per_slot, dtype=float)
+        with_dips, without = [], []
+        for slot in range(bench.num_slots):
+            noise = float(rng.uniform(0.002, 0.005))
+            gain = float(rng.uniform(0.4, 1.0))
+            centres = [float(rng.uniform(40, points_per_slot / 2 - 20)), float(rng.uniform(points_per_slot / 2 + 20, points_per_slot - 40))]
+            notches = [Notch(c, 20000.0, 20000.0 / float(rng.uniform(0.8, 0.98)), 0.0, float(rng.uniform(2.5, 8.0))) for c in centres]
+            samples = noise * (rng.standard_normal(points_per_slot) + 1j * rng.standard_normal(points_per_slot))
+            value = np.ones(points_per_slot, dtype=complex)
+            for notch in notches:
+                value = value * notch.s21(index)
+            for target, base in ((with_dips, value), (without, np.ones(points_per_slot, dtype=complex))):
+                sweep = make_sweep(rng, slot, points_per_slot, [], noise, gain=gain)
+                sweep.notches = notches if target is with_dips else []
+                sweep.mags = np.round(np.abs(base + samples) * gain * FULL_SCALE).astype(np.int64)
+                target.append(sweep)
+        points = interleave(with_dips, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings, ready_chance=0.5)
+        check_exact(dut, points, settings, result)
+        _, clean = settings.integer_model(interleave(without, points_per_slot, START_WORD, STEP_WORD))
+        levels = {(slot, step): level for slot, step, level, _ in clean.thresholds}
+        for cand in result.cands:
+            if cand["flags"] & CAND_EDGE:
+                continue
+            reference = levels.get((cand["slot"], cand["step"] + 1 + DECISION_POINTS))
+            if reference:
+                ratios.append(cand["noise"] / reference)
+    ratios = np.array(ratios)
+    dut._log.info(
+        "level with deep dips over the level without: %d candidates, median %.3f, range %.3f to %.3f",
+        len(ratios), float(np.median(ratios)), float(ratios.min()), float(ratios.max()))
+    assert len(ratios) >= 64 // bench.num_slots * bench.num_slots, f"only {len(ratios)} candidates compared"
+    assert LEVEL_RATIO_EACH[0] <= ratios.min() and ratios.max() <= LEVEL_RATIO_EACH[1], "a level left the allowed range"
+    assert LEVEL_RATIO_MEDIAN[0] <= np.median(ratios) <= LEVEL_RATIO_MEDIAN[1], "median level ratio out of range"
 
 
 def detection_row(decibels):
