@@ -440,7 +440,8 @@ level dropped, so the dips' own points do not raise it. ``THRESH_MODE`` selects 
 absolute ``HYSTERESIS`` and ``PROMINENCE`` (mode 0), or
 ``floor(L * HYST_MULT / 256)`` and ``floor(L * PROM_MULT / 256)``, each
 limited to ``2^32 - 1``, from the slot's level before the point (mode 1).
-In mode 1 a slot does not arm before its level has 16 updates.
+In mode 1 a slot does not arm before its level has 24 updates, and a
+start window needs twice the prominence threshold.
 The detector drops no candidate. Every accepted candidate is sent and
 written as a DIP record, and the bin assigner keeps the 64 most prominent of
 a search (see *Resonator assignment*).

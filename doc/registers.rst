@@ -369,7 +369,7 @@ cycle, or during the job, affects only later jobs.
    * - 0x148
      - ``PROM_MULT``
      - RW
-     - 0x00000300
+     - 0x00000380
      - [15:0] prominence as a multiple of the noise level, 8 fraction bits
 
 The filter resets to the 5-tap Savitzky-Golay first derivative
@@ -378,7 +378,7 @@ above 7 stores 7. The clamp resets to a threshold of one unit, which only
 guards against a zero reference. The absolute detector thresholds and the assignment
 thresholds reset to zero, so they must be set to the scale of the
 measurement before a search that relies on them. The noise multiples reset
-to 0.25 and 3 times the slot's noise level, which suit an unattended search
+to 0.25 and 3.5 times the slot's noise level, which suit an unattended search
 at any noise level (see *Dip detector*, section *Thresholds*), so a host
 that writes only ``THRESH_MODE`` = 1 needs no threshold of its own.
 ``THRESH_MODE`` resets to the absolute thresholds, which keeps the

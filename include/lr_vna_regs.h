@@ -153,7 +153,7 @@
 #define LR_THRESH_NOISE          1u
 #define LR_MULT_ONE              0x100u
 #define LR_HYST_MULT_RESET       0x0040u
-#define LR_PROM_MULT_RESET       0x0300u
+#define LR_PROM_MULT_RESET       0x0380u
 
 /* RINGS */
 #define LR_RING_TRACE            0u

@@ -5,7 +5,8 @@ module lr_dip_detect_checker
     parameter int unsigned SLOT_BITS = 4,
     parameter int unsigned DECISION_DEPTH = 4,
     parameter int unsigned DECISION_COUNT_W = 3,
-    parameter int unsigned NOISE_COUNT_W = 7
+    parameter int unsigned NOISE_COUNT_W = 7,
+    parameter int unsigned NOISE_READY = 24
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -62,7 +63,7 @@ module lr_dip_detect_checker
 
   no_early_arming :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
-      write_valid && noise_mode && old_count < NOISE_COUNT_W'(16) && !armed_before && !crossed |->
+      write_valid && noise_mode && old_count < NOISE_COUNT_W'(NOISE_READY) && !armed_before && !crossed |->
       !armed_after)
   else $error("slot armed before its noise level was ready");
 
@@ -91,7 +92,8 @@ bind lr_dip_detect lr_dip_detect_checker #(
     .SLOT_BITS       (SLOT_BITS),
     .DECISION_DEPTH  (DECISION_DEPTH),
     .DECISION_COUNT_W(DECISION_COUNT_W),
-    .NOISE_COUNT_W   (NOISE_COUNT_W)
+    .NOISE_COUNT_W   (NOISE_COUNT_W),
+    .NOISE_READY     (NOISE_READY)
 ) u_lr_dip_detect_checker (
     .clk(clk),
     .rst_n(rst_n),

@@ -699,6 +699,7 @@ module lr_dip_detect
   decision_t f_old_decision;
   decision_t f_new_decision;
   logic [MAG_W-1:0] f_prominence;
+  logic      f_old_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -716,17 +717,21 @@ module lr_dip_detect
       f_old_decision <= old_decision;
       f_new_decision <= new_decision;
       f_prominence   <= e_prominence;
+      f_old_start    <= e_state.start;
     end
   end
 
   // STAGE G PROMINENCE TEST
+  // A start window has one shoulder only, so with noise thresholds it must
+  // reach twice the threshold.
+  logic         old_pass;
+  logic         new_pass;
+  logic [MAG_W:0] old_threshold;
 
-  logic old_pass;
-  logic new_pass;
-
-  assign old_pass = f_valid && f_old && (prominence_of(
+  assign old_threshold = (f_old_start && thresh_noise) ? {f_prominence, 1'b0} : {1'b0, f_prominence};
+  assign old_pass = f_valid && f_old && ({1'b0, prominence_of(
       f_old_decision.left_max, f_old_decision.right_max, f_old_decision.min_mag
-  ) >= f_prominence);
+  )} >= old_threshold);
   assign new_pass = f_valid && f_new && (prominence_of(
       f_new_decision.left_max, f_new_decision.right_max, f_new_decision.min_mag
   ) >= f_prominence);

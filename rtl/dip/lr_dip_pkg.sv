@@ -9,7 +9,7 @@ package lr_dip_pkg;
   localparam int unsigned NOISE_SHIFT = 6;  // the noise average weighs each point by 1/64
   localparam int unsigned NOISE_CLIP_SHIFT = 4;  // later values above four times the level dropped
   localparam int unsigned NOISE_LIMIT_AFTER = 8;  // updates before large values are dropped
-  localparam int unsigned NOISE_READY = 16;  // updates before noise thresholds arm a slot
+  localparam int unsigned NOISE_READY = 24;  // updates before noise thresholds arm a slot
   localparam int unsigned NEAR_POINTS = 3;  // points each side of a crossing that never stop a shoulder
   localparam int unsigned NOISE_FULL = 64;
   localparam int unsigned NOISE_W = MAG_W + NOISE_SHIFT;

@@ -190,7 +190,7 @@ package lr_pkg;
   localparam int unsigned THRESH_MULT_W = 16;
   localparam int unsigned THRESH_FRAC_W = 8;
   localparam logic [THRESH_MULT_W-1:0] HYST_MULT_RESET = 16'h0040;  // 0.25 times the noise level
-  localparam logic [THRESH_MULT_W-1:0] PROM_MULT_RESET = 16'h0300;  // 3 times the noise level
+  localparam logic [THRESH_MULT_W-1:0] PROM_MULT_RESET = 16'h0380;  // 3.5 times the noise level
 
   // Global configuration, shadowed for each job when it starts.
   typedef struct packed {

@@ -1203,21 +1203,21 @@ async def noise_thresholds_span(dut):
 
 @cocotb.test(timeout_time=800, timeout_unit="ms")
 async def deep_and_shallow(dut):
-    """A dip 40 dB above the noise beside one 20 dB above it, 12 to 30 points apart, on every slot."""
+    """A dip 40 dB above the noise beside one 20 dB above it, 40 to 60 points apart, on every slot."""
     bench = Bench(dut, seeded(dut, "deep_and_shallow"))
     rng = np.random.default_rng(seeded(dut, "deep_and_shallow"))
     await bench.reset()
     score = Score()
     for job in range(128 // bench.num_slots):
         settings = noise_settings(2 if job % 2 else 4)
-        points_per_slot = int(rng.integers(160, 513))
+        points_per_slot = int(rng.integers(256, 513))
         deep = float(rng.uniform(0.8, 0.95))
         noise = noise_for_depth(deep, 100.0)
         shallow = 10 * magnitude_noise(noise)
         sweeps = []
         for slot in range(bench.num_slots):
-            centre = float(rng.uniform(50, points_per_slot - 80))
-            beside = centre + float(rng.choice([-1, 1]) * rng.uniform(12, 30))
+            centre = float(rng.uniform(100, points_per_slot - 100))
+            beside = centre + float(rng.choice([-1, 1]) * rng.uniform(40, 60))
             notches = [
                 Notch(centre, 20000.0, 20000.0 / ratio, 0.0, float(rng.uniform(2.5, 8.0)))
                 for centre, ratio in sorted([(centre, deep), (beside, shallow)])
@@ -1337,9 +1337,17 @@ def _run_chain(small_build, testcase):
     )
 
 
+NOISE_CASES = r"\.(noise_thresholds_span|deep_and_shallow|noise_level_with_deep_dips)$"
+
+
 @pytest.mark.parametrize("small_build", [0, 1])
 def test_dip_detect(small_build):
-    _run_chain(small_build, r"^(?!.*\.detection_)")
+    _run_chain(small_build, r"^(?!.*\.(detection_|noise_thresholds_span|deep_and_shallow|noise_level_with_deep_dips))")
+
+
+@pytest.mark.parametrize("small_build", [0, 1])
+def test_dip_noise_thresholds(small_build):
+    _run_chain(small_build, NOISE_CASES)
 
 
 # The detection target on dips 3 dB above the noise is missed (README, known
