@@ -1346,7 +1346,8 @@ TRACK record, information field and body:
      - Flags of the chosen candidate (DIP record layout), 0 when none
    * - 2
      - 46:40
-     - Candidates of the slot received from its last window (0 to 64)
+     - Candidates of the slot received from its last window, saturating
+       at 127
    * - 2
      - 63:48
      - Angle of the entry, ``a_new`` for a retune, else ``a0``
