@@ -577,16 +577,19 @@ checks the derivative and ``find_peaks`` (same prominence) the dip positions.
      - met
 
 The reported noise level was also compared with the known noise of each
-sweep. Over all candidates of the seeded run, its median was 1.14 (16 slots)
-and 1.13 (8 slots) times the expected ``1.95 s``, with 80 % of the
-candidates between 0.94 and 1.39. The dips themselves raise it a little.
+sweep. Over all candidates of the seeded run, its median was 1.06 times
+the expected ``1.95 s`` in both builds, with 80 % of the candidates
+between 0.90 and 1.20 (16 slots) and 0.92 and 1.21 (8 slots). Before the
+values above four times the level were dropped, the same run gave 1.14
+and 1.13.
 
 Directed cases, each checked bit for bit as above:
 
 - two resonances less than one step apart give exactly one candidate,
 - dips 12 to 28 points after the start or 8 to 28 points before the end
   are found and flagged as edge candidates,
-- more than 64 dips: every candidate sent, none dropped,
+- more than 64 dips: every candidate sent, none dropped (112 and 103 in
+  the two builds),
 - a clipped, overrange, clamped or unlocked point within 10 points of the
   dip makes the candidate unreliable, a retried point does not,
 - record output held back until the detector stalls, on one, two and three
