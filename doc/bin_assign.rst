@@ -167,6 +167,9 @@ descriptor register, was the worst of the large build, so the product now
 starts at a copy of the step of its own and is split into two partial
 products. The list flops, its read multiplexers and the 16 design distance
 units take most of the area. The unit has not been placed or routed.
+The keep rule (a 32-bit prominence in every entry, the six-level tree
+with its 8 middle and one final registered result, and the replacement
+multiplexers) came after these runs and has not been synthesized yet.
 
 Verification
 ------------
