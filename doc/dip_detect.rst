@@ -715,9 +715,18 @@ for the smallest dip wanted:
 - prominence of sqrt(2) times the rms magnitude noise, the depth of the
   dips sought.
 
-The candidates are checked bit for bit against the integer model as in the
-other cases, and scored against the true minima with the same 2-step match.
-Candidates beyond the 64 of a job are dropped by the limit and do not count.
+Both are now given as noise multiples (``THRESH_MODE`` 1), each the ratio
+above divided by the level's ``1.95`` times the rms noise. The candidates
+are checked bit for bit against the integer model as in the other cases,
+and scored against the true minima with the same 2-step match. The
+detector drops no candidate.
+
+The table below was measured before the topographic shoulders, the noise
+thresholds and the keep rule, with absolute settings and the 64-candidate
+limit of the detector, and has not been measured again on this version.
+The rows at 6, 10 and 20 dB above the noise with the reset multiples
+(``test_dip_detection_row``) are the measurement of the unattended
+settings.
 
 .. list-table::
    :header-rows: 1
