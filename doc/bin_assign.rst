@@ -2,8 +2,8 @@ Bin assigner
 ============
 
 ``lr_bin_assign`` turns the candidates of a search into tone slot
-assignments. It watches the candidate stream, keeps the candidates in a
-sorted register list, matches them against the expected count or the
+assignments. It watches the candidate stream, keeps the 64 most prominent
+candidates in a sorted register list, matches them against the expected count or the
 design list when the dip detector reports the end of the pass, asks for
 re-search windows around design frequencies it could not find, writes one
 ASSIGN record per resonator and commits the new tone table entries. The
@@ -46,6 +46,10 @@ Ports
    * - ``assign_done``
      - output
      - One-cycle pulse at the end of a search's assignment
+   * - ``cand_drop``
+     - output
+     - One-cycle pulse per candidate dropped by the keep rule, driven onto
+       ``err_events.cand_overflow`` by the top level
 
 End of a search
 ---------------
@@ -76,10 +80,21 @@ Structure
 The unit is split into four modules.
 
 - ``lr_assign_sort`` holds the 64 entries in flops. Each entry carries the
-  rounded candidate frequency word (the key), the candidate fields and a
-  re-search bit. A new entry is compared with all entries at once, and
-  every entry above the insertion point moves up one place in the same
-  cycle, so one candidate a cycle is taken with no search loop.
+  rounded candidate frequency word (the key), the candidate fields, the
+  prominence and a re-search bit. A new entry is compared with all entries
+  at once. Without a replacement, every entry above the insertion point
+  moves up one place in the same cycle. With one, the entries between the
+  insertion point and the replaced entry move one place towards the
+  replaced entry, and the new entry takes the place left free next to the
+  insertion point. No search loop is involved.
+- The least prominent entry is found by a comparator tree over the list
+  flops. Each leaf is the entry's re-search bit above its prominence, so
+  entries of the job's own sweep come first, and of two equal keys the
+  lower entry wins. The tree has six levels, registered after the third
+  and the sixth, so its result lags the list by two cycles. Inserts are at
+  least four cycles apart, because the dip detector sends one candidate per
+  four-beat DIP record, and the result is therefore always current at an
+  insert. The bound checker asserts the spacing.
 - The input pipeline of ``lr_bin_assign`` takes a candidate (stage 0),
   multiplies its fraction by the step (two partial products of the
   fraction and a half of the step in stage 1, their sum in stage 2, with
@@ -116,8 +131,12 @@ file. The unit has no RAM.
 Notes and limits
 ----------------
 
-- The list relies on the dip detector's limit of 64 candidates a job. The
-  checker asserts that no insert reaches a full list.
+- The keep rule decides at the insert. A full list takes a candidate of
+  the own sweep only when it is more prominent than the tree's entry, and a
+  re-search candidate always when the tree's entry is from the own sweep.
+  Either way one candidate is dropped and ``cand_drop`` pulses once.
+- ``w_min`` is updated at every insert and never raised, so a replaced
+  entry's width still counts, as the interface specification defines it.
 - A re-search candidate that is not near a design frequency missing after
   the first pass is not inserted, so a resonance found twice (once in the
   sweep, once in a window) is counted once.
@@ -148,18 +167,22 @@ descriptor register, was the worst of the large build, so the product now
 starts at a copy of the step of its own and is split into two partial
 products. The list flops, its read multiplexers and the 16 design distance
 units take most of the area. The unit has not been placed or routed.
+The keep rule (a 32-bit prominence in every entry, the six-level tree
+with its 8 middle and one final registered result, and the replacement
+multiplexers) came after these runs and has not been synthesized yet.
 
 Verification
 ------------
 
 The unit testbench (``dv/tests/bin_assign``) drives the unit through a
-flat-port wrapper. The test plays the dip detector (candidates with random
-gaps and a random ready on the monitored stream, then ``chain_done``), the
+flat-port wrapper. The test plays the dip detector (candidates at least four
+cycles apart with random further gaps and a random ready on the monitored stream, then ``chain_done``), the
 sweep sequencer (window ready at random, re-search candidates after the
 last window) and the tone table (random active entries). A Python model
 written from the specification computes the windows, the ASSIGN records
 and the commits, and every job is compared word for word. The test also
-checks that every record is three beats long, that no slot is committed
+checks the number of ``cand_drop`` pulses against the model's count of
+dropped candidates, that every record is three beats long, that no slot is committed
 twice, that the commits follow the last record and that ``assign_done``
 follows the commits and is pulsed once.
 
@@ -177,6 +200,12 @@ Directed cases:
 - no design list with an expected count, spacing, extra and unreliable,
 - more resonances than masked slots, and missing records,
 - 64 candidates with no count limit,
+- 90 candidates with repeated prominences, of which the 64 most prominent
+  must be kept, with 26 drop pulses and every candidate above the
+  repeated values kept,
+- a design list whose first pass fills the list with 71 candidates, where
+  the re-search candidate of the missing design frequency, less prominent
+  than every kept one, must still get a place and be matched,
 - a design list longer than the mask, with windows clipped at both ends of
   the span,
 - an empty pass, and a track job, which the unit must leave alone,
@@ -204,8 +233,10 @@ boundary cases were added.
 
 The bound checker ``lr_bin_assign_checker`` asserts that no slot is
 assigned or committed twice in a job, that every commit is to a masked
-slot, that the list stays sorted and is never overrun, that no commit
-happens while a record is pending, that ``assign_done`` is one cycle long
+slot, that the list stays sorted, the keep rule (a replacement only on a
+full list, the replaced entry the least prominent, the decision to replace
+as the rule gives it, candidates at least four cycles apart), that no
+commit happens while a record is pending, that ``assign_done`` is one cycle long
 and nothing follows it, and the handshakes of the record and window
 streams. With a fault applied to a copy that never takes a slot off the
 free slots, its ``slot_assigned_once`` assertion stopped the unit test. The proof ``lr_bin_assign`` in *Formal proofs* shows the slot

@@ -342,7 +342,6 @@ module lr_vna_top
       .job       (sweep_job),
       .in        (deriv_points),
       .cands     (cands),
-      .err_events(err_events),
       .chain_done(dip_chain_done)
   );
 
@@ -383,7 +382,8 @@ module lr_vna_top
       .windows       (research_windows),
       .tone_table    (assign_table),
       .records       (assign_records),
-      .assign_done   (assign_done)
+      .assign_done   (assign_done),
+      .cand_drop     (err_events.cand_overflow)
   );
 
 

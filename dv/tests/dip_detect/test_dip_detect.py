@@ -1,4 +1,5 @@
 import random
+import warnings
 
 import cocotb
 import numpy as np
@@ -6,7 +7,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from scipy.optimize import brentq
-from scipy.signal import find_peaks, savgol_filter
+from scipy.signal import find_peaks, peak_prominences, savgol_filter
 from scipy.special import i0e, i1e
 
 from common.runner import BuildFailure, SimulationFailure, WallClockTimeout, run, simulator
@@ -19,8 +20,13 @@ from dip_model import (
     FLAG_DAC_CLIP,
     FLAG_RETRIED,
     FLAG_UNLOCK,
+    HYST_MULT_RESET,
     MAX_CANDIDATES,
+    MULT_SHIFT,
+    PROM_MULT_RESET,
     SUPPRESS_POINTS,
+    THRESH_ABSOLUTE,
+    THRESH_NOISE,
     DipDetector,
     Point,
     derivative_stream,
@@ -45,9 +51,15 @@ HYSTERESIS = int(0.01 * FULL_SCALE)
 PROMINENCE = int(0.2 * FULL_SCALE)
 NOISE_RANGE = (0.003, 0.03)
 NEAR_NOISE_RATIO = 2**0.5  # dip depth over rms magnitude noise, 3 dB
+RESET_HALF_TAPS = 2  # SG_TAPS after reset
+HISTORY_POINTS = 32
+NEAR_POINTS = 3  # points beside a crossing that never stop a shoulder
 NEAR_NOISE_HYSTERESIS = 2.0  # in rms derivative noise
 NOISE_LEVEL_PER_RMS = 6**0.5 * (2 / np.pi) ** 0.5  # mean |second difference| of white noise, in rms
 NOISE_RATIO_RANGE = (0.8, 1.5)  # median reported level over the expected one, dips included
+LEVEL_RATIO_EACH = (0.8, 1.25)  # level with deep dips over the level of the same noise without them
+LEVEL_RATIO_MEDIAN = (0.95, 1.12)
+DECISION_POINTS = 31  # window points after the crossing's own
 JOB_SEARCH = 0
 JOB_TRACK = 1
 START_WORD = 0x1234_5678
@@ -133,11 +145,17 @@ class Settings:
         comb=None,
         kind=JOB_SEARCH,
         windows_from=None,
+        thresh_mode=THRESH_ABSOLUTE,
+        hyst_mult=HYST_MULT_RESET,
+        prom_mult=PROM_MULT_RESET,
     ):
         self.half_taps = half_taps
         self.coef = sg_coefficients_q15(half_taps)
         self.hysteresis = hysteresis
         self.prominence = prominence
+        self.thresh_mode = thresh_mode
+        self.hyst_mult = hyst_mult
+        self.prom_mult = prom_mult
         self.tag = tag
         self.comb = comb  # (slot mask, points per sub-band) with the comb bit set, else None
         self.kind = kind
@@ -183,6 +201,9 @@ class Settings:
             STEP_WORD,
             integer=integer,
             stitch_points=self.stitch_points(),
+            thresh_mode=self.thresh_mode,
+            hyst_mult=self.hyst_mult,
+            prom_mult=self.prom_mult,
         )
         detector.run(stream)
         detector.stitch_points = None
@@ -201,7 +222,6 @@ class JobResult:
         self.derivs = []
         self.cands = []
         self.beats = []
-        self.overflow = 0
         self.done_count = 0
         self.cycles = 0
         self.stalls = 0
@@ -235,6 +255,9 @@ class Bench:
         dut.sg_coef.value = 0
         dut.hysteresis.value = 0
         dut.prominence.value = 0
+        dut.thresh_mode.value = THRESH_ABSOLUTE
+        dut.hyst_mult.value = HYST_MULT_RESET
+        dut.prom_mult.value = PROM_MULT_RESET
         for _ in range(4):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -249,6 +272,9 @@ class Bench:
         dut.sg_coef.value = coef
         dut.hysteresis.value = settings.hysteresis
         dut.prominence.value = settings.prominence
+        dut.thresh_mode.value = settings.thresh_mode
+        dut.hyst_mult.value = settings.hyst_mult
+        dut.prom_mult.value = settings.prom_mult
         dut.desc_step.value = STEP_WORD
         dut.desc_tag.value = settings.tag
         dut.desc_kind.value = settings.kind
@@ -346,8 +372,6 @@ class Bench:
             if dut.rec_valid.value and dut.rec_ready.value:
                 beat = int(dut.rec_data.value)
                 result.beats.append((beat >> 1, beat & 1))
-            if dut.cand_overflow.value:
-                result.overflow += 1
             if dut.chain_done.value:
                 result.done_count += 1
                 if after_done is None and result.done_count == ends:
@@ -409,7 +433,6 @@ def check_exact(dut, points, settings, result):
         record = dip_record(want, settings.tag)
         beats += [(word, int(position == 3)) for position, word in enumerate(record)]
     assert result.beats == beats, "DIP records differ from the model's candidates"
-    assert result.overflow == detector.overflow, f"{result.overflow} overflow events, model {detector.overflow}"
     ends = settings.sweep_ends(points)
     assert result.done_count == ends, f"chain_done pulsed {result.done_count} times, {ends} sweep ends"
     return stream, detector
@@ -458,7 +481,7 @@ class Score:
         self.peak_checked = 0
         self.peak_agree = 0
 
-    def add(self, sweeps, points_per_slot, settings, rtl_cands, float_cands):
+    def add(self, sweeps, points_per_slot, settings, rtl_cands, float_cands, peak_prominence=None):
         for sweep in sweeps:
             rtl = [c for c in rtl_cands if c["slot"] == sweep.slot]
             model = [c for c in float_cands if c.slot == sweep.slot]
@@ -486,7 +509,8 @@ class Score:
                     self.cases_within += 1
 
             # Dip positions against SciPy's peak finder on the raw magnitudes
-            peaks, _ = find_peaks(-sweep.mags.astype(float), prominence=settings.prominence)
+            minimum = settings.prominence if peak_prominence is None else peak_prominence
+            peaks, _ = find_peaks(-sweep.mags.astype(float), prominence=minimum)
             for position in positions:
                 self.peak_checked += 1
                 if any(abs(position - peak) <= MATCH_STEPS for peak in peaks):
@@ -643,7 +667,7 @@ async def start_dips(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def candidate_overflow(dut):
-    """More than 64 accepted dips: the first 64 are sent, the rest counted, under heavy backpressure."""
+    """More than 64 accepted dips under heavy backpressure: every one is sent and none pulses the overflow event."""
     bench = Bench(dut, seeded(dut, "candidate_overflow"))
     rng = np.random.default_rng(seeded(dut, "candidate_overflow"))
     await bench.reset()
@@ -657,11 +681,9 @@ async def candidate_overflow(dut):
     points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
     result = await bench.run_job(points, settings, ready_chance=0.05)
     _, detector = check_exact(dut, points, settings, result)
-    assert len(result.cands) == MAX_CANDIDATES
-    assert result.overflow > 0 and result.overflow == len(detector.decisions) - MAX_CANDIDATES - sum(
-        1 for _, prominence in detector.decisions if prominence < settings.prominence
-    )
-    dut._log.info("%d candidates sent, %d counted as overflow", len(result.cands), result.overflow)
+    accepted = sum(1 for _, prominence in detector.decisions if prominence >= settings.prominence)
+    assert len(result.cands) == accepted > MAX_CANDIDATES, f"{len(result.cands)} candidates sent, {accepted} accepted"
+    dut._log.info("%d candidates sent, none dropped", len(result.cands))
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
@@ -1069,26 +1091,37 @@ def magnitude_noise(noise):
     return float(np.sqrt(max(0.0, 2.0 * noise * noise + 1.0 - mean * mean)))
 
 
-def noise_for_depth(depth):
-    """Noise per quadrature that puts a dip of this linear depth 3 dB above the magnitude noise."""
-    return brentq(lambda noise: magnitude_noise(noise) - depth / NEAR_NOISE_RATIO, 0.01, 2.0)
+def noise_for_depth(depth, ratio):
+    """Noise per quadrature that puts a dip of this linear depth ratio times above the magnitude noise."""
+    return brentq(lambda noise: magnitude_noise(noise) - depth / ratio, 1e-4, 2.0)
 
 
-def near_noise_settings(magnitude_rms):
-    """Settings from the rms magnitude noise in counts, the way a user would set them."""
+def near_noise_settings():
+    """Noise thresholds a user would set for the smallest dip wanted, 3 dB above the noise.
+
+    The hysteresis is twice the rms derivative noise and the prominence the depth of the dips
+    sought, both as multiples of the level, which is about NOISE_LEVEL_PER_RMS times the rms
+    magnitude noise.
+    """
     weights = sg_coefficients(HALF_TAPS)
-    deriv_rms = magnitude_rms * float(np.sqrt(2 * sum(w * w for w in weights)))
+    deriv_per_rms = float(np.sqrt(2 * sum(w * w for w in weights)))
+    scale = (1 << MULT_SHIFT) / NOISE_LEVEL_PER_RMS
     return Settings(
-        hysteresis=int(NEAR_NOISE_HYSTERESIS * deriv_rms),
-        prominence=int(NEAR_NOISE_RATIO * magnitude_rms),
+        thresh_mode=THRESH_NOISE,
+        hyst_mult=int(round(NEAR_NOISE_HYSTERESIS * deriv_per_rms * scale)),
+        prom_mult=int(round(NEAR_NOISE_RATIO * scale)),
     )
 
 
-@cocotb.test(timeout_time=800, timeout_unit="ms")
-async def detection_near_noise(dut):
-    """Found and false fractions on dips 3 dB above the magnitude noise of one point."""
-    bench = Bench(dut, seeded(dut, "detection_near_noise"))
-    rng = np.random.default_rng(seeded(dut, "detection_near_noise"))
+def unattended_settings():
+    """Every detector setting at its reset value with the noise thresholds on, as an unattended search runs."""
+    return Settings(half_taps=RESET_HALF_TAPS, hysteresis=0, prominence=0, thresh_mode=THRESH_NOISE)
+
+
+async def measure_detection(dut, name, ratio, settings):
+    """Found and false fractions on dips ratio times the rms magnitude noise of one point deep."""
+    bench = Bench(dut, seeded(dut, name))
+    rng = np.random.default_rng(seeded(dut, name))
     await bench.reset()
     score = Score()
     jobs = 320 // bench.num_slots
@@ -1099,11 +1132,11 @@ async def detection_near_noise(dut):
         # One notch shape per job, so every dip has the same depth
         shape = random_notch(rng, 0.0)
         # S21 runs on a circle of centre 1 - (a/2) e^{j phi} and radius a/2, with a = Ql/Qc
-        ratio = shape.loaded_q / shape.coupling_q
-        floor = abs(1 - 0.5 * ratio * np.exp(1j * shape.mismatch)) - 0.5 * ratio
-        noise = noise_for_depth(1.0 - floor)
+        coupling = shape.loaded_q / shape.coupling_q
+        floor = abs(1 - 0.5 * coupling * np.exp(1j * shape.mismatch)) - 0.5 * coupling
+        noise = noise_for_depth(1.0 - floor, ratio)
         magnitude_rms = gain * magnitude_noise(noise) * FULL_SCALE
-        settings = near_noise_settings(magnitude_rms)
+        level = NOISE_LEVEL_PER_RMS * magnitude_rms
 
         slots = list(range(bench.num_slots))
         sweeps = [shaped_sweep(rng, slot, points_per_slot, noise, gain, shape) for slot in slots]
@@ -1111,20 +1144,159 @@ async def detection_near_noise(dut):
         result = await bench.run_job(points, settings, ready_chance=0.4 + 0.5 * (job % 2))
         check_exact(dut, points, settings, result)
         float_cands = settings.float_model(points).candidates
-        score.add(sweeps, points_per_slot, settings, result.cands, float_cands)
+        score.add(sweeps, points_per_slot, settings, result.cands, float_cands, settings.prom_mult * level / (1 << MULT_SHIFT))
+        levels = [c["noise"] / level for c in result.cands]
         dut._log.info(
-            "job %d: %d points per slot, depth %.3f, noise %.3f per quadrature, hysteresis %d, prominence %d, %d candidates",
+            "job %d: %d points per slot, depth %.3f, noise %.4f per quadrature, %d candidates, reported level %s times the expected",
             job,
             points_per_slot,
             1.0 - floor,
             noise,
-            settings.hysteresis,
-            settings.prominence,
             len(result.cands),
+            f"{np.median(levels):.2f}" if levels else "-",
         )
     _, found, false, _ = score.report(dut._log)
+    dut._log.info("%s: found %.1f %%, false %.1f %%", name, 100 * found, 100 * false)
+    return score, found, false
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def detection_near_noise(dut):
+    """Dips 3 dB above the noise, with noise thresholds set for them."""
+    score, found, false = await measure_detection(dut, "detection_near_noise", NEAR_NOISE_RATIO, near_noise_settings())
     assert found >= FOUND_MIN, f"detection target missed near the noise ({score.found} of {score.dips})"
     assert false <= FALSE_MAX, f"false detection target missed near the noise ({score.false} of {score.candidates})"
+
+
+def noise_settings(half_taps):
+    """Noise thresholds at their reset multiples, with the given filter."""
+    return Settings(half_taps=half_taps, hysteresis=0, prominence=0, thresh_mode=THRESH_NOISE)
+
+
+def expected_level(noise, gain):
+    return NOISE_LEVEL_PER_RMS * gain * magnitude_noise(noise) * FULL_SCALE
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def noise_thresholds_span(dut):
+    """The same register values on noise from 0.002 to 0.02 per quadrature, every dip 20 dB or more above it."""
+    bench = Bench(dut, seeded(dut, "noise_thresholds_span"))
+    rng = np.random.default_rng(seeded(dut, "noise_thresholds_span"))
+    await bench.reset()
+    score = Score()
+    for job in range(192 // bench.num_slots):
+        settings = noise_settings(2 if job % 2 else 4)
+        points_per_slot = int(rng.integers(128, 513))
+        noise = float(10 ** rng.uniform(np.log10(0.002), np.log10(0.02)))
+        sweeps = [random_sweep(rng, slot, points_per_slot, noise) for slot in range(bench.num_slots)]
+        points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings, ready_chance=0.5)
+        check_exact(dut, points, settings, result)
+        level = float(np.mean([expected_level(noise, sweep.gain) for sweep in sweeps]))
+        score.add(sweeps, points_per_slot, settings, result.cands, settings.float_model(points).candidates,
+                  settings.prom_mult * level / (1 << MULT_SHIFT))
+        dut._log.info("job %d: h = %d, noise %.4f, %d candidates", job, settings.half_taps, noise, len(result.cands))
+    _, found, false, _ = score.report(dut._log)
+    assert score.found == score.dips and score.false == 0, (
+        f"{score.found} of {score.dips} dips found, {score.false} of {score.candidates} candidates false")
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def deep_and_shallow(dut):
+    """A dip 40 dB above the noise beside one 20 dB above it, 40 to 60 points apart, on every slot."""
+    bench = Bench(dut, seeded(dut, "deep_and_shallow"))
+    rng = np.random.default_rng(seeded(dut, "deep_and_shallow"))
+    await bench.reset()
+    score = Score()
+    for job in range(128 // bench.num_slots):
+        settings = noise_settings(2 if job % 2 else 4)
+        points_per_slot = int(rng.integers(256, 513))
+        deep = float(rng.uniform(0.8, 0.95))
+        noise = noise_for_depth(deep, 100.0)
+        shallow = 10 * magnitude_noise(noise)
+        sweeps = []
+        for slot in range(bench.num_slots):
+            centre = float(rng.uniform(100, points_per_slot - 100))
+            beside = centre + float(rng.choice([-1, 1]) * rng.uniform(40, 60))
+            notches = [
+                Notch(centre, 20000.0, 20000.0 / ratio, 0.0, float(rng.uniform(2.5, 8.0)))
+                for centre, ratio in sorted([(centre, deep), (beside, shallow)])
+            ]
+            sweeps.append(make_sweep(rng, slot, points_per_slot, notches, noise))
+        points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings, ready_chance=0.5)
+        check_exact(dut, points, settings, result)
+        level = float(np.mean([expected_level(noise, sweep.gain) for sweep in sweeps]))
+        score.add(sweeps, points_per_slot, settings, result.cands, settings.float_model(points).candidates,
+                  settings.prom_mult * level / (1 << MULT_SHIFT))
+    _, found, false, _ = score.report(dut._log)
+    assert score.found == score.dips and score.false == 0, (
+        f"{score.found} of {score.dips} dips found, {score.false} of {score.candidates} candidates false")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def noise_level_with_deep_dips(dut):
+    """The level at each candidate against the level of the same noise without the dips."""
+    bench = Bench(dut, seeded(dut, "noise_level_with_deep_dips"))
+    rng = np.random.default_rng(seeded(dut, "noise_level_with_deep_dips"))
+    await bench.reset()
+    ratios = []
+    for job in range(64 // bench.num_slots):
+        settings = noise_settings(4)
+        points_per_slot = int(rng.integers(256, 513))
+        index = np.arange(points_per_slot, dtype=float)
+        with_dips, without = [], []
+        for slot in range(bench.num_slots):
+            noise = float(rng.uniform(0.002, 0.005))
+            gain = float(rng.uniform(0.4, 1.0))
+            centres = [float(rng.uniform(40, points_per_slot / 2 - 20)), float(rng.uniform(points_per_slot / 2 + 20, points_per_slot - 40))]
+            notches = [Notch(c, 20000.0, 20000.0 / float(rng.uniform(0.8, 0.98)), 0.0, float(rng.uniform(2.5, 8.0))) for c in centres]
+            samples = noise * (rng.standard_normal(points_per_slot) + 1j * rng.standard_normal(points_per_slot))
+            value = np.ones(points_per_slot, dtype=complex)
+            for notch in notches:
+                value = value * notch.s21(index)
+            for target, base in ((with_dips, value), (without, np.ones(points_per_slot, dtype=complex))):
+                sweep = make_sweep(rng, slot, points_per_slot, [], noise, gain=gain)
+                sweep.notches = notches if target is with_dips else []
+                sweep.mags = np.round(np.abs(base + samples) * gain * FULL_SCALE).astype(np.int64)
+                target.append(sweep)
+        points = interleave(with_dips, points_per_slot, START_WORD, STEP_WORD)
+        result = await bench.run_job(points, settings, ready_chance=0.5)
+        check_exact(dut, points, settings, result)
+        _, clean = settings.integer_model(interleave(without, points_per_slot, START_WORD, STEP_WORD))
+        levels = {(slot, step): level for slot, step, level, _ in clean.thresholds}
+        for cand in result.cands:
+            if cand["flags"] & CAND_EDGE:
+                continue
+            reference = levels.get((cand["slot"], cand["step"] + 1 + DECISION_POINTS))
+            if reference:
+                ratios.append(cand["noise"] / reference)
+    ratios = np.array(ratios)
+    dut._log.info(
+        "level with deep dips over the level without: %d candidates, median %.3f, range %.3f to %.3f",
+        len(ratios), float(np.median(ratios)), float(ratios.min()), float(ratios.max()))
+    assert len(ratios) >= 64 // bench.num_slots * bench.num_slots, f"only {len(ratios)} candidates compared"
+    assert LEVEL_RATIO_MEDIAN[0] <= np.median(ratios) <= LEVEL_RATIO_MEDIAN[1], "median level ratio out of range"
+    assert LEVEL_RATIO_EACH[0] <= ratios.min() and ratios.max() <= LEVEL_RATIO_EACH[1], "level beside deep dips out of range"
+
+
+def detection_row(decibels):
+    async def row(dut):
+        name = f"detection_{decibels}db"
+        score, found, false = await measure_detection(dut, name, 10 ** (decibels / 20), unattended_settings())
+        assert found >= FOUND_MIN and false <= FALSE_MAX, (
+            f"detection target missed at {decibels} dB: {score.found} of {score.dips} dips found, "
+            f"{score.false} of {score.candidates} candidates false"
+        )
+
+    row.__name__ = row.__qualname__ = f"detection_{decibels}db"
+    row.__doc__ = f"Dips {decibels} dB above the noise, at the reset settings of an unattended search."
+    return cocotb.test(timeout_time=800, timeout_unit="ms")(row)
+
+
+detection_6db = detection_row(6)
+detection_10db = detection_row(10)
+detection_20db = detection_row(20)
 
 
 def _run_chain(small_build, testcase):
@@ -1164,32 +1336,94 @@ def _run_chain(small_build, testcase):
     )
 
 
+NOISE_CASES = r"\.(noise_thresholds_span|deep_and_shallow)$"
+
+
 @pytest.mark.parametrize("small_build", [0, 1])
 def test_dip_detect(small_build):
-    _run_chain(small_build, r"^(?!.*\.detection_near_noise$)")
+    _run_chain(small_build, r"^(?!.*\.(detection_|noise_thresholds_span|deep_and_shallow|noise_level_with_deep_dips))")
+
+
+@pytest.mark.parametrize("small_build", [0, 1])
+def test_dip_noise_thresholds(small_build):
+    _run_chain(small_build, NOISE_CASES)
 
 
 # The detection target on dips 3 dB above the noise is missed (README, known
 # issues), so this run is kept and reported as an expected failure, and an
-# unexpected pass fails the suite so that the listing gets updated.
+# unexpected pass fails the suite so that the listing gets updated. The reset
+# prominence multiple, 3.5 times the level or about 6.8 times the rms noise,
+# lies above dips 6 and 10 dB above the noise, so those rows miss it too.
 class TargetMissed(AssertionError):
     pass
 
 
-@pytest.mark.xfail(strict=True, raises=TargetMissed, reason="detection target near the noise not met")
-@pytest.mark.parametrize("small_build", [0, 1])
-def test_dip_detection_near_noise(small_build):
+def _run_measurement(small_build, name, missed_text):
     # Only the measured miss is expected. A build error, a time-out or any
     # other failure still fails the suite.
     try:
-        _run_chain(small_build, r"\.detection_near_noise$")
+        _run_chain(small_build, rf"\.{name}$")
     except (BuildFailure, WallClockTimeout):
         raise
     except SimulationFailure as failure:
         # A mismatch against the integer model fails with its own message.
         text = str(failure)
-        if "detection_near_noise failed" not in text or "simulator exited" in text:
+        if f"{name} failed" not in text or "simulator exited" in text:
             raise
-        if "target missed near the noise" not in text:
+        if missed_text not in text:
             raise
         raise TargetMissed(str(failure)) from failure
+
+
+@pytest.mark.xfail(strict=True, raises=TargetMissed, reason="detection target near the noise not met")
+@pytest.mark.parametrize("small_build", [0, 1])
+def test_dip_detection_near_noise(small_build):
+    _run_measurement(small_build, "detection_near_noise", "target missed near the noise")
+
+
+def _below_reset_prominence(decibels):
+    reason = f"dips {decibels} dB above the noise lie below the reset prominence threshold"
+    return pytest.param(decibels, marks=pytest.mark.xfail(strict=True, raises=TargetMissed, reason=reason))
+
+
+# Deep dips still raise the level a little through their flanks, and a few
+# candidates exceed the allowed ratio (README, known issues).
+@pytest.mark.xfail(strict=True, raises=TargetMissed, reason="level beside deep dips above its bound on a few candidates")
+@pytest.mark.parametrize("small_build", [0, 1])
+def test_dip_level_beside_dips(small_build):
+    _run_measurement(small_build, "noise_level_with_deep_dips", "level beside deep dips out of range")
+
+
+@pytest.mark.parametrize("decibels", [_below_reset_prominence(6), _below_reset_prominence(10), 20])
+@pytest.mark.parametrize("small_build", [0, 1])
+def test_dip_detection_row(small_build, decibels):
+    _run_measurement(small_build, f"detection_{decibels}db", f"detection target missed at {decibels} dB")
+
+
+def test_model_prominence_against_scipy():
+    """Every crossing window's prominence in the integer model equals SciPy's on the window's magnitudes."""
+    rng = np.random.default_rng(7)
+    checked = 0
+    for job in range(6):
+        points_per_slot = int(rng.integers(128, 513))
+        settings = unattended_settings() if job % 2 else near_noise_settings()
+        sweeps = [random_sweep(rng, slot, points_per_slot, float(rng.uniform(0.01, 0.1))) for slot in range(4)]
+        points = interleave(sweeps, points_per_slot, START_WORD, STEP_WORD)
+        stream, detector = settings.integer_model(points)
+        mags = {(point.slot, point.step): point.mag for point in stream}
+        for window, prominence in detector.decisions:
+            if window.start:
+                continue
+            crossing = window.step + 1
+            first = max(crossing - HISTORY_POINTS, settings.half_taps)
+            values = np.array([mags[(window.slot, step)] for step in range(first, crossing + window.lag)], dtype=float)
+            peak = crossing - 1 if values[crossing - 1 - first] <= values[crossing - first] else crossing
+            # The three points on each side of the crossing never stop a shoulder, as if no lower than the minimum
+            near = slice(max(first, crossing - NEAR_POINTS) - first, crossing + NEAR_POINTS - first)
+            values[near] = np.maximum(values[near], min(values[crossing - 1 - first], values[crossing - first]))
+            with warnings.catch_warnings():
+                warnings.simplefilter("ignore")  # a side that falls at once has prominence 0
+                expected = peak_prominences(-values, [peak - first])[0][0]
+            assert prominence == expected, f"job {job}, slot {window.slot}, step {window.step}: model {prominence}, SciPy {expected}"
+            checked += 1
+    assert checked > 100
