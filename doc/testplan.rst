@@ -871,8 +871,54 @@ its own ``make test``.
      - killed
      - 30 s
 
-Known failures
---------------
+Unattended search
+-----------------
+
+The noise thresholds, the topographic prominence and the bin assigner's
+keep rule are checked at the top by ``test_unattended`` and in the dip
+detector's testbench by the detection rows. Every DIP record of a job's own
+sweep at the top is compared bit for bit with the integer dip model. The
+model's input comes from the normalized trace: each point's magnitude is
+rounded from its trace word, whose mantissas are the ones the normalizer's
+magnitude uses. The magnitudes are scaled to about 2\ :sup:`13`, so the
+CORDIC error that *Normalizer* allows (below 2\ :sup:`-20`) moves a
+rounding in about one point in a hundred. Such a point is tried at both
+roundings when the nearest one does not match, and the log gives how many
+were.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - AbsoluteThresholds
+     - ``THRESH_MODE`` 0 with host thresholds, four dips, DIP records bit
+       for bit, every true minimum found, positions next to ``find_peaks``
+   * - NoiseLevelsSpan20dB
+     - Three searches at 0.005, 0.016 and 0.05 rms noise per quadrature
+       with every detector register at reset but ``THRESH_MODE`` 1, four
+       dips each, at least 10 times the measured noise of one point deep.
+       Bit for bit, every dip found with no false candidate, positions next
+       to ``find_peaks`` minima of the same prominence, median reported
+       level 0.8 to 1.25 times 1.95 times the measured noise
+   * - DeepBesideShallow
+     - Four shallow dips (about 14 times the noise) alone, then the same
+       with a narrow deep dip 10 to 14 steps beside each, on the same noise
+       samples. Both searches bit for bit, all dips found, no false
+       candidate, and the level at each shallow dip with the deep dips
+       0.8 to 1.25 times the level without them, median 0.95 to 1.12
+   * - ManyNoiseCandidates
+     - Noise multiples 0x08 and 0x40 give more than 64 noise candidates
+       ahead of three deep dips. DIP records bit for bit, ASSIGN records
+       against the assigner model with the keep rule, every deep dip among
+       the kept candidates, the dropped count in the error record, its
+       cause bit and ``CAND_DROPS``
+   * - FullListResearch
+     - More than 64 small dips fill the list, an unlock makes one of three design
+       resonances unreliable, and its re-search window's candidate takes
+       the place of the least prominent entry. Window points, ASSIGN
+       records, tone table commits and the dropped count against the models
 
 Every top-level test that earlier ran as an expected failure for a design
 fault now passes: the comb re-search (``test_assign``

@@ -361,7 +361,8 @@ class DeepBesideShallow(UnattendedTest):
         self.setup_line()
         await self.host.setup_rings()
         shallow = [resonator(position, 0.14, 20_000) for position in self.shallow]
-        deep = [resonator(position + side * float(self.rng.uniform(8, 12)), 0.9, 10_000) for position, side in zip(self.shallow, (1, -1, 1, -1))]
+        # Narrow deep dips, so the saddle between a pair stays within a few times the noise of the baseline
+        deep = [resonator(position + side * float(self.rng.uniform(10, 14)), 0.9, 30_000) for position, side in zip(self.shallow, (1, -1, 1, -1))]
         levels = []
         for index, resonators in enumerate((shallow, shallow + deep)):
             name = ("shallow alone", "shallow beside deep")[index]
@@ -454,7 +455,7 @@ class FullListResearch(UnattendedTest):
         # candidate would report it, which the float model of the window does not give
         small = [
             position + 0.3
-            for position in range(12, 500, 7)
+            for position in range(12, 500, 6)
             if all(abs(position - d) > 5 and not 0 <= position - (round(d) - 32) < 10 for d in self.design_steps)
         ]
         self.feedline.resonators = [resonator(position, 0.9, 12_000) for position in self.design_steps] + [resonator(position, 0.25, 30_000) for position in small]
