@@ -181,8 +181,15 @@ def place_resonators(rng, points, count, ratio=(0.6, 0.9), quality=(10_000, 32_0
     return [resonator(centre, float(rng.uniform(*ratio)), float(rng.uniform(*quality)), float(rng.uniform(-0.3, 0.3))) for centre in sorted(centres)]
 
 
-def true_minima(test):
-    return [(frequency - START_HZ) / STEP_HZ for frequency in test.feedline.dip_frequencies()]
+def true_minima(test, points=2001):
+    """Step position of the |S21| minimum within one linewidth of each resonator, so a neighbour's flank is not taken."""
+    line = test.feedline
+    found = []
+    for item in line.resonators:
+        half_span = (line.lo_frequency + item.frequency) / item.loaded_q
+        grid = np.linspace(item.frequency - half_span, item.frequency + half_span, points)
+        found.append((float(grid[np.argmin(np.abs(line.response(grid)))]) - START_HZ) / STEP_HZ)
+    return sorted(found)
 
 
 def score(positions, truth, tolerance=TRUTH_STEPS):
