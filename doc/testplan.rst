@@ -909,7 +909,7 @@ were.
        candidate, and the level at each shallow dip with the deep dips
        0.8 to 1.25 times the level without them, median 0.95 to 1.12
    * - ManyNoiseCandidates
-     - Noise multiples 0x08 and 0x40 give more than 64 noise candidates
+     - Noise multiples 0 and 0x10 fill the list with noise candidates
        ahead of three deep dips. DIP records bit for bit, ASSIGN records
        against the assigner model with the keep rule, every deep dip among
        the kept candidates, the dropped count in the error record, its

@@ -171,8 +171,12 @@ def resonator(position, ratio, loaded_q, mismatch=0.0):
     return Resonator(frequency=START_HZ + position * STEP_HZ, loaded_q=loaded_q, coupling_q=loaded_q / ratio, mismatch=mismatch)
 
 
-def place_resonators(rng, points, count, ratio=(0.6, 0.9), quality=(10_000, 32_000), margin=24, spacing=40):
-    """Resonators at least spacing steps apart and margin steps from both ends."""
+def place_resonators(rng, points, count, ratio=(0.6, 0.9), quality=(10_000, 32_000), margin=40, spacing=40):
+    """Resonators at least spacing steps apart and margin steps from both ends.
+
+    With noise thresholds a slot arms only after 24 level updates, so a dip whose descent lies in
+    the first 26 points is left to the start window (*Dip detector*, section *Noise level*).
+    """
     centres = []
     while len(centres) < count:
         centre = float(rng.uniform(margin, points - margin))
@@ -400,10 +404,10 @@ class DeepBesideShallow(UnattendedTest):
 
 @test(timeout_time=160, timeout_unit="ms")
 class ManyNoiseCandidates(UnattendedTest):
-    """Low noise multiples give more than 64 noise candidates ahead of deep dips, and the keep rule keeps the deep ones."""
+    """Low noise multiples fill the list with noise candidates ahead of deep dips, and the keep rule keeps the deep ones."""
 
     seed_offset = 3
-    deep = (380.4, 430.7, 481.2)
+    deep = (440.4, 466.7, 492.2)  # the reset filter gives a noise crossing about every six points
 
     async def body(self):
         build = self.build
@@ -414,7 +418,7 @@ class ManyNoiseCandidates(UnattendedTest):
         descriptor.watchdog = watchdog_cycles(descriptor, build)
         self.feedline.resonators = [resonator(position, 0.85, 10_000) for position in self.deep]
         self.feedline.noise_rms = noise_for(self, descriptor, 0.01)
-        config = await self.configure(descriptor, multiples=(0x08, 0x40))
+        config = await self.configure(descriptor, multiples=(0x00, 0x10))
         await write_assign_config(self, 0, 0)
         result = await run_assign_search(self, descriptor, config, "many noise candidates", main_dips=False)
         records = result.first_pass
@@ -427,7 +431,7 @@ class ManyNoiseCandidates(UnattendedTest):
         for truth in true_minima(self):
             board.check(any(abs(p - truth) <= TRUTH_STEPS for p in positions), f"deep dip at {truth:.2f} not among the kept candidates")
         before_deep = sum(1 for record in records if record.dip()["left_step"] < self.deep[0] - 10)
-        board.check(before_deep > am.LIST_ENTRIES, f"only {before_deep} candidates ahead of the first deep dip")
+        board.check(before_deep >= am.LIST_ENTRIES, f"only {before_deep} candidates ahead of the first deep dip, the list is not full when it comes")
         await self.check_drops("many noise candidates", result.report, result.model.dropped)
         self.logger.info(f"{len(records)} DIP records, {before_deep} ahead of the deep dips, {result.model.dropped} dropped")
 
