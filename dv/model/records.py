@@ -90,6 +90,7 @@ class Record:
             "left_step": third & 0x3FF,
             "slot": (third >> 16) & 0xF,
             "flags": (third >> 24) & 0xFF,
+            "noise": third >> 32,
         }
 
     # SEGMENT
