@@ -920,6 +920,20 @@ were.
        the place of the least prominent entry. Window points, ASSIGN
        records, tone table commits and the dropped count against the models
 
+The detection rows of the dip detector's testbench use the stimulus of
+*Dip detector*, section *Dips 3 dB above the noise*: 20 jobs of 16 slots
+or 40 jobs of 8, 128 to 512 points, one notch shape per job, with the
+noise solved from the depth. Each row is its own pytest item and every
+candidate is checked bit for bit against the integer model. The 3 dB row
+takes noise thresholds set for the dips sought (``h = 4``, hysteresis twice
+the rms derivative noise, prominence the dips' depth, both as multiples of
+the expected level, 0x22 and 0xB9). The other rows run every detector
+setting at its reset value with ``THRESH_MODE`` 1, as an unattended search
+does. The target of every row is the requirement's, at least 98 % found
+and at most 1 % false.
+
+ROWS_TABLE
+
 Every top-level test that earlier ran as an expected failure for a design
 fault now passes: the comb re-search (``test_assign``
 CombResearchAcrossBoundary, CombResearchRaw) after the trace packer learnt

@@ -375,6 +375,7 @@ class DeepBesideShallow(UnattendedTest):
         # Narrow deep dips, so the saddle between a pair stays within a few times the noise of the baseline
         deep = [resonator(position + side * float(self.rng.uniform(10, 14)), 0.9, 30_000) for position, side in zip(self.shallow, (1, -1, 1, -1))]
         levels = []
+        magnitudes = []
         for index, resonators in enumerate((shallow, shallow + deep)):
             name = ("shallow alone", "shallow beside deep")[index]
             descriptor = single_tone(self.build, 0x48 + index, points=512, dwell=16, trace_normalized=True)
@@ -388,6 +389,14 @@ class DeepBesideShallow(UnattendedTest):
             self.check_positions(name, descriptor, records, points, self.prominence_floor(records, config, rms))
             self.check_levels(name, records, rms)
             levels.append({round(record.dip()["left_step"] + record.dip()["fraction"]): record.body[2] >> 32 for record in records})
+            magnitudes.append(np.array([point.mag for point in points], dtype=float))
+        board = self.scoreboard
+
+        # Same noise in both: away from the deep dips the magnitudes agree to within rounding
+        far = [step for step in range(len(magnitudes[0])) if all(abs(step - (item.frequency - START_HZ) / STEP_HZ) > 16 for item in deep)]
+        same = sum(1 for step in far if abs(magnitudes[0][step] - magnitudes[1][step]) <= 2)
+        self.logger.info(f"{same} of {len(far)} points away from the deep dips equal in both searches")
+        board.check(same >= 0.95 * len(far), f"only {same} of {len(far)} points away from the deep dips agree, the noise samples differ")
         ratios = []
         for position in self.shallow:
             alone = [level for step, level in levels[0].items() if abs(step - position) <= TRUTH_STEPS]
@@ -395,7 +404,6 @@ class DeepBesideShallow(UnattendedTest):
             if alone and beside and alone[0]:
                 ratios.append(beside[0] / alone[0])
         self.logger.info(f"level at each shallow dip beside deep dips over the level without them: {[round(r, 3) for r in ratios]}")
-        board = self.scoreboard
         if board.check(len(ratios) == len(self.shallow), f"only {len(ratios)} shallow dips found in both searches"):
             board.check(all(LEVEL_PAIR_RANGE[0] <= r <= LEVEL_PAIR_RANGE[1] for r in ratios), f"levels beside deep dips {[round(r, 3) for r in ratios]} times those without, outside {LEVEL_PAIR_RANGE}")
             middle = float(np.median(ratios))
