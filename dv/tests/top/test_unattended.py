@@ -171,8 +171,12 @@ def resonator(position, ratio, loaded_q, mismatch=0.0):
     return Resonator(frequency=START_HZ + position * STEP_HZ, loaded_q=loaded_q, coupling_q=loaded_q / ratio, mismatch=mismatch)
 
 
-def place_resonators(rng, points, count, ratio=(0.6, 0.9), quality=(10_000, 32_000), margin=24, spacing=40):
-    """Resonators at least spacing steps apart and margin steps from both ends."""
+def place_resonators(rng, points, count, ratio=(0.6, 0.9), quality=(10_000, 32_000), margin=40, spacing=40):
+    """Resonators at least spacing steps apart and margin steps from both ends.
+
+    With noise thresholds a slot arms only after 24 level updates, so a dip whose descent lies in
+    the first 26 points is left to the start window (*Dip detector*, section *Noise level*).
+    """
     centres = []
     while len(centres) < count:
         centre = float(rng.uniform(margin, points - margin))
@@ -181,8 +185,15 @@ def place_resonators(rng, points, count, ratio=(0.6, 0.9), quality=(10_000, 32_0
     return [resonator(centre, float(rng.uniform(*ratio)), float(rng.uniform(*quality)), float(rng.uniform(-0.3, 0.3))) for centre in sorted(centres)]
 
 
-def true_minima(test):
-    return [(frequency - START_HZ) / STEP_HZ for frequency in test.feedline.dip_frequencies()]
+def true_minima(test, points=2001):
+    """Step position of the |S21| minimum within one linewidth of each resonator, so a neighbour's flank is not taken."""
+    line = test.feedline
+    found = []
+    for item in line.resonators:
+        half_span = (line.lo_frequency + item.frequency) / item.loaded_q
+        grid = np.linspace(item.frequency - half_span, item.frequency + half_span, points)
+        found.append((float(grid[np.argmin(np.abs(line.response(grid)))]) - START_HZ) / STEP_HZ)
+    return sorted(found)
 
 
 def score(positions, truth, tolerance=TRUTH_STEPS):
@@ -361,8 +372,10 @@ class DeepBesideShallow(UnattendedTest):
         self.setup_line()
         await self.host.setup_rings()
         shallow = [resonator(position, 0.14, 20_000) for position in self.shallow]
-        deep = [resonator(position + side * float(self.rng.uniform(8, 12)), 0.9, 10_000) for position, side in zip(self.shallow, (1, -1, 1, -1))]
+        # Narrow deep dips, so the saddle between a pair stays within a few times the noise of the baseline
+        deep = [resonator(position + side * float(self.rng.uniform(10, 14)), 0.9, 30_000) for position, side in zip(self.shallow, (1, -1, 1, -1))]
         levels = []
+        magnitudes = []
         for index, resonators in enumerate((shallow, shallow + deep)):
             name = ("shallow alone", "shallow beside deep")[index]
             descriptor = single_tone(self.build, 0x48 + index, points=512, dwell=16, trace_normalized=True)
@@ -376,6 +389,14 @@ class DeepBesideShallow(UnattendedTest):
             self.check_positions(name, descriptor, records, points, self.prominence_floor(records, config, rms))
             self.check_levels(name, records, rms)
             levels.append({round(record.dip()["left_step"] + record.dip()["fraction"]): record.body[2] >> 32 for record in records})
+            magnitudes.append(np.array([point.mag for point in points], dtype=float))
+        board = self.scoreboard
+
+        # Same noise in both: away from the deep dips the magnitudes agree to within rounding
+        far = [step for step in range(len(magnitudes[0])) if all(abs(step - (item.frequency - START_HZ) / STEP_HZ) > 16 for item in deep)]
+        same = sum(1 for step in far if abs(magnitudes[0][step] - magnitudes[1][step]) <= 2)
+        self.logger.info(f"{same} of {len(far)} points away from the deep dips equal in both searches")
+        board.check(same >= 0.95 * len(far), f"only {same} of {len(far)} points away from the deep dips agree, the noise samples differ")
         ratios = []
         for position in self.shallow:
             alone = [level for step, level in levels[0].items() if abs(step - position) <= TRUTH_STEPS]
@@ -383,7 +404,6 @@ class DeepBesideShallow(UnattendedTest):
             if alone and beside and alone[0]:
                 ratios.append(beside[0] / alone[0])
         self.logger.info(f"level at each shallow dip beside deep dips over the level without them: {[round(r, 3) for r in ratios]}")
-        board = self.scoreboard
         if board.check(len(ratios) == len(self.shallow), f"only {len(ratios)} shallow dips found in both searches"):
             board.check(all(LEVEL_PAIR_RANGE[0] <= r <= LEVEL_PAIR_RANGE[1] for r in ratios), f"levels beside deep dips {[round(r, 3) for r in ratios]} times those without, outside {LEVEL_PAIR_RANGE}")
             middle = float(np.median(ratios))
@@ -392,10 +412,10 @@ class DeepBesideShallow(UnattendedTest):
 
 @test(timeout_time=160, timeout_unit="ms")
 class ManyNoiseCandidates(UnattendedTest):
-    """Low noise multiples give more than 64 noise candidates ahead of deep dips, and the keep rule keeps the deep ones."""
+    """Low noise multiples fill the list with noise candidates ahead of deep dips, and the keep rule keeps the deep ones."""
 
     seed_offset = 3
-    deep = (380.4, 430.7, 481.2)
+    deep = (440.4, 466.7, 492.2)  # the reset filter gives a noise crossing about every six points
 
     async def body(self):
         build = self.build
@@ -406,7 +426,7 @@ class ManyNoiseCandidates(UnattendedTest):
         descriptor.watchdog = watchdog_cycles(descriptor, build)
         self.feedline.resonators = [resonator(position, 0.85, 10_000) for position in self.deep]
         self.feedline.noise_rms = noise_for(self, descriptor, 0.01)
-        config = await self.configure(descriptor, multiples=(0x08, 0x40))
+        config = await self.configure(descriptor, multiples=(0x00, 0x10))
         await write_assign_config(self, 0, 0)
         result = await run_assign_search(self, descriptor, config, "many noise candidates", main_dips=False)
         records = result.first_pass
@@ -419,7 +439,7 @@ class ManyNoiseCandidates(UnattendedTest):
         for truth in true_minima(self):
             board.check(any(abs(p - truth) <= TRUTH_STEPS for p in positions), f"deep dip at {truth:.2f} not among the kept candidates")
         before_deep = sum(1 for record in records if record.dip()["left_step"] < self.deep[0] - 10)
-        board.check(before_deep > am.LIST_ENTRIES, f"only {before_deep} candidates ahead of the first deep dip")
+        board.check(before_deep >= am.LIST_ENTRIES, f"only {before_deep} candidates ahead of the first deep dip, the list is not full when it comes")
         await self.check_drops("many noise candidates", result.report, result.model.dropped)
         self.logger.info(f"{len(records)} DIP records, {before_deep} ahead of the deep dips, {result.model.dropped} dropped")
 
@@ -454,7 +474,7 @@ class FullListResearch(UnattendedTest):
         # candidate would report it, which the float model of the window does not give
         small = [
             position + 0.3
-            for position in range(12, 500, 7)
+            for position in range(12, 500, 6)
             if all(abs(position - d) > 5 and not 0 <= position - (round(d) - 32) < 10 for d in self.design_steps)
         ]
         self.feedline.resonators = [resonator(position, 0.9, 12_000) for position in self.design_steps] + [resonator(position, 0.25, 30_000) for position in small]
