@@ -1,29 +1,114 @@
+from cocotb.triggers import FallingEdge
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
-from model.descriptor import Descriptor
+from model import registers as regs
+from model.descriptor import JOB_READOUT, Descriptor
+from model.records import STATUS_DESCRIPTOR, TYPE_DONE
 
 # JOBS
-@CoverPoint("top.job.type", xf=lambda job, outcome: job.job_type, bins=[0, 1, 2, 3])
-@CoverPoint("top.job.comb", xf=lambda job, outcome: int(job.comb), bins=[0, 1])
-@CoverPoint("top.job.divide", xf=lambda job, outcome: int(job.divide), bins=[0, 1])
-@CoverPoint("top.job.trace_normalized", xf=lambda job, outcome: int(job.trace_normalized), bins=[0, 1])
-@CoverPoint("top.job.repeats_log2", xf=lambda job, outcome: job.repeats_log2, bins=[0, 1, 2, 3, 4])
+@CoverPoint("top.job.type", xf=lambda job_type, status: job_type, bins=[0, 1, 2, 3])
+@CoverPoint("top.job.status", xf=lambda job_type, status: status, bins=[0, 1, 2, 3, 4, 5, 7])
+@CoverCross("top.job.type_x_status", items=["top.job.type", "top.job.status"])
+def sample_job_end(job_type, status):
+    pass
+
+
+@CoverPoint("top.job.comb", xf=lambda job: int(job.comb), bins=[0, 1])
+@CoverPoint("top.job.divide", xf=lambda job: int(job.divide), bins=[0, 1])
+@CoverPoint("top.job.trace_normalized", xf=lambda job: int(job.trace_normalized), bins=[0, 1])
+@CoverPoint("top.job.repeats_log2", xf=lambda job: job.repeats_log2, bins=[0, 1, 2, 3, 4])
 @CoverPoint(
     "top.job.points",
-    xf=lambda job, outcome: job.points,
+    xf=lambda job: job.points,
     bins=[(1, 63), (64, 255), (256, 512), (513, 1024)],
     rel=lambda value, limits: limits[0] <= value <= limits[1],
 )
 @CoverPoint(
     "top.job.dwell",
-    xf=lambda job, outcome: job.dwell,
+    xf=lambda job: job.dwell,
     bins=[(1, 15), (16, 64), (65, 4095), (4096, 4096)],
     rel=lambda value, limits: limits[0] <= value <= limits[1],
 )
-@CoverPoint("top.job.status", xf=lambda job, outcome: outcome, bins=[0, 1, 2, 3, 4, 5])
-@CoverCross("top.job.type_x_status", items=["top.job.type", "top.job.status"])
-def sample_job(job: Descriptor, outcome: int):
+def sample_sweep_job(job: Descriptor):
     pass
+
+
+def sweep_descriptor(words):
+    control = words[0]
+    return Descriptor(
+        job_type=control & 3,
+        comb=bool(control >> 2 & 1),
+        divide=bool(control >> 3 & 1),
+        trace_normalized=bool(control >> 4 & 1),
+        tag=control >> 8 & 0xFF,
+        repeats_log2=control >> 16 & 7,
+        points=words[1] >> 16 & 0x7FF,
+        dwell=words[4] >> 16 & 0x1FFF,
+    )
+
+
+SWEEP = "sweep"
+PULSE = "pulse"
+RUN_REGISTERS = {regs.SWEEP_RUN: SWEEP, regs.PULSE_RUN: PULSE}
+END_RINGS = {regs.RING_REPORT: SWEEP, regs.RING_READOUT: PULSE}
+
+
+class JobMonitor:
+    """Samples every job end seen at the ports with the descriptor the host pushed for it.
+
+    The descriptor is taken from the APB writes to DESC0 to DESC7 and PUSH. An end
+    is a done record read from a ring, or a new tag and status in a side's RUN
+    register, which is the only trace of a job whose records cannot be written
+    (a bus fault). The end is matched to the oldest pushed job of its side with
+    that tag, and older jobs of the side are dropped, because a side ends its jobs
+    in order and a flushed or lost job leaves no end.
+    """
+
+    def __init__(self):
+        self.staged = [0] * 8
+        self.reset()
+
+    def reset(self):
+        self.pushed = {SWEEP: [], PULSE: []}
+        self.last_end = {SWEEP: (0, 0), PULSE: (0, 0)}
+
+    async def watch_reset(self, rst_n):
+        while True:
+            await FallingEdge(rst_n)
+            self.reset()
+
+    def apb_access(self, write, address, data, error):
+        if error:
+            return
+        if write and regs.DESC <= address < regs.DESC + 32 and address % 4 == 0:
+            self.staged[(address - regs.DESC) // 4] = data & 0xFFFFFFFF
+        elif write and address == regs.PUSH:
+            side = PULSE if self.staged[0] & 3 >= JOB_READOUT else SWEEP
+            self.pushed[side].append(list(self.staged))
+        elif not write and address in RUN_REGISTERS:
+            side = RUN_REGISTERS[address]
+            end = (data >> 16 & 0xFF, data >> 24 & 0xF)
+            if end != self.last_end[side]:
+                self.job_end(side, *end)
+
+    def ring_records(self, ring, records):
+        side = END_RINGS.get(ring)
+        if side is None:
+            return
+        for record in records:
+            if record.kind == TYPE_DONE:
+                self.job_end(side, record.header.tag, record.done()["status"])
+
+    def job_end(self, side, tag, status):
+        self.last_end[side] = (tag, status)
+        jobs = self.pushed[side]
+        for index, words in enumerate(jobs):
+            if words[0] >> 8 & 0xFF == tag:
+                del jobs[: index + 1]
+                sample_job_end(words[0] & 3, status)
+                if side == SWEEP and status != STATUS_DESCRIPTOR:
+                    sample_sweep_job(sweep_descriptor(words))
+                return
 
 
 # APB

@@ -54,8 +54,14 @@ class LurioEnv(uvm_env):
         self.feedline = Feedline(sample_rate=self.build.sample_rate, seed=seed)
         self.loop = SampleLoop(self.dut, self.build, self.feedline)
         self.host = Host(self.apb, self.memory, self.build)
+        self.jobs = coverage.JobMonitor()
         self.apb.listeners.append(lambda write, address, data, error: coverage.sample_apb(write, coverage.register_group(address), error))
+        self.apb.listeners.append(self.jobs.apb_access)
         self.memory.listeners.append(coverage.sample_axi)
+        self.host.listeners.append(self.jobs.ring_records)
+
+    async def run_phase(self):
+        await self.jobs.watch_reset(self.dut.rst_n)
 
 
 class LurioTest(uvm_test):
@@ -111,6 +117,10 @@ class LurioTest(uvm_test):
 
     async def body(self):
         raise NotImplementedError
+
+    def extract_phase(self):
+        # Again for tests that replace run_phase
+        coverage.export("coverage.yml")
 
     def check_tracker(self):
         mismatches = self.loop.tracker.mismatches

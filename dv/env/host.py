@@ -23,6 +23,7 @@ class Host:
         self.memory = memory
         self.build = build
         self.rings = {}
+        self.listeners = []  # called with (ring, records) for every collection
 
     async def setup_ring(self, index, base, size):
         reg = regs.ring_base(index)
@@ -67,6 +68,8 @@ class Host:
             coverage.sample_event("ring_wrap_pad")
         ring.sequence += len(records)
         ring.records += records
+        for listener in self.listeners:
+            listener(index, records)
         if advance_tail:
             ring.tail = head
             await self.apb.write(regs.ring_base(index) + 12, head)

@@ -46,7 +46,9 @@ class SweepModel:
             start = event.cycle - D_TONE + settle + self.window_shift
             stop = start + integrate_cycles
             adc_i, adc_q, over, valid, lock, clip = self.loop.stream(start, stop)
-            dac_clip = self.loop.stream(event.cycle, stop)[5].any()
+            # The clip flag opens in the step's first settle cycle, while the DAC
+            # port still shows the tones before it
+            dac_clip = self.loop.stream(event.cycle - D_TONE, stop)[5].any()
             next_cycle = steps[index + 1].cycle if index + 1 < len(steps) else stop
             lock_window = self.loop.stream(event.cycle, max(next_cycle, stop))[4]
             acc = []
@@ -125,6 +127,7 @@ def compare_normalized(board, values, trace_records, name, max_db=0.05, max_deg=
     for record in trace_records:
         step = record.header.info
         for position, got in enumerate(record.points()):
+            coverage.sample_point(got.flags)
             expected, clamped = values.get((step, position), (None, False))
             if expected is None:
                 continue
@@ -157,14 +160,12 @@ def dip_frequency(descriptor, dip):
 
 
 def check_job_end(board, records, tag, status, points, name, descriptor=None):
-    """Error record then done record, last, with the expected status. Samples job coverage."""
+    """Error record then done record, last, with the expected status."""
     kinds = [record.kind for record in records]
     board.check(len(records) >= 2 and kinds[-2:] == [TYPE_ERROR, TYPE_DONE], f"{name}: job does not end with error and done records ({kinds[-4:]})")
     if len(records) < 2 or kinds[-1] != TYPE_DONE:
         return None
     done = records[-1].done()
-    if descriptor is not None:
-        coverage.sample_job(descriptor, done["status"])
     board.check(records[-1].header.tag == tag, f"{name}: done record tag {records[-1].header.tag}, expected {tag}")
     board.check(done["status"] == status, f"{name}: done status {done['status']}, expected {status}")
     if points is not None:
