@@ -52,6 +52,8 @@ test:
 COVERAGE_DIR := $(abspath $(BUILD_DIR))/coverage
 COVERAGE_MIN := 90
 COVER_WAIVERS := dv/cover_waivers.tsv
+# The statistical target measurements reach no line or branch of their own
+COVERAGE_TESTS := -m "not statistical"
 LCOV := lcov --branch-coverage --quiet --ignore-errors unused
 
 # Every test that needs a model waits for its one shared build, so the build
@@ -61,7 +63,7 @@ coverage:
 	mkdir -p $(COVERAGE_DIR)
 	status=0; \
 	(cd dv && SIM=verilator HDL_COVERAGE=$(COVERAGE_DIR)/data TEST_BUILD_ROOT=$(COVERAGE_DIR)/runs BUILD_JOBS=$(JOBS) \
-	  $(PYTHON) -m pytest -n $(JOBS) $(PYTEST_ARGS)) || status=1; \
+	  $(PYTHON) -m pytest -n $(JOBS) $(COVERAGE_TESTS) $(PYTEST_ARGS)) || status=1; \
 	verilator_coverage --write-info $(COVERAGE_DIR)/all.info $(COVERAGE_DIR)/data/*.dat; \
 	$(LCOV) --extract $(COVERAGE_DIR)/all.info '$(abspath rtl)/*' -o $(COVERAGE_DIR)/design.info; \
 	$(LCOV) --remove $(COVERAGE_DIR)/design.info '*/rtl/checkers/*' '*/rtl/common/macros/*' \

@@ -76,15 +76,36 @@ class DipTargets(LurioTest):
         board.check(false_share <= FALSE_SHARE, f"false detections {false_share:.3f} above {FALSE_SHARE}")
 
 
-# Each half meets the figures on its own cases, which implies them over all sweeps
-@test(timeout_time=250, timeout_unit="ms")
-class DipTargetsFirstHalf(DipTargets):
-    sweeps = range(0, SWEEPS // 2)
+# Each part meets the figures on its own cases, which implies them over all sweeps.
+# Two sweeps a part keep every large-build run under five minutes.
+@test(timeout_time=100, timeout_unit="ms")
+class DipTargetsPart1(DipTargets):
+    sweeps = range(0, 2)
 
 
-@test(timeout_time=250, timeout_unit="ms")
-class DipTargetsSecondHalf(DipTargets):
-    sweeps = range(SWEEPS // 2, SWEEPS)
+@test(timeout_time=100, timeout_unit="ms")
+class DipTargetsPart2(DipTargets):
+    sweeps = range(2, 4)
+
+
+@test(timeout_time=100, timeout_unit="ms")
+class DipTargetsPart3(DipTargets):
+    sweeps = range(4, 6)
+
+
+@test(timeout_time=100, timeout_unit="ms")
+class DipTargetsPart4(DipTargets):
+    sweeps = range(6, 8)
+
+
+@test(timeout_time=100, timeout_unit="ms")
+class DipTargetsPart5(DipTargets):
+    sweeps = range(8, 10)
+
+
+@test(timeout_time=100, timeout_unit="ms")
+class DipTargetsPart6(DipTargets):
+    sweeps = range(10, 12)
 
 
 @test(timeout_time=200, timeout_unit="ms")
@@ -134,7 +155,12 @@ class MaximumDwellFullScale(LurioTest):
         await run_search(self, descriptor, config, "full-scale dwell", timeout_cycles=2_000_000)
 
 
-@pytest.mark.parametrize("case", ["DipTargetsFirstHalf", "DipTargetsSecondHalf", "NormalizationTarget", "MaximumDwellFullScale"])
+# The statistical measurements run in make test only, make coverage leaves them out
+STATISTICAL = ["DipTargetsPart1", "DipTargetsPart2", "DipTargetsPart3", "DipTargetsPart4", "DipTargetsPart5", "DipTargetsPart6", "NormalizationTarget"]
+CASES = [pytest.param(case, marks=pytest.mark.statistical) for case in STATISTICAL] + ["MaximumDwellFullScale"]
+
+
+@pytest.mark.parametrize("case", CASES)
 @pytest.mark.long
 @pytest.mark.parametrize("small", [0, 1])
 def test_targets(small, case):
