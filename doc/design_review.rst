@@ -172,10 +172,11 @@ known-issues list of the README.
      - high
      - The window walks the recording grid into the next slot position and
        is clipped to the recorded span.
-     - The sweep sequencer's window mode and its checker, which follows the
-       walk of every window point, are built. Only track windows run, and
-       they do not carry, so a search window across a boundary with a
-       reference waits for the bin assigner
+     - Top ``test_assign`` CombResearchAcrossBoundary: the re-search window
+       of a missing resonance starts in sub-band 0 and walks into sub-band 1
+       with reference division, its points against the model and the sweep
+       sequencer checker following the walk of every window point.
+       CombResearchRaw runs the same window with raw points
    * - A slot stops being busy while its pulse still plays, or a play with
        no acquisition is busy forever.
      - medium

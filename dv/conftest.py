@@ -11,6 +11,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 # run under SIM=verilator takes its own table where there is one.
 DURATIONS = Path(__file__).resolve().parent / "durations.txt"
 UNKNOWN_SECONDS = 60.0
+# A test marked long that is missing from the table still starts early
+UNKNOWN_LONG_SECONDS = 300.0
 
 
 def durations_table():
@@ -53,7 +55,11 @@ def pytest_collection_modifyitems(items):
     # worker ends with the same order, which xdist requires.
     result = yield
     table = read_durations(durations_table())
-    items.sort(key=lambda item: -table.get(item.nodeid, UNKNOWN_SECONDS))
+    def expected(item):
+        default = UNKNOWN_LONG_SECONDS if item.get_closest_marker("long") else UNKNOWN_SECONDS
+        return table.get(item.nodeid, default)
+
+    items.sort(key=lambda item: -expected(item))
     return result
 
 
