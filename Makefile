@@ -52,7 +52,7 @@ test:
 COVERAGE_DIR := $(abspath $(BUILD_DIR))/coverage
 COVERAGE_MIN := 90
 COVER_WAIVERS := dv/cover_waivers.tsv
-# The statistical target measurements reach no line or branch of their own
+# The repeated dip target sweeps are left out (Test plan, Line and branch coverage)
 COVERAGE_TESTS := -m "not statistical"
 LCOV := lcov --branch-coverage --quiet --ignore-errors unused
 

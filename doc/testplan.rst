@@ -34,7 +34,8 @@ requires.
 The model groups the tracker's step events into segment attempts, applies
 the verdict table, converts the released accumulators to block floating
 point and predicts the trace records, segment words, flags and the job's
-end records. Normalization is computed in double precision. The
+end records. A step's DAC clip flag is taken from its first settle cycle,
+while the DAC port still shows the tones before it. Normalization is computed in double precision. The
 floating-point dip positions come from SciPy's ``savgol_filter`` and the
 zero crossings of its derivative, and ``find_peaks`` gives an independent
 check of the model's dip detector.
@@ -481,9 +482,9 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
        commits a cycle earlier, and the TRACK record reports the retune in
        every run
    * - Dip accuracy and detection (long)
-     - ``test_targets`` DipTargetsFirstHalf, DipTargetsSecondHalf
-     - 12 sweeps of 512 points with 4 seeded resonators each, six sweeps
-       per half
+     - ``test_targets`` DipTargetsSweep1 to DipTargetsSweep12
+     - 12 sweeps of 512 points with 4 seeded resonators each, one sweep per
+       item
    * - Normalization over 60 dB (long)
      - ``test_targets`` NormalizationTarget
      - A 20 dB notch at feedline levels of 0, -20 and -40 dB
@@ -498,11 +499,12 @@ top test keeps to about a minute of simulation. The target tests print one
 line per target, starting with ``TARGET`` and the test's name. A miss fails
 the test.
 
-The dip sweeps are split in two halves to keep each run under five minutes.
-Each half must meet the figures on its own 24 resonators. Two halves that
-both meet a share also meet it together, so the split never relaxes the
-target, although a half with two inaccurate dips fails where the whole set
-of 48 would not.
+The 12 dip sweeps run as 12 items per build, so that no run comes near the
+runner's time limit (section *CI time*). Each sweep must meet the figures on
+its own 4 resonators. Sweeps that all meet a share also meet it together,
+so the split never relaxes the target. It is stricter for dip accuracy,
+where one inaccurate dip fails a sweep but the 48 dips of a build allow
+two.
 
 .. list-table::
    :header-rows: 1
@@ -530,8 +532,9 @@ The cover points are written with cocotb-coverage, and each test run leaves
    * - Cover point
      - Bins
    * - ``top.job.*``
-     - Job type, comb, division, normalized trace, repeats, points, dwell,
-       end status, type crossed with status
+     - Job type crossed with end status (0 to 5, and 7 for a program error)
+       for every job. For search and track jobs that ran: comb, division,
+       normalized trace, repeats, points and dwell
    * - ``top.apb.*``
      - Read or write, register group, ``pslverr``, and their cross
    * - ``top.axi.*``
@@ -543,13 +546,31 @@ The cover points are written with cocotb-coverage, and each test run leaves
    * - ``top.event``
      - Ring wrap, full trace ring, full queue, host abort, watchdog, reset
        during APB and AXI traffic, LO unlock, ADC gap, near-zero reference,
-       close resonances, bus fault
+       close resonances, bus fault, and the track outcomes hold, retune,
+       lost, wide re-search and re-measure after an unlock
+
+A job monitor in the environment samples the job points in every test,
+whichever scoreboard checks the job. It takes each descriptor from the APB
+writes to ``DESC0`` to ``DESC7`` and ``PUSH``, and each end from a done
+record read from the side's ring or from a new tag and status read in the
+side's ``RUN`` register. The register is the only trace of a job whose
+records cannot be written, such as one ended by a bus fault. An end belongs
+to the oldest pushed job of its side with the same tag, and older jobs of
+that side are dropped, because a side ends its jobs in order and a flushed
+job has no end. A reset empties the monitor. The descriptor fields are
+sampled only for search and track jobs that ran, not for refused
+descriptors.
+
+The search and window scoreboards sample the segment words and the flags
+of every trace point they compare, raw or normalized. Events are sampled by
+the tests that make them.
 
 Line and branch coverage
 ------------------------
 
-``make coverage`` runs the whole suite under Verilator with line coverage
-and merges the data of every test with lcov. The checkers and the SRAM
+``make coverage`` runs the suite under Verilator with line coverage, all
+but the items marked ``statistical``, and merges the data of every test with
+lcov. The checkers and the SRAM
 models are left out. The target is 90% of the lines and of the branches.
 Code is excluded only where it cannot run by design, between
 ``// verilator coverage_off`` and ``// verilator coverage_on`` with the reason
@@ -570,27 +591,87 @@ the target unless it is listed with its reason in ``dv/cover_waivers.tsv``
 (cover point, bin and reason, separated by tabs), and a listed bin that is
 hit fails the target too, so that the list stays current.
 
-In the last full CI run the suite reached 113 of the 144 bins. The 31
-listed bins are of three kinds:
+Up to the last full CI run only the search scoreboard sampled the job
+points, and that run reached 113 of the 144 bins then defined. With the job
+monitor, status 7 and the tests of ``test_cover`` there are 149 bins. Five
+are listed, because no stimulus within the register map and the interface
+specification can reach them:
 
-- 3 cannot be reached under the register map's rules: reads and writes of
-  unmapped addresses and writes of the read-only status registers always
-  get ``pslverr``.
-- 15 belong to job types that the job cover points never see, because only
-  the search scoreboard samples them: track, readout and sequence jobs, and
-  most of their end states.
-- 13 were not reached by the suite, among them dwells of 65 to 4,095
-  samples, more than 512 points and 4 or 8 repeats in a sampled search, a
-  bus fault end, the point flags ADC overrange, DAC clip and clamp, a
-  segment clipped twice, and a read answered with DECERR.
+- reads and writes of unmapped addresses, and writes of the read-only status
+  registers, always get ``pslverr`` (*Register map*),
+- a search or a track job never ends on a program error, which only a pulse
+  job can have (*Interface specification*, section *Errors and job end*).
 
-The same run measured 99.3% of 4,412 lines and 98.8% of 12,981 branches
-over both builds, with 327 tests passing and the two near-noise
-measurements failing as expected under Verilator. Its tests took 16 minutes
-13 seconds on eight cores. The table below is from the full run before it,
-one commit before the error monitor's late-end count was changed, with the
-same totals but 4,409 lines. The uncovered lines and branches have not been
-read one by one.
+Every other bin must be hit. The bins that the old sampling missed were
+checked in runs of the small build (the DAC clip flag of the large build)
+of the tests below, with ``dv/common/cover_points.py`` over their folders.
+The count over the whole suite comes from the next ``make coverage`` run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins
+     - Reached by
+   * - Track job ended by a descriptor error, an AXI error and a bus fault
+     - ``test_cover`` TrackAbnormalEnds
+   * - Readout and sequence jobs ended by an AXI error and a bus fault
+     - ``test_cover`` PulseAbnormalEnds
+   * - Sequence job ended normally, by a host abort, the watchdog, a
+       descriptor error and a program error. Readout job ended normally, by
+       a host abort, the watchdog and a program error
+     - The job monitor in ``test_sequence`` TriggerWaitsAndLoops,
+       ProgramErrors and HangsAndRefusals, ``test_readout``
+       LoopbackDiscrimination and WatchdogEndsStalledBus, ``test_pulse``
+       AbortMidAcquisition
+   * - Search job ended by a bus fault
+     - The job monitor in ``test_corners`` BusTimeout (``SWEEP_RUN``)
+   * - More than 512 points and a dwell of 8 samples
+     - ``test_cover`` SearchOver512Points
+   * - A dwell of 128 samples, 2, 4 and 8 repeats
+     - ``test_cover`` SearchRepeats
+   * - Read answered with DECERR
+     - ``test_cover`` ReferenceReadDecerr
+   * - Read of the memory load window answered with ``pslverr``
+     - ``test_cover`` UnalignedMemoryWindow
+   * - Clip retries 2, verdict 2 (released clipped), point flag ADC
+       overrange
+     - ``test_cover`` OverrangeRetries
+   * - Point flag DAC clip
+     - ``test_cover`` DacClipEveryLevel (large build)
+   * - Point flag clamp
+     - ``test_corners`` NearZeroReference, now that normalized points are
+       sampled
+
+The last full CI run measured 99.3% of 4,412 lines and 98.8% of 12,981
+branches over both builds, with every test of the suite then, 327 tests
+passing and the two near-noise measurements failing as expected under
+Verilator. Its tests took 16 minutes 13 seconds on eight cores.
+
+Since then ``make coverage`` leaves out the items marked ``statistical``:
+``test_targets`` DipTargetsSweep2 to DipTargetsSweep12 on both builds, 22
+items. They repeat the search of DipTargetsSweep1, which stays, on other
+seeded resonators. A full run of the reduced set has not been made yet. In
+runs of the small build under Verilator, 17 tests of the reduced set
+(``test_search`` SingleToneRawSearch and SingleToneDividedSearch,
+``test_random`` RandomSeedA on both seeds, ``test_corners``
+NearZeroReference, ClippedSegmentJoinsNeighbours, CloseResonances,
+Watchdog, AxiReferenceReadSlverr and TraceRingFullSingleTone,
+``test_assign`` AssignAllFound, ``test_sequence`` ReadoutShots,
+``test_readout`` LoopbackDiscrimination, ``test_track`` HoldAndRetune,
+``test_targets`` DipTargetsSweep1 and NormalizationTarget, and the dip
+detector's ``test_dip_detect``) reached 91.4% of the small build's 4,402
+lines and 94.1% of its 3,767 branches. The reduced set holds these tests,
+so over both builds it reaches at least these 4,022 lines, 91.1% of the
+4,412 that the last full run counted. DipTargetsSweep2 and
+DipTargetsSweep7 reached 2 lines and 4 branches beyond those 17 tests, in
+the DMA engine and the feedback sequencer. Whether the rest of the reduced
+set reaches them, and its branch figure over both builds, are left to the
+next full ``make coverage`` run.
+
+The table below is from the full run before the last one, one commit
+before the error monitor's late-end count was changed, with the same totals
+but 4,409 lines. The uncovered lines and branches have not been read one by
+one.
 
 .. list-table::
    :header-rows: 1

@@ -151,9 +151,9 @@ class DacClipEveryLevel(LurioTest):
 
 
 # SEARCH LENGTHS, DWELLS AND REPEATS
-@test(timeout_time=40, timeout_unit="ms")
-class SearchShapes(LurioTest):
-    """More than 512 points at a dwell of 8, then 8 repeats of a dwell of 128, then 4 repeats."""
+@test(timeout_time=20, timeout_unit="ms")
+class SearchOver512Points(LurioTest):
+    """520 points at a dwell of 8 samples."""
 
     async def body(self):
         quiet_feedline(self)
@@ -163,14 +163,23 @@ class SearchShapes(LurioTest):
         config = await prepare(self, descriptor)
         await run_search(self, descriptor, config, "520 points, dwell 8")
 
+
+@test(timeout_time=20, timeout_unit="ms")
+class SearchRepeats(LurioTest):
+    """8 repeats of a dwell of 128 samples, then 2 and 4 repeats."""
+
+    async def body(self):
+        quiet_feedline(self)
+        await self.host.setup_rings()
         self.feedline.resonators = [resonator_at(8.6)]
         descriptor = single_tone(self.build, 0x34, points=16, dwell=128, repeats_log2=3)
         config = await prepare(self, descriptor)
         await run_search(self, descriptor, config, "dwell 128, 8 repeats")
 
-        descriptor = single_tone(self.build, 0x35, points=16, repeats_log2=2)
-        config = await prepare(self, descriptor)
-        await run_search(self, descriptor, config, "4 repeats")
+        for repeats_log2 in (1, 2):
+            descriptor = single_tone(self.build, 0x34 + repeats_log2, points=16, repeats_log2=repeats_log2)
+            config = await prepare(self, descriptor)
+            await run_search(self, descriptor, config, f"{1 << repeats_log2} repeats")
 
 
 # AXI AND REGISTER CORNERS
@@ -360,7 +369,8 @@ class PulseAbnormalEnds(AbnormalEndTest):
     "case",
     [
         "OverrangeRetries",
-        "SearchShapes",
+        "SearchOver512Points",
+        "SearchRepeats",
         "ReferenceReadDecerr",
         "UnalignedMemoryWindow",
         "TrackAbnormalEnds",

@@ -76,36 +76,66 @@ class DipTargets(LurioTest):
         board.check(false_share <= FALSE_SHARE, f"false detections {false_share:.3f} above {FALSE_SHARE}")
 
 
-# Each part meets the figures on its own cases, which implies them over all sweeps.
-# Two sweeps a part keep every large-build run under five minutes.
-@test(timeout_time=100, timeout_unit="ms")
-class DipTargetsPart1(DipTargets):
-    sweeps = range(0, 2)
+# Each sweep meets the figures on its own resonators, which implies them over
+# all sweeps. One sweep a run keeps the large build near two minutes.
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep1(DipTargets):
+    sweeps = range(0, 1)
 
 
-@test(timeout_time=100, timeout_unit="ms")
-class DipTargetsPart2(DipTargets):
-    sweeps = range(2, 4)
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep2(DipTargets):
+    sweeps = range(1, 2)
 
 
-@test(timeout_time=100, timeout_unit="ms")
-class DipTargetsPart3(DipTargets):
-    sweeps = range(4, 6)
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep3(DipTargets):
+    sweeps = range(2, 3)
 
 
-@test(timeout_time=100, timeout_unit="ms")
-class DipTargetsPart4(DipTargets):
-    sweeps = range(6, 8)
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep4(DipTargets):
+    sweeps = range(3, 4)
 
 
-@test(timeout_time=100, timeout_unit="ms")
-class DipTargetsPart5(DipTargets):
-    sweeps = range(8, 10)
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep5(DipTargets):
+    sweeps = range(4, 5)
 
 
-@test(timeout_time=100, timeout_unit="ms")
-class DipTargetsPart6(DipTargets):
-    sweeps = range(10, 12)
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep6(DipTargets):
+    sweeps = range(5, 6)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep7(DipTargets):
+    sweeps = range(6, 7)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep8(DipTargets):
+    sweeps = range(7, 8)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep9(DipTargets):
+    sweeps = range(8, 9)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep10(DipTargets):
+    sweeps = range(9, 10)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep11(DipTargets):
+    sweeps = range(10, 11)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep12(DipTargets):
+    sweeps = range(11, 12)
 
 
 @test(timeout_time=200, timeout_unit="ms")
@@ -155,9 +185,10 @@ class MaximumDwellFullScale(LurioTest):
         await run_search(self, descriptor, config, "full-scale dwell", timeout_cycles=2_000_000)
 
 
-# The statistical measurements run in make test only, make coverage leaves them out
-STATISTICAL = ["DipTargetsPart1", "DipTargetsPart2", "DipTargetsPart3", "DipTargetsPart4", "DipTargetsPart5", "DipTargetsPart6", "NormalizationTarget"]
-CASES = [pytest.param(case, marks=pytest.mark.statistical) for case in STATISTICAL] + ["MaximumDwellFullScale"]
+# make coverage leaves out the repeated dip sweeps. The first sweep stays for the
+# shape of these searches (512 points, no trace records).
+STATISTICAL = [f"DipTargetsSweep{sweep}" for sweep in range(2, SWEEPS + 1)]
+CASES = ["DipTargetsSweep1"] + [pytest.param(case, marks=pytest.mark.statistical) for case in STATISTICAL] + ["NormalizationTarget", "MaximumDwellFullScale"]
 
 
 @pytest.mark.parametrize("case", CASES)
