@@ -33,12 +33,12 @@ requires.
 
 The model groups the tracker's step events into segment attempts, applies
 the verdict table, converts the released accumulators to block floating
-point and predicts the trace records, segment words, flags and the job's
-end records. A step's DAC clip flag is taken from its first settle cycle,
-while the DAC port still shows the tones before it. Normalization is computed in double precision. The
-floating-point dip positions come from SciPy's ``savgol_filter`` and the
-zero crossings of its derivative, and ``find_peaks`` gives an independent
-check of the model's dip detector.
+point and predicts the trace records, segment words, flags and the job's end
+records. A step's DAC clip flag is taken from its first settle cycle, while
+the DAC port still shows the tones before it. Normalization is computed in
+double precision. The floating-point dip positions come from SciPy's
+``savgol_filter`` and the zero crossings of its derivative, and
+``find_peaks`` gives an independent check of the model's dip detector.
 
 When raw points differ from the model, the scoreboard also tries window and
 phasor offsets of up to three cycles and reports the offsets, if any, under
@@ -568,15 +568,15 @@ the tests that make them.
 Line and branch coverage
 ------------------------
 
-``make coverage`` runs the suite under Verilator with line coverage, all
-but the items marked ``statistical``, and merges the data of every test with
-lcov. The checkers and the SRAM
-models are left out. The target is 90% of the lines and of the branches.
-Code is excluded only where it cannot run by design, between
-``// verilator coverage_off`` and ``// verilator coverage_on`` with the reason
-written above it. The exclusions are the elaboration-only functions of
-``lr_pkg`` and of the RAM wrappers, and the default arm of the DMA read
-engine's state machine, whose four states fill its register.
+``make coverage`` runs the suite under Verilator with line coverage, all but
+the items marked ``statistical``, and merges the data of every test with
+lcov. The checkers and the SRAM models are left out. The target is 90% of
+the lines and of the branches. Code is excluded only where it cannot run by
+design, between ``// verilator coverage_off`` and
+``// verilator coverage_on`` with the reason written above it. The exclusions are the
+elaboration-only functions of ``lr_pkg`` and of the RAM wrappers, and the
+default arm of the DMA read engine's state machine, whose four states fill
+its register.
 
 Each distinct model is built once and shared by the tests that use it. The
 tests of a model all wait for its build, so the build is given every job
@@ -718,6 +718,48 @@ one.
    * - FIFOs, RAM wrappers, pacer, fork (``common``)
      - 100% of 72
      - 100% of 781
+
+CI time
+-------
+
+CI runs ``make -k lint elab``, then ``make -k test mutants coverage`` with
+``make -k formal`` beside it. The requirements aim it at half an hour on
+eight cores. The runner stops a simulation at a wall-clock limit of 900
+seconds (times ``TIMEOUT_SCALE``), so a test that comes near the limit can
+fail CI on a slower or busier machine alone. We keep every pytest item
+under five minutes.
+
+In the last full CI run the dip target sweeps of the large build ran as
+two halves of six sweeps and took 684 and 741 seconds. They now run one
+sweep per item (section *Targets*). The 24 items were measured in one run
+of two workers beside the other work of the machine, at a load average of
+about 20 to 25 on eight cores, with the processor time of each simulator
+process read from the kernel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Items
+     - Wall time
+     - Processor time of the simulation
+   * - ``test_targets`` DipTargetsSweep1 to DipTargetsSweep12, large build
+     - 105 to 323 s
+     - 53 to 79 s
+   * - ``test_targets`` DipTargetsSweep1 to DipTargetsSweep12, small build
+     - 159 to 287 s
+     - 51 to 66 s
+
+Items of two sweeps, tried first, took 122 to 139 seconds of processor
+time in the large build, so a sweep costs about a minute and the start of
+a simulation about 20 seconds. The halves of the last full run, about 380
+seconds of processor time each by the same count, took 1.8 times that in
+wall time. At that ratio a large-build sweep takes about 2 minutes in CI,
+an estimate that the next full run will check.
+
+``make coverage`` leaves out 22 of the sweeps (section *Line and branch
+coverage*). ``test_cover`` adds 13 items. Its longest,
+SearchOver512Points, took 251 seconds of wall time and 63 seconds of
+processor time in the same conditions.
 
 Mutants
 -------
