@@ -726,8 +726,8 @@ CI runs ``make -k lint elab``, then ``make -k test mutants coverage`` with
 ``make -k formal`` beside it. The requirements aim it at half an hour on
 eight cores. The runner stops a simulation at a wall-clock limit of 900
 seconds (times ``TIMEOUT_SCALE``), so a test that comes near the limit can
-fail CI on a slower or busier machine alone. We keep every pytest item
-under five minutes.
+fail CI on a slower or busier machine alone. Every pytest item is kept to
+a few minutes of wall time, far under the limit.
 
 In the last full CI run the dip target sweeps of the large build ran as
 two halves of six sweeps and took 684 and 741 seconds. They now run one
