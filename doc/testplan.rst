@@ -602,10 +602,12 @@ specification can reach them:
 - a search or a track job never ends on a program error, which only a pulse
   job can have (*Interface specification*, section *Errors and job end*).
 
-Every other bin must be hit. The bins that the old sampling missed were
-checked in runs of the small build (the DAC clip flag of the large build)
-of the tests below, with ``dv/common/cover_points.py`` over their folders.
-The count over the whole suite comes from the next ``make coverage`` run.
+Every other bin must be hit. The bins that the old sampling missed are
+reached by the tests below. ``dv/common/cover_points.py`` over the folders
+of 46 runs of these and other tests (the small build, and every
+``test_cover`` item of the large build) counted 144 of the 149 bins at their
+goal, the five listed ones missed and none failing. The count over the whole
+suite comes from the next ``make coverage`` run.
 
 .. list-table::
    :header-rows: 1
@@ -757,9 +759,9 @@ wall time. At that ratio a large-build sweep takes about 2 minutes in CI,
 an estimate that the next full run will check.
 
 ``make coverage`` leaves out 22 of the sweeps (section *Line and branch
-coverage*). ``test_cover`` adds 13 items. Its longest,
-SearchOver512Points, took 251 seconds of wall time and 63 seconds of
-processor time in the same conditions.
+coverage*). ``test_cover`` adds 13 items. Its longest, SearchOver512Points,
+took 212 to 323 seconds of wall time in three runs in the same conditions,
+and 54 (small build) and 63 seconds (large build) of processor time.
 
 Mutants
 -------
