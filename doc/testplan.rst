@@ -620,7 +620,7 @@ suite comes from the next ``make coverage`` run.
      - ``test_cover`` PulseAbnormalEnds
    * - Sequence job ended normally, by a host abort, the watchdog, a
        descriptor error and a program error. Readout job ended normally, by
-       a host abort, the watchdog and a program error
+       a host abort, the watchdog, a descriptor error and a program error
      - The job monitor in ``test_sequence`` TriggerWaitsAndLoops,
        ProgramErrors and HangsAndRefusals, ``test_readout``
        LoopbackDiscrimination and WatchdogEndsStalledBus, ``test_pulse``
