@@ -65,10 +65,10 @@ class JobMonitor:
     """
 
     def __init__(self):
-        self.staged = [0] * 8
         self.reset()
 
     def reset(self):
+        self.staged = [0] * 8
         self.pushed = {SWEEP: [], PULSE: []}
         self.last_end = {SWEEP: (0, 0), PULSE: (0, 0)}
 
