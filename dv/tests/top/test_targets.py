@@ -76,15 +76,66 @@ class DipTargets(LurioTest):
         board.check(false_share <= FALSE_SHARE, f"false detections {false_share:.3f} above {FALSE_SHARE}")
 
 
-# Each half meets the figures on its own cases, which implies them over all sweeps
-@test(timeout_time=250, timeout_unit="ms")
-class DipTargetsFirstHalf(DipTargets):
-    sweeps = range(0, SWEEPS // 2)
+# Each sweep meets the figures on its own resonators, which implies them over
+# all sweeps. One sweep a run keeps the large build near two minutes.
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep1(DipTargets):
+    sweeps = range(0, 1)
 
 
-@test(timeout_time=250, timeout_unit="ms")
-class DipTargetsSecondHalf(DipTargets):
-    sweeps = range(SWEEPS // 2, SWEEPS)
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep2(DipTargets):
+    sweeps = range(1, 2)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep3(DipTargets):
+    sweeps = range(2, 3)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep4(DipTargets):
+    sweeps = range(3, 4)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep5(DipTargets):
+    sweeps = range(4, 5)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep6(DipTargets):
+    sweeps = range(5, 6)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep7(DipTargets):
+    sweeps = range(6, 7)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep8(DipTargets):
+    sweeps = range(7, 8)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep9(DipTargets):
+    sweeps = range(8, 9)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep10(DipTargets):
+    sweeps = range(9, 10)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep11(DipTargets):
+    sweeps = range(10, 11)
+
+
+@test(timeout_time=50, timeout_unit="ms")
+class DipTargetsSweep12(DipTargets):
+    sweeps = range(11, 12)
 
 
 @test(timeout_time=200, timeout_unit="ms")
@@ -134,7 +185,13 @@ class MaximumDwellFullScale(LurioTest):
         await run_search(self, descriptor, config, "full-scale dwell", timeout_cycles=2_000_000)
 
 
-@pytest.mark.parametrize("case", ["DipTargetsFirstHalf", "DipTargetsSecondHalf", "NormalizationTarget", "MaximumDwellFullScale"])
+# make coverage leaves out the repeated dip sweeps. The first sweep stays for the
+# shape of these searches (512 points, no trace records).
+STATISTICAL = [f"DipTargetsSweep{sweep}" for sweep in range(2, SWEEPS + 1)]
+CASES = ["DipTargetsSweep1"] + [pytest.param(case, marks=pytest.mark.statistical) for case in STATISTICAL] + ["NormalizationTarget", "MaximumDwellFullScale"]
+
+
+@pytest.mark.parametrize("case", CASES)
 @pytest.mark.long
 @pytest.mark.parametrize("small", [0, 1])
 def test_targets(small, case):
