@@ -1459,11 +1459,12 @@ The watchdog ``W`` (when not zero) bounds every job:
 ``done`` therefore follows the start by at most ``2 W + 1`` cycles. A job
 ends without its end records, or with the error record only, in these
 cases alone: a bus fault, a host abort to a job that has halted or handed
-its error record to the ring, the ``2 W`` end, an SLVERR or DECERR response to an end record
-(the status is kept), and status 6 with the end-record ring not set up. The ``2 W`` end needs a bus that does not answer with ``BUS_TIMEOUT``
-0, or a ring that the host leaves full, since a ring below its minimum size
-is refused and a halt drops every waiting record. In every case no record
-of the job lands after its ``done``.
+its error record to the ring, the ``2 W`` end, an SLVERR or DECERR response
+to an end record (the status is kept), and status 6 with the end-record
+ring not set up. The ``2 W`` end needs a bus that does not answer with
+``BUS_TIMEOUT`` 0, or a ring that the host leaves full, since a ring below
+its minimum size is refused and a halt drops every waiting record. In every
+case no record of the job lands after its ``done``.
 
 .. list-table::
    :header-rows: 1
