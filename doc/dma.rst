@@ -354,10 +354,10 @@ requires status 2 with both end records within 400 cycles of the watchdog.
 AbortAfterNormalEnd runs the search with the watchdog off and requires a
 host abort after the normal end to end it with status 1 and both end
 records. The planted fault's own checker reports are the only errors
-allowed. Both cases failed in the small build on the design before the
-error monitor took the watchdog and the host abort in every state: the
-second search ended at twice its watchdog with no end records, and the
-aborted one did not end.
+allowed. Both cases failed in both builds on the design before the error
+monitor took the watchdog and the host abort in every state: the second
+search ended at twice its watchdog with no end records, and the aborted one
+did not end.
 
 Limits
 ------
