@@ -575,6 +575,12 @@ numbers across all jobs of a run.
        frequency exactly ``TOLERANCE`` above or below it (matched and
        assigned), or one word further (missing, re-searched, the window's
        candidate dropped, the first candidate extra)
+   * - Candidates beyond the detector's limit in a search
+     - ``test_end_limits`` AssignCandidatesDropped
+     - 66 resonances 4 steps apart in a search of 288 points without a
+       design list: the first 64 of the float model reported, the error
+       record counting 2 dropped with the overflow cause, and the ASSIGN
+       records of the 64 (two assigned, the rest with no slot) as the model
 
 Targets
 -------

@@ -5,13 +5,15 @@ from pyuvm import test
 from env import research
 from env.env import LurioTest
 from env.job_end import WriteWatch, check_no_late_writes, check_ring_order
-from env.research import load_design_list, read_active, run_assign_search, stage_entries, watchdog_cycles, write_assign_config
+from env.research import dip_steps, load_design_list, pair_dips, read_active, run_assign_search, stage_entries, watchdog_cycles, write_assign_config
+from env.scenario import default_config, set_sweep_amplitude, write_config
+from env.sweep_check import SweepModel, expected_trace, normalized_values
 from model import assign as am
 from model.assign import Candidate
 from model.start_window import dips_with_start
 from model import registers as regs
 from model import track as tm
-from model.records import CAUSE_ABORT, CAUSE_WATCHDOG, STATUS_ABORT, STATUS_WATCHDOG
+from model.records import CAUSE_ABORT, CAUSE_CANDIDATES, CAUSE_WATCHDOG, STATUS_ABORT, STATUS_WATCHDOG
 from tests.top.search_common import AMPLITUDE, STEP_HZ, hz_to_word, prepare, quiet_feedline, resonator_at, single_tone
 from tests.top.test_track_limits import POINTS, WIDE_Q, LimitTest, centred_entry, start_dip_entry
 from tests.top.top_runner import run_top
@@ -290,6 +292,54 @@ class AssignToleranceBoundary(LurioTest):
             board.check(any(r.flags & am.EXTRA for r in records[1:]), f"{name}: the first candidate is not extra ({[hex(r.flags) for r in records]})")
 
 
+# CANDIDATES BEYOND THE DETECTOR'S LIMIT IN A SEARCH
+@test(timeout_time=80, timeout_unit="ms")
+class AssignCandidatesDropped(LurioTest):
+    """A search over 66 resonances 4 steps apart, without a design list and with no expected
+    count, on two slots. The detector reports the first 64 and drops 2, which the error
+    record counts with the candidate overflow cause. The assigner works on the 64 reported
+    candidates alone: two assigned, the rest counted with no slot."""
+
+    points = 288  # the last resonance lies 20 steps before the end, away from the edge rules
+    resonances = 66
+
+    async def body(self):
+        board = self.scoreboard
+        build = self.build
+        name = "66 candidates"
+        quiet_feedline(self)
+        self.feedline.resonators = [resonator_at(8.3 + 4 * k, loaded_q=60_000) for k in range(self.resonances)]
+        await self.host.setup_rings()
+        descriptor = single_tone(build, 0x9C, points=self.points, expected=0, match_design=False)
+        descriptor.slot_mask = 0x3
+        descriptor.watchdog = watchdog_cycles(descriptor, build, 0)
+        await set_sweep_amplitude(self, descriptor, AMPLITUDE)
+        config = default_config(self, descriptor, AMPLITUDE, divide=False, half_taps=2)
+        await write_config(self, config)
+        await write_assign_config(self, 0, 0)
+        await stage_entries(self, {0: (descriptor.start, AMPLITUDE, 0x1357, 1000), 1: (descriptor.start + 0x10000, 1200, 0x2468, -700)})
+        result = await run_assign_search(self, descriptor, config, name, (), 0, 0, main_dips=False)
+
+        # the float model's first 64 dips against the reported ones
+        model = SweepModel(descriptor, build, self.loop, config)
+        rows, _ = expected_trace(model, model.attempts(self.loop.tracker.events))
+        values = normalized_values(rows, descriptor, config, {})
+        mags = [abs(values[(step, 0)][0]) * 2.0 ** (24 - config["mag_shift"]) for step in range(descriptor.points) if (step, 0) in values]
+        found = dips_with_start(mags, config["half_taps"], config["hysteresis"], config["prominence"])
+        board.check(len(found) == self.resonances, f"{name}: the float model finds {len(found)} dips, the scenario places {self.resonances}")
+        pair_dips(board, [dip.position for dip in found][:64], dip_steps(result.first_pass, descriptor), 0.1, name)
+        report = result.report
+        board.check(len(result.first_pass) == 64, f"{name}: {len(result.first_pass)} DIP records, expected 64")
+        if len(report) >= 2 and report[-2].kind == 0x05:
+            error = report[-2].error()
+            lost = max(len(found) - 64, 0)
+            board.check(error["dropped"] == lost and error["causes"] & CAUSE_CANDIDATES, f"{name}: error record counts {error['dropped']} dropped candidates with causes {error['causes']:#x}, model {lost} with the overflow cause")
+        records = result.model.records
+        assigned = [r for r in records if r.flags & am.ASSIGNED]
+        no_slot = [r for r in records if r.flags & am.NO_SLOT]
+        board.check(len(records) == 64 and len(assigned) == 2 and len(no_slot) == 62, f"{name}: model outcomes {len(records)} records, {len(assigned)} assigned, {len(no_slot)} with no slot")
+
+
 CASES = [
     "TrackAbortRetuneOnBus",
     "TrackAbortLastOnBus",
@@ -297,6 +347,7 @@ CASES = [
     "TrackThresholdAboveRange",
     "TrackLimitsAtZero",
     "AssignToleranceBoundary",
+    "AssignCandidatesDropped",
 ]
 
 
