@@ -571,10 +571,12 @@ numbers across all jobs of a run.
        loss at ``RT = CR = 0``
    * - Match tolerance and the re-search drop rule
      - ``test_end_limits`` AssignToleranceBoundary
-     - A start candidate with an exact frequency word and a design
-       frequency exactly ``TOLERANCE`` above or below it (matched and
-       assigned), or one word further (missing, re-searched, the window's
-       candidate dropped, the first candidate extra)
+     - A design frequency 32 steps above an ordinary candidate, beyond the
+       tolerance, gets a re-search window that reports the resonance as a
+       start candidate with an exact frequency word. One word inside and
+       exactly at ``TOLERANCE`` it joins the list and is assigned, one word
+       beyond it is dropped and the design index stays missing. The first
+       candidate is extra in every case
    * - Candidates beyond the detector's limit in a search
      - ``test_end_limits`` AssignCandidatesDropped
      - 66 resonances 4 steps apart in a search of 288 points without a
