@@ -904,10 +904,13 @@ were.
        level 0.8 to 1.25 times 1.95 times the measured noise
    * - DeepBesideShallow
      - Four shallow dips (about 14 times the noise) alone, then the same
-       with a narrow deep dip 10 to 14 steps beside each, on the same noise
-       samples. Both searches bit for bit, all dips found, no false
-       candidate, and the level at each shallow dip with the deep dips
-       0.8 to 1.25 times the level without them, median 0.95 to 1.12
+       with a narrow deep dip 10 to 14 steps beside each. Both searches bit
+       for bit, all dips found, no false candidate, and the median level
+       with the deep dips 0.8 to 1.25 times the median without them, each
+       over the noise measured in its own search. The two searches see
+       different noise samples, so this comparison is statistical. The
+       level on the same noise with and without deep dips is compared in
+       the dip detector's testbench (``test_dip_noise_thresholds``)
    * - ManyNoiseCandidates
      - Noise multiples 0 and 0x10 fill the list with noise candidates
        ahead of three deep dips. DIP records bit for bit, ASSIGN records
