@@ -436,8 +436,8 @@ defines prominence, and the lower shoulder counts. The three points on
 each side nearest the crossing never stop a shoulder.
 Every slot measures its own noise level ``L`` as a running mean of the
 second differences of its magnitudes, with values above four times the
-level dropped, so the dips' own points do not raise it. ``THRESH_MODE`` selects the thresholds: the
-absolute ``HYSTERESIS`` and ``PROMINENCE`` (mode 0), or
+level dropped, so the dips' own points do not raise it. ``THRESH_MODE``
+selects the thresholds: the absolute ``HYSTERESIS`` and ``PROMINENCE`` (mode 0), or
 ``floor(L * HYST_MULT / 256)`` and ``floor(L * PROM_MULT / 256)``, each
 limited to ``2^32 - 1``, from the slot's level before the point (mode 1).
 In mode 1 a slot does not arm before its level has 24 updates, and a
@@ -489,8 +489,9 @@ own sweep joins it. When it is full, the keep rule applies:
 
 So no candidate dropped from the list is more prominent than one kept, and
 no real dip is lost to earlier, shallower candidates. Of equal
-prominences, the place in the list decides, not the order of arrival. The DIP records are not affected: every candidate,
-kept or not, has its DIP record. The ASSIGN records report only the kept
+prominences, the place in the list decides, not the order of arrival. The
+DIP records are not affected: every candidate, kept or not, has its DIP
+record. The ASSIGN records report only the kept
 candidates. The dip detector sends at most one candidate in four cycles
 (a DIP record is four beats), which the keep rule relies on.
 
@@ -1296,9 +1297,9 @@ Dip record body:
      - Noise level ``L`` of the slot before the deciding point, a running
        mean of ``|m[n] - 2m[n-1] + m[n-2]|`` without the values above four
        times the level (about 1.95 times the rms magnitude noise of one
-       point). With
-       ``THRESH_MODE`` 1 the prominence threshold of the candidate was
-       ``floor(L * PROM_MULT / 256)``, limited to ``2^32 - 1``
+       point). With ``THRESH_MODE`` 1 the prominence threshold of the
+       candidate was ``floor(L * PROM_MULT / 256)``, limited to
+       ``2^32 - 1``, and twice that for a start candidate
 
 Segment record body: bits 1:0 attenuation, 3:2 clip retries, 5:4 gap
 retries, 8:6 final verdict (0 release, 1 retry lower, 2 released clipped,
