@@ -935,7 +935,45 @@ setting at its reset value with ``THRESH_MODE`` 1, as an unattended search
 does. The target of every row is the requirement's, at least 98 % found
 and at most 1 % false.
 
-ROWS_TABLE
+.. list-table:: Detection rows on the merged design (``make test``, dip detector testbench, one seeded run)
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Dips above the noise
+     - Found, 16 slots
+     - False, 16 slots
+     - Found, 8 slots
+     - False, 8 slots
+   * - 3 dB (settings for the dips sought)
+     - 108 of 616 (17.5 %)
+     - 1,246 of 1,354 (92.0 %)
+     - 94 of 608 (15.5 %)
+     - 1,084 of 1,178 (92.0 %)
+   * - 6 dB (reset settings)
+     - 0 of 612 (0 %)
+     - 0 of 0
+     - 0 of 634 (0 %)
+     - 1 of 1
+   * - 10 dB (reset settings)
+     - 4 of 631 (0.6 %)
+     - 2 of 6
+     - 10 of 612 (1.6 %)
+     - 1 of 11
+   * - 20 dB (reset settings)
+     - 627 of 629 (99.7 %)
+     - 0 of 627 (0 %)
+     - 632 of 632 (100 %)
+     - 2 of 634 (0.3 %)
+
+The 20 dB row meets both targets on both builds. The 3, 6 and 10 dB rows
+miss them and run as expected failures of the measured target. With the
+reset multiples the prominence threshold is 3.5 times the level, about
+6.8 times the rms noise of one point, so dips 2 and 3.2 times the noise
+deep (6 and 10 dB) are rejected by design, and the few candidates left
+are mostly noise. An unattended search therefore finds dips from about
+20 dB above the noise of one point. The 3 dB row found 17.5 % and 15.5 %
+of the dips, against 12.8 % and 20.2 % with the earlier absolute
+thresholds, which is the best figure so far on the 16-slot build.
 
 Every top-level test that earlier ran as an expected failure for a design
 fault now passes: the comb re-search (``test_assign``
@@ -946,8 +984,21 @@ TrackWindowTones) after the tracking fixes and a model correction, because
 track windows walk no grid, and ``test_pulse_limits`` RandomTrafficIllegal
 (small build) after the sweep sequencer learnt to withhold the first beat of
 a step whose first cycle meets a pulse job's start (``test_sequence``
-PulseStartAtStep). The dip detector's ``detection_near_noise`` measures a
-missed target.
+PulseStartAtStep). The dip detector's ``detection_near_noise`` and its
+6 and 10 dB rows measure a missed target and run as expected failures
+(see *Unattended search*).
+
+These fail on the merged design and are not expected failures:
+
+- ``test_unattended`` NoiseLevelsSpan20dB on the small build: every dip is
+  found with no false candidate and bit for bit, but the median level of
+  the 0.005 search is 1.33 times 1.95 times the measured noise (levels
+  1.20 to 1.39, rising from one dip to the next), outside 0.8 to 1.25.
+  Its four dips are 150 to 190 times the noise deep and about 45 steps
+  apart.
+- ``test_dip_noise_thresholds`` (``noise_level_with_deep_dips``) on both
+  builds: the level with deep dips reaches 1.28 (16 slots) and 1.30
+  (8 slots) times the level of the same noise without them, against 1.25.
 
 Not covered yet
 ---------------
