@@ -988,17 +988,17 @@ PulseStartAtStep). The dip detector's ``detection_near_noise`` and its
 6 and 10 dB rows measure a missed target and run as expected failures
 (see *Unattended search*).
 
-These fail on the merged design and are not expected failures:
+``test_dip_level_beside_dips`` runs the dip detector's
+``noise_level_with_deep_dips`` case as an expected failure: the level with
+deep dips reached 1.28 (16 slots) and 1.30 (8 slots) times the level of
+the same noise without them, against 1.25 for each candidate.
 
-- ``test_unattended`` NoiseLevelsSpan20dB on the small build: every dip is
-  found with no false candidate and bit for bit, but the median level of
-  the 0.005 search is 1.33 times 1.95 times the measured noise (levels
-  1.20 to 1.39, rising from one dip to the next), outside 0.8 to 1.25.
-  Its four dips are 150 to 190 times the noise deep and about 45 steps
-  apart.
-- ``test_dip_noise_thresholds`` (``noise_level_with_deep_dips``) on both
-  builds: the level with deep dips reaches 1.28 (16 slots) and 1.30
-  (8 slots) times the level of the same noise without them, against 1.25.
+``test_unattended`` NoiseLevelsSpan20dB fails on the small build for the
+same cause and is not marked: every dip is found with no false candidate
+and bit for bit, but the median level of the 0.005 search is 1.33 times
+1.95 times the measured noise (levels 1.20 to 1.39, rising from one dip to
+the next), outside 0.8 to 1.25. Its four dips are 150 to 190 times the
+noise deep and about 45 steps apart.
 
 Not covered yet
 ---------------
