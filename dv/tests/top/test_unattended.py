@@ -179,9 +179,14 @@ def place_resonators(rng, points, count, ratio=(0.6, 0.9), quality=(10_000, 32_0
     """
     centres = []
     while len(centres) < count:
-        centre = float(rng.uniform(margin, points - margin))
-        if all(abs(centre - other) >= spacing for other in centres):
-            centres.append(centre)
+        # Start again when the first draws leave no room for the rest
+        centres = []
+        for _ in range(200):
+            centre = float(rng.uniform(margin, points - margin))
+            if all(abs(centre - other) >= spacing for other in centres):
+                centres.append(centre)
+            if len(centres) == count:
+                break
     return [resonator(centre, float(rng.uniform(*ratio)), float(rng.uniform(*quality)), float(rng.uniform(-0.3, 0.3))) for centre in sorted(centres)]
 
 
