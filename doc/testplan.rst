@@ -910,7 +910,8 @@ were.
        over the noise measured in its own search. The two searches see
        different noise samples, so this comparison is statistical. The
        level on the same noise with and without deep dips is compared in
-       the dip detector's testbench (``test_dip_noise_thresholds``)
+       the dip detector's testbench (``test_dip_level_beside_dips``, see
+       *Known failures*)
    * - ManyNoiseCandidates
      - Noise multiples 0 and 0x10 fill the list with noise candidates
        ahead of three deep dips. DIP records bit for bit, ASSIGN records
@@ -918,8 +919,8 @@ were.
        the kept candidates, the dropped count in the error record, its
        cause bit and ``CAND_DROPS``
    * - FullListResearch
-     - More than 64 small dips fill the list, an unlock makes one of three design
-       resonances unreliable, and its re-search window's candidate takes
+     - More than 64 small dips fill the list, an unlock makes one of three
+       design resonances unreliable, and its re-search window's candidate takes
        the place of the least prominent entry. Window points, ASSIGN
        records, tone table commits and the dropped count against the models
 
@@ -973,7 +974,11 @@ deep (6 and 10 dB) are rejected by design, and the few candidates left
 are mostly noise. An unattended search therefore finds dips from about
 20 dB above the noise of one point. The 3 dB row found 17.5 % and 15.5 %
 of the dips, against 12.8 % and 20.2 % with the earlier absolute
-thresholds, which is the best figure so far on the 16-slot build.
+thresholds. That is the best figure so far on the 16-slot build, while the
+8-slot build's best stays 20.4 %, from before the start window.
+
+Known failures
+--------------
 
 Every top-level test that earlier ran as an expected failure for a design
 fault now passes: the comb re-search (``test_assign``
