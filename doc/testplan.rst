@@ -1026,6 +1026,10 @@ Not covered yet
   their end only, because the pulse model feeds their tones to the feedline
   at one fixed word.
 
+- The keep rule's ties and a re-search candidate meeting a list of
+  re-search entries only are checked in the assigner model's own tests, not
+  at the top. No job at the top has more than 255 DIP records.
+
 The ``test_track`` tests compute every decision from the DIP and SEGMENT
 records of the job with the rules of *Interface specification*, section
 *Tracking decisions*, written out again in the test. The candidates
@@ -1064,6 +1068,9 @@ open. The tests take the reading given with each.
   re-search (the model gives it one).
 - Whether the owner's ASSIGN record of a merged pair also carries the merged
   flag (the model and the design both set it).
+- The done record counts the candidates reported in 8 bits (15:8). Now
+  that the detector drops no candidate a job can report more than 255, and
+  whether the count saturates or wraps is not stated.
 - The bin assigner rounds the crossing fraction with a signed step and
   tracking with an unsigned one. The two differ only for steps of
   2\ :sup:`31` and above.
