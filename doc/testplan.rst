@@ -1131,7 +1131,8 @@ were.
        over the noise measured in its own search. The two searches see
        different noise samples, so this comparison is statistical. The
        level on the same noise with and without deep dips is compared in
-       the dip detector's testbench (``test_dip_noise_thresholds``)
+       the dip detector's testbench (``test_dip_level_beside_dips``, see
+       *Known failures*)
    * - ManyNoiseCandidates
      - Noise multiples 0 and 0x10 fill the list with noise candidates
        ahead of three deep dips. DIP records bit for bit, ASSIGN records
@@ -1139,8 +1140,8 @@ were.
        the kept candidates, the dropped count in the error record, its
        cause bit and ``CAND_DROPS``
    * - FullListResearch
-     - More than 64 small dips fill the list, an unlock makes one of three design
-       resonances unreliable, and its re-search window's candidate takes
+     - More than 64 small dips fill the list, an unlock makes one of three
+       design resonances unreliable, and its re-search window's candidate takes
        the place of the least prominent entry. Window points, ASSIGN
        records, tone table commits and the dropped count against the models
 
@@ -1156,7 +1157,49 @@ setting at its reset value with ``THRESH_MODE`` 1, as an unattended search
 does. The target of every row is the requirement's, at least 98 % found
 and at most 1 % false.
 
-ROWS_TABLE
+.. list-table:: Detection rows on the merged design (``make test``, dip detector testbench, one seeded run)
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Dips above the noise
+     - Found, 16 slots
+     - False, 16 slots
+     - Found, 8 slots
+     - False, 8 slots
+   * - 3 dB (settings for the dips sought)
+     - 108 of 616 (17.5 %)
+     - 1,246 of 1,354 (92.0 %)
+     - 94 of 608 (15.5 %)
+     - 1,084 of 1,178 (92.0 %)
+   * - 6 dB (reset settings)
+     - 0 of 612 (0 %)
+     - 0 of 0
+     - 0 of 634 (0 %)
+     - 1 of 1
+   * - 10 dB (reset settings)
+     - 4 of 631 (0.6 %)
+     - 2 of 6
+     - 10 of 612 (1.6 %)
+     - 1 of 11
+   * - 20 dB (reset settings)
+     - 627 of 629 (99.7 %)
+     - 0 of 627 (0 %)
+     - 632 of 632 (100 %)
+     - 2 of 634 (0.3 %)
+
+The 20 dB row meets both targets on both builds. The 3, 6 and 10 dB rows
+miss them and run as expected failures of the measured target. With the
+reset multiples the prominence threshold is 3.5 times the level, about
+6.8 times the rms noise of one point, so dips 2 and 3.2 times the noise
+deep (6 and 10 dB) are rejected by design, and the few candidates left
+are mostly noise. An unattended search therefore finds dips from about
+20 dB above the noise of one point. The 3 dB row found 17.5 % and 15.5 %
+of the dips, against 12.8 % and 20.2 % with the earlier absolute
+thresholds. That is the best figure so far on the 16-slot build, while the
+8-slot build's best stays 20.4 %, from before the start window.
+
+Known failures
+--------------
 
 Every top-level test that earlier ran as an expected failure for a design
 fault now passes: the comb re-search (``test_assign``
@@ -1167,8 +1210,21 @@ TrackWindowTones) after the tracking fixes and a model correction, because
 track windows walk no grid, and ``test_pulse_limits`` RandomTrafficIllegal
 (small build) after the sweep sequencer learnt to withhold the first beat of
 a step whose first cycle meets a pulse job's start (``test_sequence``
-PulseStartAtStep). The dip detector's ``detection_near_noise`` measures a
-missed target.
+PulseStartAtStep). The dip detector's ``detection_near_noise`` and its
+6 and 10 dB rows measure a missed target and run as expected failures
+(see *Unattended search*).
+
+``test_dip_level_beside_dips`` runs the dip detector's
+``noise_level_with_deep_dips`` case as an expected failure: the level with
+deep dips reached 1.28 (16 slots) and 1.30 (8 slots) times the level of
+the same noise without them, against 1.25 for each candidate.
+
+``test_unattended`` NoiseLevelsSpan20dB fails on the small build for the
+same cause and is not marked: every dip is found with no false candidate
+and bit for bit, but the median level of the 0.005 search is 1.33 times
+1.95 times the measured noise (levels 1.20 to 1.39, rising from one dip to
+the next), outside 0.8 to 1.25. Its four dips are 150 to 190 times the
+noise deep and about 45 steps apart.
 
 Not covered yet
 ---------------
@@ -1190,6 +1246,10 @@ Not covered yet
 - The search and track jobs of the random pulse traffic are checked for
   their end only, because the pulse model feeds their tones to the feedline
   at one fixed word.
+
+- The keep rule's ties and a re-search candidate meeting a list of
+  re-search entries only are checked in the assigner model's own tests, not
+  at the top. No job at the top has more than 255 DIP records.
 
 The ``test_track`` tests compute every decision from the DIP and SEGMENT
 records of the job with the rules of *Interface specification*, section
@@ -1229,6 +1289,9 @@ open. The tests take the reading given with each.
   re-search (the model gives it one).
 - Whether the owner's ASSIGN record of a merged pair also carries the merged
   flag (the model and the design both set it).
+- The done record counts the candidates reported in 8 bits (15:8). Now
+  that the detector drops no candidate a job can report more than 255, and
+  whether the count saturates or wraps is not stated.
 - The bin assigner rounds the crossing fraction with a signed step and
   tracking with an unsigned one. The two differ only for steps of
   2\ :sup:`31` and above.
