@@ -2,7 +2,8 @@
 module lr_sweep_seq_checker
   import lr_pkg::*;
 #(
-    parameter int unsigned NUM_SLOTS = 16
+    parameter int unsigned NUM_SLOTS     = 16,
+    parameter int unsigned SEGMENT_STEPS = SEG_STEPS
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -28,6 +29,9 @@ module lr_sweep_seq_checker
     input verdict_e                              verdict,
     input logic                                  demod_dump,
     input logic                                  demod_busy,
+    input logic                                  dump_valid,
+    input dump_t                                 dump_data,
+    input logic                                  lo_locked,
     input logic                                  acc_en,
     input logic                                  acc_first,
     input logic                                  flag_en,
@@ -134,10 +138,10 @@ module lr_sweep_seq_checker
 
   assign accept = points_valid && points_ready;
   assign segment_steps = windows_on ?
-      (((16'(verdict_seg.index) + 1'b1) * 16'(SEG_STEPS) > measure_points) ?
-       measure_points - 16'(verdict_seg.index) * 16'(SEG_STEPS) : 16'(SEG_STEPS)) :
-      (((16'(verdict_seg.index) + 1'b1) * 16'(SEG_STEPS) > 16'(points_desc)) ?
-       16'(points_desc) - 16'(verdict_seg.index) * 16'(SEG_STEPS) : 16'(SEG_STEPS));
+      (((16'(verdict_seg.index) + 1'b1) * 16'(SEGMENT_STEPS) > measure_points) ?
+       measure_points - 16'(verdict_seg.index) * 16'(SEGMENT_STEPS) : 16'(SEGMENT_STEPS)) :
+      (((16'(verdict_seg.index) + 1'b1) * 16'(SEGMENT_STEPS) > 16'(points_desc)) ?
+       16'(points_desc) - 16'(verdict_seg.index) * 16'(SEGMENT_STEPS) : 16'(SEGMENT_STEPS));
 
   always_ff @(posedge clk) begin
     if (!rst_n || halt || start) begin
@@ -231,6 +235,154 @@ module lr_sweep_seq_checker
       end
     end
   end
+
+  // POINT FATE
+  // Every point of a segment ends measured, measured again or flagged, and
+  // none is lost: each dump measures the next step of the open measurement,
+  // a verdict that measures again starts it over, and a release queues the
+  // segment's points, rows in order and slots ascending, with the words of
+  // the released measurement and the segment's marks. Every point that
+  // leaves takes the next queued point and carries its word and marks.
+  typedef struct packed {
+    point_word_t word;
+    logic        retried;
+    logic        flagged;
+    logic        unlock_min;  // a WAIT_LOCK verdict on the segment
+    logic        unlock_max;  // or lo_locked low while it was measured
+  } fate_t;
+
+  logic        [                    4:0]                meas_steps;  // dumps of the open measurement
+  point_word_t [SEGMENT_STEPS-1:0][NUM_SLOTS-1:0]       meas_word;
+  logic        [SEGMENT_STEPS-1:0][NUM_SLOTS-1:0]       meas_have;
+  logic                                                 seg_again;  // measured before
+  logic                                                 seg_lock;  // a WAIT_LOCK verdict on it
+  logic                                                 seg_low;  // lo_locked low since the last release
+  logic                                                 meas_verdict;
+  logic                                                 release_clip;
+  fate_t                                                fate_queue [$];
+  fate_t                                                fate_head;
+  logic                                                 fate_any;
+  logic                                                 beat_row_ok;
+  logic        [ $clog2(SEGMENT_STEPS)-1:0]             beat_row;
+
+  assign meas_verdict = verdict_ack && ((verdict == VERDICT_RETRY_LOWER) ||
+      (verdict == VERDICT_REMEASURE) || (verdict == VERDICT_WAIT_LOCK));
+  assign release_clip = (verdict == VERDICT_RELEASE_CLIPPED) || (verdict == VERDICT_RELEASE_GAP);
+  assign beat_row = ($clog2(SEGMENT_STEPS))'(meas_steps - 1'b1);
+  assign beat_row_ok = (meas_steps != '0) && (meas_steps <= 5'(SEGMENT_STEPS)) &&
+      ({1'b0, dump_data.slot} < (SLOT_W + 1)'(NUM_SLOTS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt || start) begin
+      meas_steps <= '0;
+      meas_have  <= '0;
+      seg_again  <= 1'b0;
+      seg_lock   <= 1'b0;
+      seg_low    <= 1'b0;
+      fate_queue.delete();
+    end else begin
+      if (accept && fate_queue.size() != 0) begin
+        void'(fate_queue.pop_front());
+      end
+      if (demod_dump) begin
+        meas_steps <= meas_steps + 1'b1;
+      end
+      if (dump_valid && beat_row_ok) begin
+        meas_word[beat_row][dump_data.slot[SLOT_BITS-1:0]] <=
+            dump_data.word;
+        meas_have[beat_row][dump_data.slot[SLOT_BITS-1:0]] <= 1'b1;
+      end
+      if (release_verdict) begin
+        for (int row = 0; row < SEGMENT_STEPS; row++) begin
+          for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+            if ((5'(row) < meas_steps) && meas_have[row][slot]) begin
+              fate_queue.push_back('{
+                  word: meas_word[row][slot],
+                  retried: seg_again,
+                  flagged: release_clip,
+                  unlock_min: seg_lock,
+                  unlock_max: seg_lock || seg_low || !lo_locked
+              });
+            end
+          end
+        end
+        meas_steps <= '0;
+        meas_have  <= '0;
+        seg_again  <= 1'b0;
+        seg_lock   <= 1'b0;
+        seg_low    <= 1'b0;
+      end else begin
+        if (!lo_locked) begin
+          seg_low <= 1'b1;
+        end
+        if (meas_verdict) begin
+          meas_steps <= '0;
+          meas_have  <= '0;
+          seg_again  <= 1'b1;
+          if (verdict == VERDICT_WAIT_LOCK) begin
+            seg_lock <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fate_any  = (fate_queue.size() != 0);
+    fate_head = fate_any ? fate_queue[0] : '0;
+  end
+
+  // A verdict covers every step of its segment, each with all its points
+  a_verdict_steps :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) verdict_req |-> (16'(meas_steps) == segment_steps) && (meas_have[0] != '0) &&
+      (meas_have[beat_row] == meas_have[0]));
+
+  // A dumped point belongs to a step of the open measurement, once
+  a_beat_row :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) dump_valid |-> beat_row_ok &&
+      !meas_have[beat_row][dump_data.slot[SLOT_BITS-1:0]]);
+
+  // Every point that leaves was released, with the word of its released
+  // measurement, retried when its segment was measured more than once,
+  // flagged when released clipped or with a gap, and unlock as its segment
+  a_point_released :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) accept |-> fate_any);
+
+  a_point_word :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) accept && fate_any |->
+      (points_data.word.mant_i == fate_head.word.mant_i) &&
+      (points_data.word.mant_q == fate_head.word.mant_q) &&
+      (points_data.word.exp == fate_head.word.exp) &&
+      (points_data.word.flags.adc_over == fate_head.word.flags.adc_over) &&
+      (points_data.word.flags.dac_clip == fate_head.word.flags.dac_clip) &&
+      (points_data.word.flags.gap == fate_head.word.flags.gap));
+
+  a_point_marks :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) accept && fate_any |->
+      (points_data.word.flags.retried == (fate_head.word.flags.retried || fate_head.retried)) &&
+      (points_data.word.flags.flagged == (fate_head.word.flags.flagged || fate_head.flagged)) &&
+      (!(fate_head.word.flags.unlock || fate_head.unlock_min) || points_data.word.flags.unlock) &&
+      (!points_data.word.flags.unlock || fate_head.word.flags.unlock || fate_head.unlock_max));
 
   // Points leave in sweep order, so each leaves once, and the sweep ends after K*P of them
   a_point_order :
@@ -509,7 +661,8 @@ module lr_sweep_seq_checker
 endmodule
 
 bind lr_sweep_seq lr_sweep_seq_checker #(
-    .NUM_SLOTS(NUM_SLOTS)
+    .NUM_SLOTS    (NUM_SLOTS),
+    .SEGMENT_STEPS(SEGMENT_STEPS)
 ) u_sweep_seq_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -535,6 +688,9 @@ bind lr_sweep_seq lr_sweep_seq_checker #(
     .verdict       (verdict.verdict),
     .demod_dump    (demod.dump),
     .demod_busy    (demod.busy),
+    .dump_valid    (dump.valid),
+    .dump_data     (dump.data),
+    .lo_locked     (lo_locked),
     .acc_en        (demod.acc_en),
     .acc_first     (demod.acc_first),
     .flag_en       (demod.flag_en),

@@ -2,12 +2,14 @@
 module lr_sweep_buffer
   import lr_pkg::*;
 #(
-    parameter  int unsigned NUM_SLOTS  = 16,
-    parameter  int unsigned OUT_DEPTH  = 4,
-    localparam int unsigned SLOT_BITS  = $clog2(NUM_SLOTS),
-    localparam int unsigned BANK_DEPTH = SEG_STEPS * NUM_SLOTS,
-    localparam int unsigned ADDR_W     = $clog2(BANK_DEPTH),
-    localparam int unsigned OUT_W      = $clog2(OUT_DEPTH + 1)
+    parameter  int unsigned NUM_SLOTS     = 16,
+    parameter  int unsigned OUT_DEPTH     = 4,
+    parameter  int unsigned SEGMENT_STEPS = SEG_STEPS,
+    localparam int unsigned SLOT_BITS     = $clog2(NUM_SLOTS),
+    localparam int unsigned ROW_BITS      = $clog2(SEGMENT_STEPS),
+    localparam int unsigned BANK_DEPTH    = SEGMENT_STEPS * NUM_SLOTS,
+    localparam int unsigned ADDR_W        = $clog2(BANK_DEPTH),
+    localparam int unsigned OUT_W         = $clog2(OUT_DEPTH + 1)
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -81,7 +83,7 @@ module lr_sweep_buffer
   assign row_beats = window_mode ? (SLOT_W + 1)'(1) : slot_count;
 
   assign write = dump_valid && write_en;
-  assign write_addr = {rows_written[3:0], dump_data.slot[SLOT_BITS-1:0]};
+  assign write_addr = {rows_written[ROW_BITS-1:0], dump_data.slot[SLOT_BITS-1:0]};
 
 
   always_ff @(posedge clk) begin
@@ -153,7 +155,7 @@ module lr_sweep_buffer
     end
   end
 
-  assign issue_step = drain_window ? grid_step : {bank_index[rd_bank], row};
+  assign issue_step = drain_window ? grid_step : STEP_W'({bank_index[rd_bank], row[ROW_BITS-1:0]});
   assign issue_pos = drain_window ? grid_pos : pos;
   assign bank_end = row_end && ({1'b0, row} == bank_steps[rd_bank] - 1'b1);
 
@@ -276,7 +278,7 @@ module lr_sweep_buffer
 
     assign bank_write = write && (wr_bank == 1'(bank));
     assign bank_read = issue && (rd_bank == 1'(bank));
-    assign addr = bank_write ? write_addr : {row, issue_slot[SLOT_BITS-1:0]};
+    assign addr = bank_write ? write_addr : {row[ROW_BITS-1:0], issue_slot[SLOT_BITS-1:0]};
 
     lr_ram_sp #(
         .DEPTH(BANK_DEPTH),

@@ -2,8 +2,9 @@
 module lr_sweep_segment
   import lr_pkg::*;
 #(
-    parameter  int unsigned NUM_SLOTS = 16,
-    localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS)
+    parameter  int unsigned NUM_SLOTS     = 16,
+    parameter  int unsigned SEGMENT_STEPS = SEG_STEPS,
+    localparam int unsigned SLOT_BITS     = $clog2(NUM_SLOTS)
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -123,7 +124,7 @@ module lr_sweep_segment
   logic       [     FREQ_W-1:0] next_freq;
 
   assign last_seg  = window_mode ? (seg_index == window_last_segment) : (seg_index == last_segment);
-  assign seg_steps = !last_seg ? 5'(SEG_STEPS) : window_mode ? window_last_steps : last_steps;
+  assign seg_steps = !last_seg ? 5'(SEGMENT_STEPS) : window_mode ? window_last_steps : last_steps;
   assign unlocked  = !lo_locked;
 
   // TRACK WINDOWS

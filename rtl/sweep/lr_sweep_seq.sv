@@ -2,9 +2,12 @@
 module lr_sweep_seq
   import lr_pkg::*;
 #(
-    parameter  int unsigned NUM_SLOTS = 16,
-    parameter  int unsigned LANES     = 4,
-    localparam int unsigned OUT_DEPTH = 4,
+    parameter  int unsigned NUM_SLOTS     = 16,
+    parameter  int unsigned LANES         = 4,
+    // Steps in a full segment, a power of two from 2 to 16. A window of P
+    // points needs P <= 64 * SEGMENT_STEPS, for the segment index.
+    parameter  int unsigned SEGMENT_STEPS = SEG_STEPS,
+    localparam int unsigned OUT_DEPTH     = 4,
     localparam int unsigned OUT_W     = $clog2(OUT_DEPTH + 1)
 ) (
     input logic clk,
@@ -47,8 +50,9 @@ module lr_sweep_seq
   logic [     FREQ_W-1:0]             half_span;
 
   lr_sweep_setup #(
-      .NUM_SLOTS(NUM_SLOTS),
-      .LANES    (LANES)
+      .NUM_SLOTS    (NUM_SLOTS),
+      .LANES        (LANES),
+      .SEGMENT_STEPS(SEGMENT_STEPS)
   ) u_setup (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -94,7 +98,8 @@ module lr_sweep_seq
   logic [             15:0] window_dwell;
 
   lr_sweep_window #(
-      .LANES(LANES)
+      .LANES        (LANES),
+      .SEGMENT_STEPS(SEGMENT_STEPS)
   ) u_window (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -178,7 +183,8 @@ module lr_sweep_seq
   logic [           63:0]             record_body;
 
   lr_sweep_segment #(
-      .NUM_SLOTS(NUM_SLOTS)
+      .NUM_SLOTS    (NUM_SLOTS),
+      .SEGMENT_STEPS(SEGMENT_STEPS)
   ) u_segment (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -246,8 +252,9 @@ module lr_sweep_seq
   point_t             out_point;
 
   lr_sweep_buffer #(
-      .NUM_SLOTS(NUM_SLOTS),
-      .OUT_DEPTH(OUT_DEPTH)
+      .NUM_SLOTS    (NUM_SLOTS),
+      .OUT_DEPTH    (OUT_DEPTH),
+      .SEGMENT_STEPS(SEGMENT_STEPS)
   ) u_buffer (
       .clk                 (clk),
       .rst_n               (rst_n),

@@ -3,7 +3,8 @@ module lr_sweep_setup
   import lr_pkg::*;
 #(
     parameter int unsigned NUM_SLOTS = 16,
-    parameter int unsigned LANES = 4
+    parameter int unsigned LANES = 4,
+    parameter int unsigned SEGMENT_STEPS = SEG_STEPS
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,7 +90,7 @@ module lr_sweep_setup
   logic [FREQ_W-1:0] step_shift;  // step times 2 to the bit of P in use
   logic [POINTS_W-1:0] points_shift;
 
-  assign tail_steps = points[3:0] - 4'd1;
+  assign tail_steps = (points[3:0] - 4'd1) & 4'(SEGMENT_STEPS - 1);
 
   always_comb begin
     dwell_log2 = '0;
@@ -175,7 +176,7 @@ module lr_sweep_setup
             end
             slot_count   <= track ? (SLOT_W + 1)'(1) : popcount;
             dwell_cycles <= 16'(dwell >> LANES_LOG2) << repeats_log2;
-            last_segment <= SEG_INDEX_W'((points - 1'b1) >> $clog2(SEG_STEPS));
+            last_segment <= SEG_INDEX_W'((points - 1'b1) >> $clog2(SEGMENT_STEPS));
             last_steps   <= {1'b0, tail_steps} + 5'd1;
           end
 

@@ -2,7 +2,8 @@
 module lr_sweep_window
   import lr_pkg::*;
 #(
-    parameter int unsigned LANES = 4
+    parameter int unsigned LANES = 4,
+    parameter int unsigned SEGMENT_STEPS = SEG_STEPS
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,8 +64,8 @@ module lr_sweep_window
   assign remaining = total_points - grid_offset;
 
   always_comb begin
-    last_segment = SEG_INDEX_W'((count - 1'b1) >> $clog2(SEG_STEPS));
-    last_steps   = {1'b0, 4'(count[3:0] - 4'd1)} + 5'd1;
+    last_segment = SEG_INDEX_W'((count - 1'b1) >> $clog2(SEGMENT_STEPS));
+    last_steps   = {1'b0, 4'(count[3:0] - 4'd1) & 4'(SEGMENT_STEPS - 1)} + 5'd1;
   end
 
   always_ff @(posedge clk) begin

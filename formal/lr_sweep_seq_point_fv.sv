@@ -1,0 +1,1032 @@
+// Formal harness of the sweep sequencer that follows one freely chosen point from its step to its release.
+module lr_sweep_seq_point_fv
+  import lr_pkg::*;
+#(
+    parameter  int unsigned NUM_SLOTS     = 2,
+    parameter  int unsigned LANES         = 2,
+    parameter  int unsigned SEGMENT_STEPS = 2,
+    parameter  int unsigned POINTS        = 4,
+    parameter  int unsigned SLOT_MASK     = 3,
+    parameter  bit          TRACK         = 1'b1,
+    parameter  bit          COMB          = 1'b0,
+    parameter  int unsigned DWELL         = 64,
+    parameter  int unsigned SETTLE        = 0,
+    parameter  int unsigned TOKEN_W       = 1,
+    parameter  int unsigned GOAL          = 0,   // 0 checks the properties, else states a goal as unreachable
+    parameter  bit          STEER         = 1'b0,  // reachability only: a fixed calm surrounding
+    parameter  int unsigned GOAL_RETRIES  = 0,     // with STEER, measurements again of each segment
+    parameter  bit          INVARIANTS    = 1'b1,  // the induction invariants, off for a deep search
+    localparam int unsigned SLOT_BITS     = $clog2(NUM_SLOTS),
+    localparam int unsigned ROW_BITS      = $clog2(SEGMENT_STEPS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Job
+    input logic start,
+    input logic halt,
+
+    // Surroundings
+    input logic         quiet,
+    input logic         lo_locked,
+    input logic         verdict_ack,
+    input verdict_e     verdict_value,
+    input point_flags_t dump_flags,
+    input logic [TOKEN_W-1:0] dump_token,
+    input logic         points_ready,
+    input logic         records_ready,
+    input logic         plan_ready,
+
+    // Choice of the followed point, taken at the start of each job
+    input logic [SLOT_W-1:0] pick_slot,
+    input logic [SLOT_W-1:0] pick_pos,
+    input logic [STEP_W-1:0] pick_step
+);
+
+  // RESET SEQUENCE
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_cycle) begin
+      assume (!rst_n);
+    end
+  end
+
+  // JOB SHAPE
+  // The descriptor is fixed per task. Its shape follows here as constants.
+  localparam int unsigned K = COMB && !TRACK ? $countones(SLOT_MASK) : 1;
+  localparam int unsigned LAST_SEG = (POINTS - 1) / SEGMENT_STEPS;
+  localparam int unsigned LAST_STEPS = POINTS - LAST_SEG * SEGMENT_STEPS;
+
+  function automatic int unsigned lowest_slot(int unsigned mask);
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (mask[slot]) return slot;
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned highest_slot(int unsigned mask);
+    int unsigned top = 0;
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (mask[slot]) top = slot;
+    end
+    return top;
+  endfunction
+
+  localparam int unsigned FIRST_SLOT = lowest_slot(SLOT_MASK);
+  localparam int unsigned TOP_SLOT = highest_slot(SLOT_MASK);
+
+  desc_t desc;
+
+  always_comb begin
+    desc = '0;
+    desc.kind = TRACK ? JOB_TRACK : JOB_SEARCH;
+    desc.comb = COMB;
+    desc.slot_mask = MAX_SLOTS'(SLOT_MASK);
+    desc.points = POINTS_W'(POINTS);
+    desc.start = 32'h0100_0000;
+    desc.step = 32'h0010_0000;  // P * step on the comb grid up to P = 64
+    desc.settle = SETTLE_W'(SETTLE);
+    desc.dwell = DWELL_W'(DWELL);
+    desc.tag = 8'h5a;
+  end
+
+  // JOB SOURCE
+  // A job starts only when none is active and ends by a halt at any time.
+  logic active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+    end else if (start) begin
+      active <= 1'b1;
+    end else if (halt) begin
+      active <= 1'b0;
+    end
+  end
+
+  logic verdict_req;
+  logic second_cycle = 1'b0;
+  logic [1:0] steer_retries;  // verdicts that measured the open segment again
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || verdict_ack && (verdict_value != VERDICT_RETRY_LOWER)) begin
+      steer_retries <= '0;
+    end else if (verdict_ack) begin
+      steer_retries <= steer_retries + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    second_cycle <= first_cycle;
+  end
+
+  always_comb begin
+    if (!first_cycle) begin
+      assume (rst_n);
+      assume (!(start && active));
+      assume (!(halt && !active));
+      // acknowledge only while a verdict is requested, with any verdict code
+      assume (!verdict_ack || verdict_req);
+    end
+    // A goal needs only one trace, so its search runs in a calm
+    // surrounding: one job, always quiet and locked, every stream ready and
+    // every verdict at once. Each segment is measured again GOAL_RETRIES
+    // times, clipped, and then released, flagged when it was measured again.
+    // The dumped points and the followed point stay free.
+    if (STEER && !first_cycle) begin
+      assume (start == second_cycle);
+      assume (!halt && quiet && lo_locked && points_ready && records_ready && plan_ready);
+      assume (verdict_ack == verdict_req);
+      assume (verdict_value == ((steer_retries < 2'(GOAL_RETRIES)) ? VERDICT_RETRY_LOWER :
+                                (GOAL_RETRIES != 0) ? VERDICT_RELEASE_CLIPPED : VERDICT_RELEASE));
+    end
+  end
+
+  // UNIT
+  lr_job_if job ();
+  lr_tone_src_if #(.NUM_SLOTS(NUM_SLOTS)) tone ();
+  lr_pulse_state_if #(.NUM_SLOTS(NUM_SLOTS)) pulse_state ();
+  lr_demod_ctrl_if #(.NUM_SLOTS(NUM_SLOTS)) demod ();
+  lr_stream_if #(.T(dump_t)) dump ();
+  lr_verdict_if verdict ();
+  lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) tone_table ();
+  lr_stream_if #(.T(point_t)) points ();
+  lr_stream_if #(.T(rec_beat_t)) seg_records ();
+  lr_stream_if #(.T(ref_plan_t)) ref_plan ();
+  lr_window_if windows ();
+
+  assign job.start = start;
+  assign job.active = active;
+  assign job.desc = desc;
+  assign job.cfg = '0;
+  assign job.abort = 1'b0;
+  assign job.halt = halt;
+  assign job.done = 1'b0;
+  assign job.status = DONE_OK;
+
+  assign pulse_state.busy = '0;
+  assign pulse_state.quiet = quiet;
+  assign verdict.ack = verdict_ack;
+  assign verdict.verdict = verdict_value;
+  assign verdict_req = verdict.req;
+
+  // Track windows centre on these table entries
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      tone_table.active[slot] = '0;
+      tone_table.active[slot].freq = 32'h0200_0000 + 32'(slot) * 32'h0040_0000;
+    end
+  end
+
+  assign tone_table.pending = '0;
+  assign points.ready = points_ready;
+  assign seg_records.ready = records_ready;
+  assign ref_plan.ready = plan_ready;
+  // No re-search window: the job's own sweep
+  assign windows.valid = 1'b0;
+  assign windows.data = '0;
+
+  logic desc_error;
+
+  lr_sweep_seq #(
+      .NUM_SLOTS    (NUM_SLOTS),
+      .LANES        (LANES),
+      .SEGMENT_STEPS(SEGMENT_STEPS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job),
+      .tone(tone),
+      .pulse_state(pulse_state),
+      .demod(demod),
+      .dump(dump),
+      .lo_locked(lo_locked),
+      .verdict(verdict),
+      .tone_table(tone_table),
+      .points(points),
+      .seg_records(seg_records),
+      .ref_plan(ref_plan),
+      .window(windows),
+      .desc_error(desc_error)
+  );
+
+  // DEMODULATOR DUMP MODEL
+  // After a dump, one point per requested slot leaves in ascending slot
+  // order, one a cycle, two cycles later. Each point carries a free token in
+  // its mantissa and free demodulator flags.
+  logic                 flush;
+  logic [NUM_SLOTS-1:0] pending;
+  logic [SLOT_BITS-1:0] next_slot;
+  logic                 stage_valid;
+  logic [SLOT_BITS-1:0] stage_slot;
+
+  assign flush = halt || !(active || start);
+
+  always_comb begin
+    next_slot = '0;
+    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+      if (pending[slot]) begin
+        next_slot = SLOT_BITS'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pending     <= '0;
+      stage_valid <= 1'b0;
+      dump.valid  <= 1'b0;
+    end else begin
+      if (demod.dump) begin
+        pending <= demod.slots;
+      end else if (pending != '0) begin
+        pending[next_slot] <= 1'b0;
+      end
+      stage_valid <= (pending != '0);
+      dump.valid  <= stage_valid;
+    end
+    stage_slot <= next_slot;
+    dump.data <= '0;
+    dump.data.slot <= SLOT_W'(stage_slot);
+    dump.data.word.mant_i <= MANT_W'(dump_token);
+    dump.data.word.flags.adc_over <= dump_flags.adc_over;
+    dump.data.word.flags.dac_clip <= dump_flags.dac_clip;
+    dump.data.word.flags.gap <= dump_flags.gap;
+  end
+
+  assign demod.busy = (pending != '0) || stage_valid || dump.valid;
+
+  // SEGMENT MODEL
+  // The steps of the sweep as the dumps and verdicts at the ports number
+  // them: a measurement starts at the first step of its segment and each
+  // dump measures the next step. A release moves on to the next segment, and
+  // after the last one to the next track window. Any other verdict that
+  // measures again starts the segment over, and any code that stops leaves
+  // the model stopped.
+  logic                   reset_model;
+  logic [   SLOT_BITS-1:0] m_slot;  // window slot of a track job
+  logic [ SEG_INDEX_W-1:0] m_seg;
+  logic [             4:0] m_step;  // dumps of this measurement
+  logic                    m_done;  // every window released
+  logic                    m_stop;  // a verdict stopped the job
+  logic [             4:0] m_seg_steps;
+  logic                    m_last_seg;
+  logic                    m_last_window;
+  logic                    release_verdict;
+  logic                    measure_verdict;
+
+  assign reset_model = !rst_n || halt || start;
+  assign m_last_seg = (m_seg == SEG_INDEX_W'(LAST_SEG));
+  assign m_seg_steps = m_last_seg ? 5'(LAST_STEPS) : 5'(SEGMENT_STEPS);
+  assign m_last_window = !TRACK || (m_slot == SLOT_BITS'(TOP_SLOT));
+  assign release_verdict = verdict_ack && ((verdict_value == VERDICT_RELEASE) ||
+      (verdict_value == VERDICT_RELEASE_CLIPPED) || (verdict_value == VERDICT_RELEASE_GAP));
+  assign measure_verdict = verdict_ack && ((verdict_value == VERDICT_RETRY_LOWER) ||
+      (verdict_value == VERDICT_REMEASURE) || (verdict_value == VERDICT_WAIT_LOCK));
+
+  logic [SLOT_BITS-1:0] next_window;
+
+  always_comb begin
+    next_window = m_slot;
+    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+      if (SLOT_MASK[slot] && (SLOT_BITS'(slot) > m_slot)) begin
+        next_window = SLOT_BITS'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset_model) begin
+      m_slot <= SLOT_BITS'(FIRST_SLOT);
+      m_seg  <= '0;
+      m_step <= '0;
+      m_done <= 1'b0;
+      m_stop <= 1'b0;
+    end else begin
+      if (demod.dump) begin
+        m_step <= m_step + 1'b1;
+      end
+      if (release_verdict) begin
+        m_step <= '0;
+        if (!m_last_seg) begin
+          m_seg <= m_seg + 1'b1;
+        end else if (!m_last_window) begin
+          m_seg  <= '0;
+          m_slot <= next_window;
+        end else begin
+          m_done <= 1'b1;
+        end
+      end else if (measure_verdict) begin
+        m_step <= '0;
+      end else if (verdict_ack) begin
+        m_stop <= 1'b1;
+      end
+    end
+  end
+
+  // FOLLOWED POINT
+  // One point of the sweep, chosen freely at the start of the job. It is
+  // measured when the model's step reaches it, and its dumped point is the
+  // one of its slot from that dump. The first verdict after it decides it.
+  typedef enum logic [2:0] {
+    X_WAIT,      // not measured, or to be measured again
+    X_DUMPED,    // its dump is taken, its point not yet arrived
+    X_MEASURED,  // its point arrived, the verdict is open
+    X_RELEASED,  // released, not yet left
+    X_LEFT,      // left on the point stream
+    X_STOPPED    // its segment got a stopping verdict
+  } x_state_e;
+
+  logic accept;
+  logic is_x;
+  logic before_x;  // the point comes before the followed one in sweep order
+  logic ended;
+
+  x_state_e             x_state;
+  logic [ SLOT_W-1:0]   x_slot;
+  logic [ SLOT_W-1:0]   x_pos;
+  logic [ STEP_W-1:0]   x_step;
+  logic [ TOKEN_W-1:0]  x_token;
+  logic [          2:0] x_flags;  // adc_over, dac_clip and gap of its latest measurement
+  logic                 x_twice;  // measured more than once
+  logic                 x_flagged;
+  logic                 x_lock;  // a WAIT_LOCK verdict on its segment
+  logic                 x_low;  // lo_locked low while its segment was measured
+  logic                 seg_low;  // lo_locked low since the last release verdict
+  logic                 x_dump;
+  logic                 x_point;
+
+  // The chosen point must lie in the sweep
+  always_comb begin
+    if (!first_cycle && start) begin
+      assume (pick_step < STEP_W'(POINTS));
+      if (TRACK) begin
+        assume (pick_pos == '0);
+        assume (pick_slot < SLOT_W'(NUM_SLOTS));
+        assume (SLOT_MASK[pick_slot[SLOT_BITS-1:0]]);
+      end else if (K == 1) begin
+        assume (pick_pos == '0);
+        assume (pick_slot == SLOT_W'(FIRST_SLOT));
+      end else begin
+        // a comb of the lowest K slots
+        assume (pick_pos < SLOT_W'(K));
+        assume (pick_slot == pick_pos);
+      end
+    end
+  end
+
+  assign x_dump = demod.dump && !m_done && !m_stop && (m_seg == SEG_INDEX_W'(x_step >> ROW_BITS)) &&
+      (m_step == 5'(x_step[ROW_BITS-1:0])) &&
+      (!TRACK || (SLOT_W'(m_slot) == x_slot));
+  assign x_point = dump.valid && (dump.data.slot == x_slot);
+
+  always_ff @(posedge clk) begin
+    if (reset_model) begin
+      x_state       <= X_WAIT;
+      x_slot        <= pick_slot;
+      x_pos         <= pick_pos;
+      x_step        <= pick_step;
+      x_token       <= '0;
+      x_flags       <= '0;
+      x_twice       <= 1'b0;
+      x_flagged     <= 1'b0;
+      x_lock        <= 1'b0;
+      x_low         <= 1'b0;
+      seg_low       <= 1'b0;
+    end else begin
+      if (release_verdict) begin
+        seg_low <= 1'b0;
+      end else if (!lo_locked) begin
+        seg_low <= 1'b1;
+      end
+      if (x_dump) begin
+        x_state <= X_DUMPED;
+      end else if ((x_state == X_DUMPED) && x_point) begin
+        x_state <= X_MEASURED;
+        x_token <= dump.data.word.mant_i[TOKEN_W-1:0];
+        x_flags <= {dump.data.word.flags.adc_over, dump.data.word.flags.dac_clip,
+                    dump.data.word.flags.gap};
+      end else if ((x_state == X_MEASURED) && verdict_ack) begin
+        if (release_verdict) begin
+          x_state   <= X_RELEASED;
+          x_flagged <= (verdict_value != VERDICT_RELEASE);
+          x_low     <= seg_low || !lo_locked;
+        end else if (measure_verdict) begin
+          x_state <= X_WAIT;
+          x_twice <= 1'b1;
+          if (verdict_value == VERDICT_WAIT_LOCK) begin
+            x_lock <= 1'b1;
+          end
+        end else begin
+          x_state <= X_STOPPED;
+        end
+      end else if ((x_state == X_RELEASED) && accept && is_x) begin
+        x_state <= X_LEFT;
+      end
+    end
+  end
+
+  // POINT STREAM
+  assign accept = points.valid && points.ready;
+  assign is_x = (points.data.slot == x_slot) && (points.data.slot_pos == x_pos) &&
+      (points.data.step == x_step);
+  assign before_x = TRACK ?
+      ((points.data.slot < x_slot) || ((points.data.slot == x_slot) && (points.data.step < x_step))) :
+      ((points.data.step < x_step) || ((points.data.step == x_step) && (points.data.slot_pos < x_pos)));
+
+  always_ff @(posedge clk) begin
+    if (reset_model) begin
+      ended <= 1'b0;
+    end else if (accept && points.data.sweep_last) begin
+      ended <= 1'b1;
+    end
+  end
+
+  // PROPERTIES
+  logic checking;
+  logic in_sweep;  // the point's slot, position and step belong to the sweep
+
+  assign checking = !first_cycle && rst_n && !halt;
+
+  always_comb begin
+    if (TRACK) begin
+      in_sweep = (points.data.slot < SLOT_W'(NUM_SLOTS)) &&
+          SLOT_MASK[points.data.slot[SLOT_BITS-1:0]] && (points.data.slot_pos == '0);
+    end else begin
+      in_sweep = (points.data.slot_pos < SLOT_W'(K)) &&
+          (points.data.slot == ((K == 1) ? SLOT_W'(FIRST_SLOT) : points.data.slot_pos));
+    end
+    in_sweep = in_sweep && (points.data.step < STEP_W'(POINTS));
+  end
+
+  always_comb begin
+    if (GOAL == 0 && checking) begin
+      // the demodulator is never asked for a dump while it still sends one
+      assert (!(demod.dump && demod.busy));
+      // a verdict comes only after the followed point's dumped point arrived
+      assert (!(verdict_ack && (x_state == X_DUMPED)));
+      // the verdict request names the segment being measured, after all its steps
+      assert (!verdict.req || (verdict.seg.index == m_seg));
+      assert (!verdict.req || (m_step == m_seg_steps));
+      // no more steps are measured than the segment holds, and none after the end
+      assert (!demod.dump || (!m_done && !m_stop && (m_step < m_seg_steps)));
+      // nothing is offered after the point that ends the sweep
+      assert (!(ended && points.valid));
+    end
+    if (GOAL == 0 && checking && accept) begin
+      assert (in_sweep);
+      // last and sweep_last fall where the sweep shape puts them
+      assert (points.data.last == (points.data.step == STEP_W'(POINTS - 1)));
+      assert (points.data.sweep_last == (points.data.last &&
+          (TRACK ? (points.data.slot == SLOT_W'(TOP_SLOT)) :
+                   (points.data.slot_pos == SLOT_W'(K - 1)))));
+      // points leave in sweep order: every point before the followed one
+      // leaves before it, and every point after it leaves after it
+      assert (!before_x || (x_state != X_LEFT));
+      assert (before_x || is_x || (x_state == X_LEFT));
+      // the followed point leaves once, released, with its latest measurement
+      if (is_x) begin
+        assert (x_state == X_RELEASED);
+        assert (points.data.word.mant_i[TOKEN_W-1:0] == x_token);
+        assert ({points.data.word.flags.adc_over, points.data.word.flags.dac_clip,
+                 points.data.word.flags.gap} == x_flags);
+        assert (points.data.word.flags.retried == x_twice);
+        assert (points.data.word.flags.flagged == x_flagged);
+        assert (!x_lock || points.data.word.flags.unlock);
+        assert (!points.data.word.flags.unlock || x_low || x_lock);
+      end
+    end
+  end
+
+  // ORDER REFERENCE
+  // Points are numbered in sweep order: window (track slot) major, then
+  // step, then comb position.
+  localparam int unsigned ROWK = K;
+  localparam int unsigned WINDOWS = TRACK ? $countones(SLOT_MASK) : 1;
+  localparam int unsigned NSEG = LAST_SEG + 1;
+  localparam int unsigned TOTAL_SEG = WINDOWS * NSEG;
+  localparam int unsigned TOTAL = WINDOWS * POINTS * ROWK;
+  localparam int unsigned LIN_W = 16;
+
+  typedef logic [LIN_W-1:0] lin_t;
+
+  function automatic lin_t lin_of(logic [SLOT_W-1:0] slot, logic [SLOT_W-1:0] pos,
+                                  logic [STEP_W-1:0] step);
+    if (TRACK) return lin_t'(slot) * lin_t'(POINTS) + lin_t'(step);
+    return lin_t'(step) * lin_t'(ROWK) + lin_t'(pos);
+  endfunction
+
+  // slot, position and step lie in the sweep
+  function automatic logic id_ok(logic [SLOT_W-1:0] slot, logic [SLOT_W-1:0] pos,
+                                 logic [STEP_W-1:0] step);
+    logic ok;
+    if (TRACK) begin
+      ok = (slot < SLOT_W'(NUM_SLOTS)) && SLOT_MASK[slot[SLOT_BITS-1:0]] && (pos == '0);
+    end else begin
+      ok = (pos < SLOT_W'(ROWK)) && (slot == ((ROWK == 1) ? SLOT_W'(FIRST_SLOT) : pos));
+    end
+    return ok && (step < STEP_W'(POINTS));
+  endfunction
+
+  // last and sweep_last as the sweep shape puts them
+  function automatic logic ends_ok(point_t point);
+    return (point.last == (point.step == STEP_W'(POINTS - 1))) &&
+        (point.sweep_last == (point.last && (TRACK ? (point.slot == SLOT_W'(TOP_SLOT)) :
+                                                     (point.slot_pos == SLOT_W'(ROWK - 1)))));
+  endfunction
+
+  // first point of a segment, numbered over the windows
+  function automatic lin_t first_lin(lin_t sn);
+    return ((sn / lin_t'(NSEG)) * lin_t'(POINTS) + (sn % lin_t'(NSEG)) * lin_t'(SEGMENT_STEPS)) *
+        lin_t'(ROWK);
+  endfunction
+
+  function automatic logic [4:0] seg_len(logic [SEG_INDEX_W-1:0] index);
+    return (index == SEG_INDEX_W'(LAST_SEG)) ? 5'(LAST_STEPS) : 5'(SEGMENT_STEPS);
+  endfunction
+
+  lin_t h_next;  // number of the next point to leave
+
+  always_ff @(posedge clk) begin
+    if (reset_model) begin
+      h_next <= '0;
+    end else if (accept) begin
+      h_next <= h_next + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (GOAL == 0 && checking && accept) begin
+      // every point leaves in sweep order, once
+      assert (lin_of(points.data.slot, points.data.slot_pos, points.data.step) == h_next);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // The unit's state as the model and the followed point see it. They make
+  // the properties above inductive.
+  localparam int unsigned D_CYCLES = (DWELL / LANES);
+  localparam int unsigned S_CYCLES = (D_CYCLES < MIN_STEP_CYCLES) ?
+      ((SETTLE > MIN_STEP_CYCLES - D_CYCLES) ? SETTLE : MIN_STEP_CYCLES - D_CYCLES) : SETTLE;
+  localparam logic [NUM_SLOTS-1:0] MEAS_SLOTS = (TRACK || COMB) ? NUM_SLOTS'(SLOT_MASK) :
+      NUM_SLOTS'(1) << FIRST_SLOT;
+
+  // segment states
+  localparam logic [3:0] S_IDLE = 4'd0, S_SETUP = 4'd1, S_WAIT_BANK = 4'd2, S_NEXT_STEP = 4'd3,
+      S_STEP = 4'd4, S_COLLECT = 4'd5, S_VERDICT = 4'd6, S_WAIT_LOCK = 4'd7, S_RELEASE = 4'd8,
+      S_FINISH = 4'd9, S_STOP = 4'd10;
+
+  logic [3:0] seg_state;
+  logic [2:0] setup_state;
+  logic [1:0] timer_state;
+  logic [15:0] timer_count;
+  logic [SEG_INDEX_W-1:0] seg_index;
+  logic [4:0] step_in_seg;
+  logic [SLOT_W-1:0] window_slot;
+  logic wr_bank;
+  logic [1:0] full;
+  logic rd_bank;
+  logic [3:0] drain_row;
+  logic [SLOT_W-1:0] drain_pos;
+  logic pipe_valid;
+  logic pipe_bank;
+  point_t pipe_point;
+  logic [2:0] fifo_count;
+  logic [1:0] fifo_rd;
+  logic [1:0] fifo_wr;
+  logic [4:0] rows_written;
+  logic [SLOT_W:0] beats_in_row;
+  logic meas;
+  logic model_busy;
+  logic [2:0] model_left;  // cycles until the dump model is idle
+  logic [2:0] beats_left;  // points of the row still to arrive
+  logic [1:0] x_flight;
+
+  assign seg_state = 4'(u_dut.u_segment.state);
+  assign setup_state = 3'(u_dut.u_setup.state);
+  assign timer_state = 2'(u_dut.u_timer.state);
+  assign timer_count = u_dut.u_timer.count;
+  assign seg_index = u_dut.u_segment.seg_index;
+  assign step_in_seg = u_dut.u_segment.step_in_seg;
+  assign window_slot = u_dut.u_segment.window_slot;
+  assign wr_bank = u_dut.u_segment.wr_bank;
+  assign full = u_dut.u_buffer.full;
+  assign rd_bank = u_dut.u_buffer.rd_bank;
+  assign drain_row = u_dut.u_buffer.row;
+  assign drain_pos = u_dut.u_buffer.pos;
+  assign pipe_valid = u_dut.u_buffer.pipe_valid;
+  assign pipe_bank = u_dut.u_buffer.pipe_bank;
+  assign pipe_point = u_dut.u_buffer.pipe_point;
+  assign fifo_count = u_dut.u_release.u_fifo.count;
+  assign fifo_rd = u_dut.u_release.u_fifo.rd_ptr;
+  assign fifo_wr = u_dut.u_release.u_fifo.wr_ptr;
+  assign rows_written = u_dut.u_buffer.rows_written;
+  assign beats_in_row = u_dut.u_buffer.beats_in_row;
+  assign meas = (seg_state == S_NEXT_STEP) || (seg_state == S_STEP) || (seg_state == S_COLLECT) ||
+      (seg_state == S_VERDICT);
+  assign model_busy = demod.busy;
+
+  always_comb begin
+    beats_left = 3'(stage_valid) + 3'(dump.valid);
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      beats_left = beats_left + 3'(pending[slot]);
+    end
+    if (pending != '0) begin
+      model_left = beats_left - 3'(stage_valid) - 3'(dump.valid) + 3'd2;
+    end else if (stage_valid) begin
+      model_left = 3'd2;
+    end else begin
+      model_left = 3'(dump.valid);
+    end
+  end
+
+  // segment numbers: sn of the unit's current segment, and of each bank
+  lin_t sn_dut;
+  lin_t sn_model;
+  lin_t next_release_sn;
+  lin_t rel_lin;
+  lin_t issued_lin;
+  lin_t [1:0] sn_bank;
+
+  always_comb begin
+    sn_dut = TRACK ? lin_t'(window_slot) * lin_t'(NSEG) + lin_t'(seg_index) : lin_t'(seg_index);
+    sn_model = m_done ? lin_t'(TOTAL_SEG) :
+        (TRACK ? lin_t'(m_slot) * lin_t'(NSEG) + lin_t'(m_seg) : lin_t'(m_seg));
+    next_release_sn = (seg_state == S_FINISH) ? lin_t'(TOTAL_SEG) : sn_dut;
+    rel_lin = (next_release_sn == lin_t'(TOTAL_SEG)) ? lin_t'(TOTAL) : first_lin(next_release_sn);
+    for (int b = 0; b < 2; b++) begin
+      sn_bank[b] = TRACK ? lin_t'(u_dut.u_buffer.bank_slot[b]) * lin_t'(NSEG) +
+          lin_t'(u_dut.u_buffer.bank_index[b]) : lin_t'(u_dut.u_buffer.bank_index[b]);
+    end
+    issued_lin = full[rd_bank] ?
+        first_lin(sn_bank[rd_bank]) + lin_t'(drain_row) * lin_t'(ROWK) + lin_t'(drain_pos) : rel_lin;
+  end
+
+  // the followed point
+  lin_t x_lin;
+  lin_t x_sn;
+  logic [ROW_BITS-1:0] x_off;
+  logic x_bank;
+  logic [ROW_BITS+SLOT_BITS-1:0] x_addr;
+  point_word_t x_ram;
+  point_word_t x_fifo_word;
+  logic [1:0] x_fifo_index;
+  logic x_word_ok;  // the stored word of the followed point in its bank
+  logic x_fifo_ok;
+  logic x_pipe_ok;
+
+  assign x_lin = lin_of(x_slot, x_pos, x_step);
+  assign x_sn = TRACK ? lin_t'(x_slot) * lin_t'(NSEG) + lin_t'(x_step >> ROW_BITS) :
+      lin_t'(x_step >> ROW_BITS);
+  assign x_off = x_step[ROW_BITS-1:0];
+  assign x_addr = {x_off, x_slot[SLOT_BITS-1:0]};
+  assign x_flight = 2'(pending[x_slot[SLOT_BITS-1:0]]) +
+      2'(stage_valid && (SLOT_W'(stage_slot) == x_slot)) +
+      2'(dump.valid && (dump.data.slot == x_slot));
+
+  function automatic logic word_ok(point_word_t word);
+    return (word.mant_i[TOKEN_W-1:0] == x_token) &&
+        ({word.flags.adc_over, word.flags.dac_clip, word.flags.gap} == x_flags);
+  endfunction
+
+  // the demodulator sets none of the sequencer's marks
+  function automatic logic stored_ok(point_word_t word);
+    return word_ok(word) && !word.flags.retried && !word.flags.flagged && !word.flags.unlock;
+  endfunction
+
+  function automatic logic marks_ok(logic retried, logic flagged, logic unlock);
+    return (retried == x_twice) && (flagged == x_flagged) && (!x_lock || unlock) &&
+        (!unlock || x_low || x_lock);
+  endfunction
+
+  always_comb begin
+    x_bank = (full[rd_bank] && (sn_bank[rd_bank] == x_sn)) ? rd_bank :
+        (full[!rd_bank] && (sn_bank[!rd_bank] == x_sn)) ? !rd_bank : wr_bank;
+    x_ram = x_bank ? point_word_t'(u_dut.u_buffer.g_bank[1].u_ram.g_flops.mem[x_addr]) :
+        point_word_t'(u_dut.u_buffer.g_bank[0].u_ram.g_flops.mem[x_addr]);
+    x_fifo_index = 2'(x_lin - h_next);
+    x_fifo_word = point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + x_fifo_index)]).word;
+    x_word_ok = stored_ok(x_ram);
+    x_fifo_ok = word_ok(x_fifo_word) && marks_ok(x_fifo_word.flags.retried,
+        x_fifo_word.flags.flagged, x_fifo_word.flags.unlock);
+    x_pipe_ok = stored_ok(point_word_t'(u_dut.u_buffer.rdata[pipe_bank])) &&
+        marks_ok(pipe_point.word.flags.retried, pipe_point.word.flags.flagged,
+                 pipe_point.word.flags.unlock);
+  end
+
+  logic inv_on;
+
+  assign inv_on = INVARIANTS && !first_cycle;
+
+  always_comb begin
+    if (GOAL == 0 && inv_on) begin
+      // job idle: everything reset
+      if (!active) begin
+        assert (seg_state == S_IDLE && setup_state == 3'd0 && timer_state == 2'd0);
+        assert (full == '0 && fifo_count == '0 && !pipe_valid && rd_bank == 1'b0);
+        assert (fifo_rd == '0 && fifo_wr == '0 && drain_row == '0 && drain_pos == '0);
+        assert (!model_busy && !u_dut.u_setup.done);
+        assert (x_state == X_WAIT && !x_twice && !x_flagged && !x_lock);
+        assert (h_next == '0 && !ended && m_seg == '0 && m_step == '0 && !m_done && !m_stop);
+        assert (m_slot == SLOT_BITS'(FIRST_SLOT));
+      end else begin
+        assert (seg_state != S_IDLE);
+      end
+      assert (seg_state <= S_STOP && setup_state <= 3'd4);
+      assert (x_state <= X_STOPPED);
+      assert ((x_state == X_LEFT) == (x_lin < h_next));
+      // no re-search window
+      assert (u_dut.u_window.state == '0 && !u_dut.u_window.windows_on);
+      assert (!u_dut.u_setup.error);
+
+      // SETUP
+      if (seg_state == S_SETUP) begin
+        assert ((setup_state == 3'd1) || (setup_state == 3'd2) || (setup_state == 3'd3) ||
+                ((setup_state == 3'd4) && u_dut.u_setup.done));
+        assert (seg_index == '0 && window_slot == '0 && wr_bank == 1'b0);
+        assert (m_seg == '0 && m_step == '0 && !m_done && !m_stop);
+        assert (m_slot == SLOT_BITS'(FIRST_SLOT));
+        assert (full == '0 && fifo_count == '0 && !pipe_valid && rd_bank == 1'b0);
+        assert (drain_row == '0 && drain_pos == '0 && timer_state == '0 && !model_busy);
+        assert (fifo_wr == fifo_rd);
+        assert (x_state == X_WAIT && !x_twice && !x_flagged && !x_lock);
+        assert (h_next == '0 && !ended);
+      end
+      if (seg_state != S_IDLE && seg_state != S_SETUP) begin
+        assert (setup_state == 3'd4 && !u_dut.u_setup.done);
+      end
+      if (setup_state == 3'd1) begin
+        assert (u_dut.u_setup.count <= 4'd10);
+        assert (u_dut.u_setup.pos_acc == '0);
+        // shift and add of P * step, one bit of P a cycle
+        assert (u_dut.u_setup.points_shift == POINTS_W'(POINTS) >> u_dut.u_setup.count);
+        assert (u_dut.u_setup.step_shift == desc.step << u_dut.u_setup.count);
+        assert (u_dut.u_setup.span == (desc.step * 32'(POINTS & ((1 << u_dut.u_setup.count) - 1))));
+      end
+      if (setup_state == 3'd2) begin
+        assert (u_dut.u_setup.count < 4'(NUM_SLOTS));
+        // the measured slots are the lowest ones, so position j is slot j
+        assert (u_dut.u_setup.pos_acc == ((u_dut.u_setup.count < 4'($countones(MEAS_SLOTS))) ?
+                                          SLOT_W'(u_dut.u_setup.count) :
+                                          SLOT_W'($countones(MEAS_SLOTS))));
+        for (int j = 0; j < NUM_SLOTS; j++) begin
+          if (SLOT_W'(j) < u_dut.u_setup.pos_acc) begin
+            assert (u_dut.u_setup.pos_slot[j] == SLOT_W'(j));
+          end
+        end
+      end
+      if (setup_state != 3'd0) begin
+        assert (u_dut.u_setup.track == TRACK);
+        assert (u_dut.u_setup.slots == MEAS_SLOTS);
+      end
+      if (setup_state >= 3'd2) begin
+        assert (u_dut.u_setup.span == desc.step * 32'(POINTS));
+        assert (u_dut.u_setup.slot_count == (SLOT_W + 1)'(ROWK));
+        assert (u_dut.u_setup.dwell_cycles == 16'(D_CYCLES));
+        assert (u_dut.u_setup.last_segment == SEG_INDEX_W'(LAST_SEG));
+        assert (u_dut.u_setup.last_steps == 5'(LAST_STEPS));
+      end
+      if (setup_state >= 3'd3) begin
+        assert (u_dut.u_setup.settle_cycles == SETTLE_W'(S_CYCLES));
+        for (int j = 0; j < $countones(MEAS_SLOTS); j++) begin
+          assert (u_dut.u_setup.pos_slot[j] == SLOT_W'(j));
+        end
+      end
+
+      // STEP TIMER AND DUMP MODEL
+      assert ((seg_state == S_STEP) == (timer_state != 2'd0));
+      if (timer_state == 2'd2) begin
+        assert (timer_count < 16'(D_CYCLES));
+      end
+      if (timer_state == 2'd1) begin
+        assert (timer_count < 16'(S_CYCLES));
+      end
+      if (model_busy) begin
+        assert ((timer_state == 2'd0) || (timer_state == 2'd1) ||
+                ((timer_state == 2'd2) && (timer_count + 16'd1 >= 16'(model_left))));
+        assert ((seg_state == S_NEXT_STEP) || (seg_state == S_STEP) || (seg_state == S_COLLECT));
+        assert (step_in_seg != '0);
+        assert (rows_written == step_in_seg - 1'b1);
+        assert (beats_in_row + (SLOT_W + 1)'(beats_left) == (SLOT_W + 1)'(ROWK));
+        assert (beats_left != '0);
+      end
+      assert ((pending & ~MEAS_SLOTS) == '0);
+      if (TRACK) begin
+        assert (pending == '0 || pending == (NUM_SLOTS'(1) << window_slot));
+        assert (!stage_valid || (SLOT_W'(stage_slot) == window_slot));
+        assert (!dump.valid || (dump.data.slot == window_slot));
+      end else begin
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          if (pending[slot]) begin
+            assert (!stage_valid || (SLOT_BITS'(slot) > stage_slot));
+            assert (!dump.valid || (SLOT_W'(slot) > dump.data.slot));
+          end
+        end
+        assert (!stage_valid || MEAS_SLOTS[stage_slot]);
+        assert (!dump.valid || (dump.data.slot < SLOT_W'(NUM_SLOTS) &&
+                                MEAS_SLOTS[dump.data.slot[SLOT_BITS-1:0]]));
+        assert (!(stage_valid && dump.valid) || (SLOT_W'(stage_slot) > dump.data.slot));
+        // the points of a row arrive in slot order, and those before have arrived
+        if (ROWK > 1) begin
+          assert (!dump.valid || (beats_in_row == (SLOT_W + 1)'(dump.data.slot)));
+          assert (dump.valid || !stage_valid || (beats_in_row == (SLOT_W + 1)'(stage_slot)));
+        end
+      end
+      assert (dump.data.word.flags.retried == 1'b0 && dump.data.word.flags.flagged == 1'b0);
+      assert (dump.data.word.flags.unlock == 1'b0);
+      if (meas && !model_busy) begin
+        assert (rows_written == step_in_seg && beats_in_row == '0);
+      end
+
+      // SEGMENT STATE AND MODEL
+      if (seg_state != S_IDLE && seg_state != S_SETUP) begin
+        assert (seg_index <= SEG_INDEX_W'(LAST_SEG));
+        assert (window_slot < SLOT_W'(NUM_SLOTS));
+        assert (TRACK || window_slot == '0);
+        assert ((seg_state != S_FINISH) || m_done);
+        assert (!m_done || (seg_state == S_FINISH) || (seg_state == S_RELEASE));
+        assert (m_stop == (seg_state == S_STOP));
+        assert (m_seg <= SEG_INDEX_W'(LAST_SEG));
+        if (seg_state == S_RELEASE) begin
+          assert (sn_model == sn_dut + 1'b1);
+        end else if (seg_state != S_FINISH) begin
+          assert (sn_model == sn_dut);
+        end else begin
+          assert (sn_dut == lin_t'(TOTAL_SEG - 1));
+        end
+      end
+      if (meas) begin
+        assert (m_step == step_in_seg);
+        assert (step_in_seg <= seg_len(seg_index));
+      end else if (seg_state != S_STOP) begin
+        assert (m_step == '0);
+      end
+      if (seg_state == S_NEXT_STEP || seg_state == S_STEP) begin
+        assert (step_in_seg < seg_len(seg_index));
+      end
+      if (seg_state == S_COLLECT || seg_state == S_VERDICT) begin
+        assert (step_in_seg == seg_len(seg_index));
+      end
+      if (u_dut.u_segment.seg_unlock && (meas || seg_state == S_WAIT_LOCK)) begin
+        assert (seg_low);
+      end
+      if (seg_state == S_SETUP || seg_state == S_WAIT_BANK) begin
+        assert (!u_dut.u_segment.remeasured && !u_dut.u_segment.unlock_seen);
+      end
+
+      // BANKS
+      assert (!full[!rd_bank] || full[rd_bank]);
+      assert (wr_bank == (rd_bank ^ full[0] ^ full[1]));
+      if (meas || seg_state == S_WAIT_LOCK || seg_state == S_RELEASE) begin
+        assert (!full[wr_bank]);
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (full[b]) begin
+          assert (u_dut.u_buffer.bank_index[b] <= SEG_INDEX_W'(LAST_SEG));
+          assert (u_dut.u_buffer.bank_steps[b] == seg_len(u_dut.u_buffer.bank_index[b]));
+          assert (u_dut.u_buffer.bank_slot[b] < SLOT_W'(NUM_SLOTS));
+          assert (TRACK || u_dut.u_buffer.bank_slot[b] == '0);
+          assert (u_dut.u_buffer.bank_final[b] == (sn_bank[b] == lin_t'(TOTAL_SEG - 1)));
+          assert (!u_dut.u_buffer.bank_window[b]);
+        end
+      end
+      if (full[rd_bank]) begin
+        assert (5'(drain_row) < u_dut.u_buffer.bank_steps[rd_bank]);
+        assert (drain_pos < SLOT_W'(ROWK));
+        if (full[!rd_bank]) begin
+          assert (sn_bank[!rd_bank] == sn_bank[rd_bank] + 1'b1);
+          assert (next_release_sn == sn_bank[!rd_bank] + 1'b1);
+          assert (!meas && seg_state != S_RELEASE && seg_state != S_WAIT_LOCK);
+        end else begin
+          assert (next_release_sn == sn_bank[rd_bank] + 1'b1);
+        end
+      end else begin
+        assert (drain_row == '0 && drain_pos == '0);
+      end
+
+      // POINTS ON THEIR WAY OUT
+      assert (fifo_count + 3'(pipe_valid) <= 3'd4);
+      assert (fifo_wr == 2'(fifo_rd + 2'(fifo_count)));
+      assert (h_next + lin_t'(fifo_count) + lin_t'(pipe_valid) == issued_lin);
+      assert (ended == (h_next == lin_t'(TOTAL)));
+      for (int i = 0; i < 4; i++) begin
+        if (3'(i) < fifo_count) begin
+          assert (id_ok(point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).slot,
+                        point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).slot_pos,
+                        point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).step));
+          assert (lin_of(point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).slot,
+                         point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).slot_pos,
+                         point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).step) ==
+                  h_next + lin_t'(i));
+          assert (ends_ok(point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))])));
+        end
+      end
+      if (pipe_valid) begin
+        assert (id_ok(pipe_point.slot, pipe_point.slot_pos, pipe_point.step));
+        assert (lin_of(pipe_point.slot, pipe_point.slot_pos, pipe_point.step) ==
+                h_next + lin_t'(fifo_count));
+        assert (ends_ok(pipe_point));
+        assert (pipe_point.word.mant_i == '0 && pipe_point.word.flags.adc_over == 1'b0);
+        assert (pipe_point.word.flags.dac_clip == 1'b0 && pipe_point.word.flags.gap == 1'b0);
+      end
+
+      // THE FOLLOWED POINT
+      if (active) begin
+        assert (id_ok(x_slot, x_pos, x_step));
+        if (x_lin < h_next) begin
+          assert (x_state == X_LEFT);
+        end else if (x_lin < h_next + lin_t'(fifo_count)) begin
+          assert (x_state == X_RELEASED && x_fifo_ok);
+        end else if (x_lin < issued_lin) begin
+          assert (x_state == X_RELEASED && pipe_valid && x_pipe_ok);
+        end else if (x_lin < rel_lin) begin
+          assert (x_state == X_RELEASED && x_word_ok);
+          assert (full[x_bank] && sn_bank[x_bank] == x_sn);
+          assert (marks_ok(u_dut.u_buffer.bank_retried[x_bank], u_dut.u_buffer.bank_flagged[x_bank],
+                           u_dut.u_buffer.bank_unlock[x_bank]));
+        end else if (seg_state == S_STOP) begin
+          assert (x_state == X_WAIT || x_state == X_STOPPED);
+        end else if (x_sn == sn_dut && seg_state != S_SETUP) begin
+          assert (x_bank == wr_bank);
+          if (seg_state == S_WAIT_BANK) begin
+            assert (x_state == X_WAIT && !x_twice && !x_flagged && !x_lock);
+            assert (!u_dut.u_segment.remeasured && !u_dut.u_segment.unlock_seen);
+          end else begin
+            assert (u_dut.u_segment.remeasured == x_twice);
+            assert (!x_lock || u_dut.u_segment.unlock_seen);
+            assert (!u_dut.u_segment.unlock_seen || x_lock ||
+                    ((seg_state == S_RELEASE) ? x_low : seg_low));
+            assert (!x_flagged || seg_state == S_RELEASE);
+          end
+          if (seg_state == S_WAIT_LOCK) begin
+            assert (x_state == X_WAIT && x_twice && x_lock);
+          end
+          if (seg_state == S_RELEASE) begin
+            assert (x_state == X_RELEASED && x_word_ok);
+            assert (x_flagged == u_dut.u_segment.release_flagged);
+          end
+          if (meas) begin
+            if (5'(x_off) + 5'd1 < step_in_seg) begin
+              assert (x_state == X_MEASURED && x_word_ok);
+            end else if (5'(x_off) + 5'd1 == step_in_seg) begin
+              if (x_flight != '0) begin
+                assert (x_state == X_DUMPED);
+              end else begin
+                assert (x_state == X_MEASURED && x_word_ok);
+              end
+            end else begin
+              assert (x_state == X_WAIT);
+            end
+          end
+        end else begin
+          assert (x_state == X_WAIT && !x_twice && !x_flagged && !x_lock);
+        end
+        if (x_state != X_DUMPED) begin
+          assert (x_flight == '0 || x_sn != sn_dut || 5'(x_off) + 5'd1 != step_in_seg);
+        end
+      end
+    end
+  end
+
+  // REACHABILITY
+  // every released segment so far was measured more than once
+  logic all_retried;
+  logic seg_retried;
+
+  always_ff @(posedge clk) begin
+    if (reset_model) begin
+      all_retried <= 1'b1;
+      seg_retried <= 1'b0;
+    end else if (release_verdict) begin
+      all_retried <= all_retried && seg_retried;
+      seg_retried <= 1'b0;
+    end else if (measure_verdict) begin
+      seg_retried <= 1'b1;
+    end
+  end
+
+  // The engines here prove safety only, so each goal is claimed unreachable
+  // and its proof task expects that claim to fail with a trace.
+  logic goal_hit;
+
+  always_comb begin
+    case (GOAL)
+      1: goal_hit = accept && points.data.sweep_last;
+      2: goal_hit = accept && is_x && x_twice && x_flagged;
+      3: goal_hit = accept && points.data.sweep_last && all_retried;
+      default: goal_hit = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    if (GOAL != 0 && checking) begin
+      assert (!goal_hit);
+    end
+  end
+
+endmodule
