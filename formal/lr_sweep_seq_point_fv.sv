@@ -16,6 +16,7 @@ module lr_sweep_seq_point_fv
     parameter  bit          STEER         = 1'b0,  // reachability only: a fixed calm surrounding
     parameter  int unsigned GOAL_RETRIES  = 0,     // with STEER, measurements again of each segment
     parameter  bit          INVARIANTS    = 1'b1,  // the induction invariants, off for a deep search
+    parameter  bit          WINDOWS       = 1'b0,  // re-search windows, with the followed point in one
     localparam int unsigned SLOT_BITS     = $clog2(NUM_SLOTS),
     localparam int unsigned ROW_BITS      = $clog2(SEGMENT_STEPS)
 ) (
@@ -40,7 +41,13 @@ module lr_sweep_seq_point_fv
     // Choice of the followed point, taken at the start of each job
     input logic [SLOT_W-1:0] pick_slot,
     input logic [SLOT_W-1:0] pick_pos,
-    input logic [STEP_W-1:0] pick_step
+    input logic [STEP_W-1:0] pick_step,
+
+    // Re-search window requests, and the choice of a window and its point
+    input logic                win_valid,
+    input window_t             win_data,
+    input logic                pick_window,
+    input logic [POINTS_W-1:0] pick_index
 );
 
   // RESET SEQUENCE
@@ -187,9 +194,9 @@ module lr_sweep_seq_point_fv
   assign points.ready = points_ready;
   assign seg_records.ready = records_ready;
   assign ref_plan.ready = plan_ready;
-  // No re-search window: the job's own sweep
-  assign windows.valid = 1'b0;
-  assign windows.data = '0;
+  // Re-search windows only where the task asks for them
+  assign windows.valid = WINDOWS ? win_valid : 1'b0;
+  assign windows.data = WINDOWS ? win_data : '0;
 
   logic desc_error;
 
@@ -214,6 +221,61 @@ module lr_sweep_seq_point_fv
       .window(windows),
       .desc_error(desc_error)
   );
+
+  // WINDOW REQUESTS
+  // The requester holds a request until it is taken and keeps it within the
+  // limits of the interface: 1 to 64 * SEGMENT_STEPS points (the segment
+  // index of the window), repeats of at most 16, a real slot, and in a
+  // search a first point inside the recorded span. Everything else is free.
+  localparam int unsigned WIN_MAX_POINTS = (64 * SEGMENT_STEPS < MAX_POINTS) ?
+      64 * SEGMENT_STEPS : MAX_POINTS;
+
+  logic    take;
+  logic    w_prev_valid;
+  logic    w_prev_ready;
+  window_t w_prev_data;
+
+  assign take = windows.valid && windows.ready;
+
+  always_ff @(posedge clk) begin
+    w_prev_valid <= windows.valid && active && !halt && !start;
+    w_prev_ready <= windows.ready;
+    w_prev_data  <= win_data;
+  end
+
+  always_comb begin
+    if (WINDOWS && !first_cycle) begin
+      if (active && !start && w_prev_valid && !w_prev_ready) begin
+        assume (win_valid && (win_data == w_prev_data));
+      end
+      if (win_valid) begin
+        assume (win_data.points != '0 && win_data.points <= POINTS_W'(WIN_MAX_POINTS));
+        assume (win_data.repeats_log2 <= REPEAT_LOG2_W'(MAX_REPEAT_LOG2));
+        assume (win_data.slot < SLOT_W'(NUM_SLOTS));
+        if (!TRACK) begin
+          assume (win_data.first_pos < SLOT_W'(K));
+          assume (win_data.first_step < STEP_W'(POINTS));
+        end
+      end
+    end
+  end
+
+  // points a window measures, clipped to the recorded span in a search
+  function automatic logic [15:0] clip_count(window_t request);
+    logic [15:0] span_left;
+    span_left = 16'(K * POINTS) - (16'(request.first_pos) * 16'(POINTS) + 16'(request.first_step));
+    return (!TRACK && (span_left < 16'(request.points))) ? span_left : 16'(request.points);
+  endfunction
+
+  // slot position and step of point n of a window: the walk of the grid
+  function automatic logic [SLOT_W+STEP_W-1:0] walk(logic [SLOT_W-1:0] first_pos,
+                                                   logic [STEP_W-1:0] first_step,
+                                                   logic [15:0] n);
+    logic [15:0] grid;
+    if (TRACK) return {first_pos, STEP_W'(16'(first_step) + n)};
+    grid = 16'(first_pos) * 16'(POINTS) + 16'(first_step) + n;
+    return {SLOT_W'(grid / 16'(POINTS)), STEP_W'(grid % 16'(POINTS))};
+  endfunction
 
   // DEMODULATOR DUMP MODEL
   // After a dump, one point per requested slot leaves in ascending slot
@@ -265,15 +327,27 @@ module lr_sweep_seq_point_fv
   // The steps of the sweep as the dumps and verdicts at the ports number
   // them: a measurement starts at the first step of its segment and each
   // dump measures the next step. A release moves on to the next segment, and
-  // after the last one to the next track window. Any other verdict that
-  // measures again starts the segment over, and any code that stops leaves
-  // the model stopped.
+  // after the last one to the next track window. After the job's own
+  // windows each taken re-search window is measured the same way. Any other
+  // verdict that measures again starts the segment over, and any code that
+  // stops leaves the model stopped.
   logic                   reset_model;
   logic [   SLOT_BITS-1:0] m_slot;  // window slot of a track job
   logic [ SEG_INDEX_W-1:0] m_seg;
   logic [             4:0] m_step;  // dumps of this measurement
-  logic                    m_done;  // every window released
+  logic                    m_done;  // every window of the job's own sweep released
   logic                    m_stop;  // a verdict stopped the job
+  logic                    m_win;  // a re-search window is taken and not all released
+  logic                    w_any;  // a window was taken in this job
+  logic [   SLOT_W-1:0]    w_slot;  // the latest window taken
+  logic [   SLOT_W-1:0]    w_first_pos;
+  logic [   STEP_W-1:0]    w_first_step;
+  logic [            15:0] w_count;
+  logic [    POINTS_W-1:0] w_points;
+  logic                    w_last;
+  logic [REPEAT_LOG2_W-1:0] w_repeats;
+  logic [ SEG_INDEX_W-1:0] w_last_seg;
+  logic [             4:0] w_last_steps;
   logic [             4:0] m_seg_steps;
   logic                    m_last_seg;
   logic                    m_last_window;
@@ -281,9 +355,11 @@ module lr_sweep_seq_point_fv
   logic                    measure_verdict;
 
   assign reset_model = !rst_n || halt || start;
-  assign m_last_seg = (m_seg == SEG_INDEX_W'(LAST_SEG));
-  assign m_seg_steps = m_last_seg ? 5'(LAST_STEPS) : 5'(SEGMENT_STEPS);
-  assign m_last_window = !TRACK || (m_slot == SLOT_BITS'(TOP_SLOT));
+  assign w_last_seg = SEG_INDEX_W'((w_count - 1'b1) >> ROW_BITS);
+  assign w_last_steps = 5'((w_count - 1'b1) & 16'(SEGMENT_STEPS - 1)) + 5'd1;
+  assign m_last_seg = m_win ? (m_seg == w_last_seg) : (m_seg == SEG_INDEX_W'(LAST_SEG));
+  assign m_seg_steps = !m_last_seg ? 5'(SEGMENT_STEPS) : m_win ? w_last_steps : 5'(LAST_STEPS);
+  assign m_last_window = m_win || !TRACK || (m_slot == SLOT_BITS'(TOP_SLOT));
   assign release_verdict = verdict_ack && ((verdict_value == VERDICT_RELEASE) ||
       (verdict_value == VERDICT_RELEASE_CLIPPED) || (verdict_value == VERDICT_RELEASE_GAP));
   assign measure_verdict = verdict_ack && ((verdict_value == VERDICT_RETRY_LOWER) ||
@@ -307,14 +383,39 @@ module lr_sweep_seq_point_fv
       m_step <= '0;
       m_done <= 1'b0;
       m_stop <= 1'b0;
+      m_win  <= 1'b0;
+      w_any  <= 1'b0;
+      w_slot <= '0;
+      w_first_pos <= '0;
+      w_first_step <= '0;
+      w_count <= 16'd1;
+      w_points <= POINTS_W'(1);
+      w_last <= 1'b0;
+      w_repeats <= '0;
     end else begin
       if (demod.dump) begin
         m_step <= m_step + 1'b1;
+      end
+      if (take) begin
+        m_win        <= 1'b1;
+        m_seg        <= '0;
+        m_step       <= '0;
+        w_any        <= 1'b1;
+        w_slot       <= win_data.slot;
+        w_first_pos  <= win_data.first_pos;
+        w_first_step <= win_data.first_step;
+        w_count      <= clip_count(win_data);
+        w_points     <= win_data.points;
+        w_last       <= win_data.last;
+        w_repeats    <= win_data.repeats_log2;
       end
       if (release_verdict) begin
         m_step <= '0;
         if (!m_last_seg) begin
           m_seg <= m_seg + 1'b1;
+        end else if (m_win) begin
+          m_seg <= '0;
+          m_win <= 1'b0;
         end else if (!m_last_window) begin
           m_seg  <= '0;
           m_slot <= next_window;
@@ -330,9 +431,11 @@ module lr_sweep_seq_point_fv
   end
 
   // FOLLOWED POINT
-  // One point of the sweep, chosen freely at the start of the job. It is
-  // measured when the model's step reaches it, and its dumped point is the
-  // one of its slot from that dump. The first verdict after it decides it.
+  // One point of the sweep, chosen freely at the start of the job, or with
+  // WINDOWS one point of a re-search window chosen freely when it is taken.
+  // It is measured when the model's step reaches it, and its dumped point is
+  // the one of its slot from that dump. The first verdict after it decides
+  // it.
   typedef enum logic [2:0] {
     X_WAIT,      // not measured, or to be measured again
     X_DUMPED,    // its dump is taken, its point not yet arrived
@@ -360,10 +463,84 @@ module lr_sweep_seq_point_fv
   logic                 seg_low;  // lo_locked low since the last release verdict
   logic                 x_dump;
   logic                 x_point;
+  logic                 x_valid;  // a point is followed
+  logic                 x_take;  // the taken window holds the followed point
+  logic [         15:0] x_idx;  // its index in its window
+  logic [         15:0] x_count;  // points of its window
+  logic [ SLOT_W-1:0]   x_first_pos;
+  logic [ STEP_W-1:0]   x_first_step;
+  logic                 x_w_last;
+  logic                 xm;  // its window is measured or set up
+  logic [          3:0] x_ahead;  // units on the stream before its window
+  logic [         15:0] xo_idx;  // points of its window that have left
+  logic                 x_win_done;  // its window has left
+  logic                 x_out;  // the point on the stream belongs to its window
 
-  // The chosen point must lie in the sweep
+  // UNITS ON THE POINT STREAM
+  // The job's own sweep ends with sweep_last and each window with last.
+  logic       o_own;  // the own sweep has not all left
+  logic [3:0] w_pending;  // taken windows that have not all left
+  logic       unit_end;
+
+  assign unit_end = accept && (o_own ? points.data.sweep_last : points.data.last);
+  assign x_take = WINDOWS && take && pick_window && !x_valid;
+  assign x_out = x_valid && WINDOWS && (x_ahead == '0) && !x_win_done;
+
+  always_ff @(posedge clk) begin
+    if (reset_model) begin
+      o_own     <= 1'b1;
+      w_pending <= '0;
+    end else begin
+      if (accept && o_own && points.data.sweep_last) begin
+        o_own <= 1'b0;
+      end
+      w_pending <= w_pending + 4'(take) - 4'(unit_end && !o_own);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset_model) begin
+      x_valid      <= !WINDOWS;
+      x_idx        <= '0;
+      x_count      <= 16'd1;
+      x_first_pos  <= '0;
+      x_first_step <= '0;
+      x_w_last     <= 1'b0;
+      xm           <= 1'b0;
+      x_ahead      <= '0;
+      xo_idx       <= '0;
+      x_win_done   <= 1'b0;
+    end else if (x_take) begin
+      x_valid      <= 1'b1;
+      x_idx        <= 16'(pick_index);
+      x_count      <= clip_count(win_data);
+      x_first_pos  <= win_data.first_pos;
+      x_first_step <= win_data.first_step;
+      x_w_last     <= win_data.last;
+      xm           <= 1'b1;
+      x_ahead      <= w_pending + 4'(o_own) - 4'(unit_end);
+    end else begin
+      if (xm && m_win && m_last_seg && release_verdict) begin
+        xm <= 1'b0;
+      end
+      if (x_valid && unit_end && (x_ahead != '0)) begin
+        x_ahead <= x_ahead - 1'b1;
+      end
+      if (accept && x_out) begin
+        xo_idx <= xo_idx + 1'b1;
+        if (points.data.last) begin
+          x_win_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The chosen point must lie in the sweep or its window
   always_comb begin
-    if (!first_cycle && start) begin
+    if (!first_cycle && x_take) begin
+      assume (16'(pick_index) < clip_count(win_data));
+    end
+    if (!WINDOWS && !first_cycle && start) begin
       assume (pick_step < STEP_W'(POINTS));
       if (TRACK) begin
         assume (pick_pos == '0);
@@ -380,9 +557,11 @@ module lr_sweep_seq_point_fv
     end
   end
 
-  assign x_dump = demod.dump && !m_done && !m_stop && (m_seg == SEG_INDEX_W'(x_step >> ROW_BITS)) &&
-      (m_step == 5'(x_step[ROW_BITS-1:0])) &&
-      (!TRACK || (SLOT_W'(m_slot) == x_slot));
+  assign x_dump = WINDOWS ?
+      (demod.dump && xm && m_win && !m_stop && (m_seg == SEG_INDEX_W'(x_idx >> ROW_BITS)) &&
+       (m_step == 5'(x_idx[ROW_BITS-1:0]))) :
+      (demod.dump && !m_done && !m_stop && (m_seg == SEG_INDEX_W'(x_step >> ROW_BITS)) &&
+       (m_step == 5'(x_step[ROW_BITS-1:0])) && (!TRACK || (SLOT_W'(m_slot) == x_slot)));
   assign x_point = dump.valid && (dump.data.slot == x_slot);
 
   always_ff @(posedge clk) begin
@@ -403,6 +582,11 @@ module lr_sweep_seq_point_fv
         seg_low <= 1'b0;
       end else if (!lo_locked) begin
         seg_low <= 1'b1;
+      end
+      if (x_take) begin
+        x_slot <= win_data.slot;
+        x_pos  <= '0;
+        x_step <= '0;
       end
       if (x_dump) begin
         x_state <= X_DUMPED;
@@ -433,17 +617,27 @@ module lr_sweep_seq_point_fv
 
   // POINT STREAM
   assign accept = points.valid && points.ready;
-  assign is_x = (points.data.slot == x_slot) && (points.data.slot_pos == x_pos) &&
-      (points.data.step == x_step);
+  assign is_x = WINDOWS ? (x_out && (xo_idx == x_idx)) :
+      ((points.data.slot == x_slot) && (points.data.slot_pos == x_pos) &&
+       (points.data.step == x_step));
   assign before_x = TRACK ?
       ((points.data.slot < x_slot) || ((points.data.slot == x_slot) && (points.data.step < x_step))) :
       ((points.data.step < x_step) || ((points.data.step == x_step) && (points.data.slot_pos < x_pos)));
 
+  // ended: the point that ends the sweep or the pass has left, and no
+  // window was taken since; taken: a window was taken before that end
+  logic taken;
+
   always_ff @(posedge clk) begin
     if (reset_model) begin
       ended <= 1'b0;
+      taken <= 1'b0;
     end else if (accept && points.data.sweep_last) begin
-      ended <= 1'b1;
+      ended <= !(taken || take);
+      taken <= 1'b0;
+    end else if (take) begin
+      ended <= 1'b0;
+      taken <= 1'b1;
     end
   end
 
@@ -474,11 +668,14 @@ module lr_sweep_seq_point_fv
       assert (!verdict.req || (verdict.seg.index == m_seg));
       assert (!verdict.req || (m_step == m_seg_steps));
       // no more steps are measured than the segment holds, and none after the end
-      assert (!demod.dump || (!m_done && !m_stop && (m_step < m_seg_steps)));
-      // nothing is offered after the point that ends the sweep
-      assert (!(ended && points.valid));
+      assert (!demod.dump || ((!m_done || m_win) && !m_stop && (m_step < m_seg_steps)));
+      // nothing is offered after the point that ends the sweep or the pass,
+      // until a window is taken
+      if (!WINDOWS) begin
+        assert (!(ended && points.valid));
+      end
     end
-    if (GOAL == 0 && checking && accept) begin
+    if (GOAL == 0 && checking && accept && o_own) begin
       assert (in_sweep);
       // last and sweep_last fall where the sweep shape puts them
       assert (points.data.last == (points.data.step == STEP_W'(POINTS - 1)));
@@ -487,8 +684,25 @@ module lr_sweep_seq_point_fv
                    (points.data.slot_pos == SLOT_W'(K - 1)))));
       // points leave in sweep order: every point before the followed one
       // leaves before it, and every point after it leaves after it
-      assert (!before_x || (x_state != X_LEFT));
-      assert (before_x || is_x || (x_state == X_LEFT));
+      if (!WINDOWS) begin
+        assert (!before_x || (x_state != X_LEFT));
+        assert (before_x || is_x || (x_state == X_LEFT));
+      end
+    end
+    if (GOAL == 0 && checking && accept && !o_own) begin
+      // after the own sweep every point belongs to a taken window
+      assert (w_pending != '0);
+    end
+    if (GOAL == 0 && checking && accept && x_out) begin
+      // the followed point's window leaves whole and in order: its points
+      // walk the grid from its first point, with last on its final point
+      assert (xo_idx < x_count);
+      assert (points.data.slot == x_slot);
+      assert ({points.data.slot_pos, points.data.step} == walk(x_first_pos, x_first_step, xo_idx));
+      assert (points.data.last == (xo_idx == x_count - 1'b1));
+      assert (points.data.sweep_last == (points.data.last && x_w_last));
+    end
+    if (GOAL == 0 && checking && accept) begin
       // the followed point leaves once, released, with its latest measurement
       if (is_x) begin
         assert (x_state == X_RELEASED);
@@ -507,10 +721,10 @@ module lr_sweep_seq_point_fv
   // Points are numbered in sweep order: window (track slot) major, then
   // step, then comb position.
   localparam int unsigned ROWK = K;
-  localparam int unsigned WINDOWS = TRACK ? $countones(SLOT_MASK) : 1;
+  localparam int unsigned OWN_WINDOWS = TRACK ? $countones(SLOT_MASK) : 1;
   localparam int unsigned NSEG = LAST_SEG + 1;
-  localparam int unsigned TOTAL_SEG = WINDOWS * NSEG;
-  localparam int unsigned TOTAL = WINDOWS * POINTS * ROWK;
+  localparam int unsigned TOTAL_SEG = OWN_WINDOWS * NSEG;
+  localparam int unsigned TOTAL = OWN_WINDOWS * POINTS * ROWK;
   localparam int unsigned LIN_W = 16;
 
   typedef logic [LIN_W-1:0] lin_t;
@@ -550,18 +764,18 @@ module lr_sweep_seq_point_fv
     return (index == SEG_INDEX_W'(LAST_SEG)) ? 5'(LAST_STEPS) : 5'(SEGMENT_STEPS);
   endfunction
 
-  lin_t h_next;  // number of the next point to leave
+  lin_t h_next;  // number of the next point of the own sweep to leave
 
   always_ff @(posedge clk) begin
     if (reset_model) begin
       h_next <= '0;
-    end else if (accept) begin
+    end else if (accept && o_own) begin
       h_next <= h_next + 1'b1;
     end
   end
 
   always_comb begin
-    if (GOAL == 0 && checking && accept) begin
+    if (GOAL == 0 && checking && accept && o_own) begin
       // every point leaves in sweep order, once
       assert (lin_of(points.data.slot, points.data.slot_pos, points.data.step) == h_next);
     end
@@ -651,6 +865,7 @@ module lr_sweep_seq_point_fv
   lin_t next_release_sn;
   lin_t rel_lin;
   lin_t issued_lin;
+  lin_t issued_own;  // number of the next own point to leave the banks
   lin_t [1:0] sn_bank;
 
   always_comb begin
@@ -665,7 +880,20 @@ module lr_sweep_seq_point_fv
     end
     issued_lin = full[rd_bank] ?
         first_lin(sn_bank[rd_bank]) + lin_t'(drain_row) * lin_t'(ROWK) + lin_t'(drain_pos) : rel_lin;
+    issued_own = full[rd_bank] ? (u_dut.u_buffer.bank_window[rd_bank] ? lin_t'(TOTAL) : issued_lin) :
+        (w_any ? lin_t'(TOTAL) : rel_lin);
   end
+
+  // the segment being measured, and the latest released one
+  logic [4:0] cur_len;
+  logic       latest;
+  logic       latest_end;
+
+  assign cur_len = w_any ? ((seg_index == w_last_seg) ? w_last_steps : 5'(SEGMENT_STEPS)) :
+      seg_len(seg_index);
+  assign latest = full[!rd_bank] ? !rd_bank : rd_bank;
+  assign latest_end = u_dut.u_buffer.bank_window[latest] ? u_dut.u_buffer.bank_window_end[latest] :
+      u_dut.u_buffer.bank_final[latest];
 
   // the followed point
   lin_t x_lin;
@@ -734,14 +962,30 @@ module lr_sweep_seq_point_fv
         assert (x_state == X_WAIT && !x_twice && !x_flagged && !x_lock);
         assert (h_next == '0 && !ended && m_seg == '0 && m_step == '0 && !m_done && !m_stop);
         assert (m_slot == SLOT_BITS'(FIRST_SLOT));
+        assert (!m_win && !w_any && w_pending == '0 && o_own && !taken);
+        assert (x_valid == !WINDOWS && !xm && x_ahead == '0 && xo_idx == '0 && !x_win_done);
+        assert (!u_dut.u_window.windows_on && u_dut.u_window.state == '0);
       end else begin
         assert (seg_state != S_IDLE);
       end
       assert (seg_state <= S_STOP && setup_state <= 3'd4);
       assert (x_state <= X_STOPPED);
-      assert ((x_state == X_LEFT) == (x_lin < h_next));
-      // no re-search window
-      assert (u_dut.u_window.state == '0 && !u_dut.u_window.windows_on);
+      if (!WINDOWS) begin
+        assert ((x_state == X_LEFT) == (x_lin < h_next));
+        assert (x_valid && !w_any);
+      end
+      // harness bookkeeping
+      assert (o_own == (h_next < lin_t'(TOTAL)));
+      assert (h_next <= lin_t'(TOTAL));
+      assert (!taken || w_any);
+      assert (!m_win || (w_any && m_done));
+      assert (w_any || (!m_win && w_pending == '0));
+      assert (w_any == u_dut.u_window.windows_on);
+      assert (w_any || u_dut.u_window.state == '0);
+      if (!x_valid) begin
+        assert (x_state == X_WAIT && !x_twice && !x_flagged && !x_lock && !xm && !x_win_done);
+        assert (x_ahead == '0 && xo_idx == '0);
+      end
       assert (!u_dut.u_setup.error);
 
       // SETUP
@@ -755,7 +999,7 @@ module lr_sweep_seq_point_fv
         assert (drain_row == '0 && drain_pos == '0 && timer_state == '0 && !model_busy);
         assert (fifo_wr == fifo_rd);
         assert (x_state == X_WAIT && !x_twice && !x_flagged && !x_lock);
-        assert (h_next == '0 && !ended);
+        assert (h_next == '0 && !ended && !w_any && !taken);
       end
       if (seg_state != S_IDLE && seg_state != S_SETUP) begin
         assert (setup_state == 3'd4 && !u_dut.u_setup.done);
@@ -801,10 +1045,10 @@ module lr_sweep_seq_point_fv
       // STEP TIMER AND DUMP MODEL
       assert ((seg_state == S_STEP) == (timer_state != 2'd0));
       if (timer_state == 2'd2) begin
-        assert (timer_count < 16'(D_CYCLES));
+        assert (timer_count < (w_any ? u_dut.u_window.dwell_cycles : 16'(D_CYCLES)));
       end
       if (timer_state == 2'd1) begin
-        assert (timer_count < 16'(S_CYCLES));
+        assert (timer_count < (w_any ? 16'(u_dut.u_window.settle_cycles) : 16'(S_CYCLES)));
       end
       if (model_busy) begin
         assert ((timer_state == 2'd0) || (timer_state == 2'd1) ||
@@ -812,11 +1056,12 @@ module lr_sweep_seq_point_fv
         assert ((seg_state == S_NEXT_STEP) || (seg_state == S_STEP) || (seg_state == S_COLLECT));
         assert (step_in_seg != '0);
         assert (rows_written == step_in_seg - 1'b1);
-        assert (beats_in_row + (SLOT_W + 1)'(beats_left) == (SLOT_W + 1)'(ROWK));
+        assert (beats_in_row + (SLOT_W + 1)'(beats_left) == (w_any ? (SLOT_W + 1)'(1) :
+                                                                   (SLOT_W + 1)'(ROWK)));
         assert (beats_left != '0);
       end
       assert ((pending & ~MEAS_SLOTS) == '0);
-      if (TRACK) begin
+      if (TRACK || w_any) begin
         assert (pending == '0 || pending == (NUM_SLOTS'(1) << window_slot));
         assert (!stage_valid || (SLOT_W'(stage_slot) == window_slot));
         assert (!dump.valid || (dump.data.slot == window_slot));
@@ -832,7 +1077,7 @@ module lr_sweep_seq_point_fv
                                 MEAS_SLOTS[dump.data.slot[SLOT_BITS-1:0]]));
         assert (!(stage_valid && dump.valid) || (SLOT_W'(stage_slot) > dump.data.slot));
         // the points of a row arrive in slot order, and those before have arrived
-        if (ROWK > 1) begin
+        if (ROWK > 1 && !w_any) begin
           assert (!dump.valid || (beats_in_row == (SLOT_W + 1)'(dump.data.slot)));
           assert (dump.valid || !stage_valid || (beats_in_row == (SLOT_W + 1)'(stage_slot)));
         end
@@ -844,7 +1089,12 @@ module lr_sweep_seq_point_fv
       end
 
       // SEGMENT STATE AND MODEL
-      if (seg_state != S_IDLE && seg_state != S_SETUP) begin
+      if (seg_state != S_IDLE && seg_state != S_SETUP && w_any) begin
+        assert (window_slot < SLOT_W'(NUM_SLOTS));
+        assert (m_done);
+        assert (m_stop == (seg_state == S_STOP));
+      end
+      if (seg_state != S_IDLE && seg_state != S_SETUP && !w_any) begin
         assert (seg_index <= SEG_INDEX_W'(LAST_SEG));
         assert (window_slot < SLOT_W'(NUM_SLOTS));
         assert (TRACK || window_slot == '0);
@@ -862,15 +1112,15 @@ module lr_sweep_seq_point_fv
       end
       if (meas) begin
         assert (m_step == step_in_seg);
-        assert (step_in_seg <= seg_len(seg_index));
+        assert (step_in_seg <= cur_len);
       end else if (seg_state != S_STOP) begin
         assert (m_step == '0);
       end
       if (seg_state == S_NEXT_STEP || seg_state == S_STEP) begin
-        assert (step_in_seg < seg_len(seg_index));
+        assert (step_in_seg < cur_len);
       end
       if (seg_state == S_COLLECT || seg_state == S_VERDICT) begin
-        assert (step_in_seg == seg_len(seg_index));
+        assert (step_in_seg == cur_len);
       end
       if (u_dut.u_segment.seg_unlock && (meas || seg_state == S_WAIT_LOCK)) begin
         assert (seg_low);
@@ -886,36 +1136,74 @@ module lr_sweep_seq_point_fv
         assert (!full[wr_bank]);
       end
       for (int b = 0; b < 2; b++) begin
-        if (full[b]) begin
+        if (full[b] && !u_dut.u_buffer.bank_window[b]) begin
           assert (u_dut.u_buffer.bank_index[b] <= SEG_INDEX_W'(LAST_SEG));
           assert (u_dut.u_buffer.bank_steps[b] == seg_len(u_dut.u_buffer.bank_index[b]));
           assert (u_dut.u_buffer.bank_slot[b] < SLOT_W'(NUM_SLOTS));
           assert (TRACK || u_dut.u_buffer.bank_slot[b] == '0);
           assert (u_dut.u_buffer.bank_final[b] == (sn_bank[b] == lin_t'(TOTAL_SEG - 1)));
+        end
+        if (full[b] && u_dut.u_buffer.bank_window[b]) begin
+          assert (w_any);
+          assert (u_dut.u_buffer.bank_steps[b] != '0);
+          assert (u_dut.u_buffer.bank_steps[b] <= 5'(SEGMENT_STEPS));
+          assert (u_dut.u_buffer.bank_window_end[b] || u_dut.u_buffer.bank_steps[b] ==
+                  5'(SEGMENT_STEPS));
+          assert (!u_dut.u_buffer.bank_final[b] || u_dut.u_buffer.bank_window_end[b]);
+          assert (u_dut.u_buffer.bank_window_first[b] == (u_dut.u_buffer.bank_index[b] == '0));
+          assert (u_dut.u_buffer.bank_slot[b] < SLOT_W'(NUM_SLOTS));
+        end
+        if (!w_any) begin
           assert (!u_dut.u_buffer.bank_window[b]);
         end
       end
       if (full[rd_bank]) begin
         assert (5'(drain_row) < u_dut.u_buffer.bank_steps[rd_bank]);
-        assert (drain_pos < SLOT_W'(ROWK));
+        assert (drain_pos < (u_dut.u_buffer.bank_window[rd_bank] ? SLOT_W'(1) : SLOT_W'(ROWK)));
         if (full[!rd_bank]) begin
-          assert (sn_bank[!rd_bank] == sn_bank[rd_bank] + 1'b1);
-          assert (next_release_sn == sn_bank[!rd_bank] + 1'b1);
           assert (!meas && seg_state != S_RELEASE && seg_state != S_WAIT_LOCK);
-        end else begin
-          assert (next_release_sn == sn_bank[rd_bank] + 1'b1);
+          if (!u_dut.u_buffer.bank_window[!rd_bank]) begin
+            assert (!u_dut.u_buffer.bank_window[rd_bank]);
+            assert (sn_bank[!rd_bank] == sn_bank[rd_bank] + 1'b1);
+            assert (w_any || next_release_sn == sn_bank[!rd_bank] + 1'b1);
+          end else if (!u_dut.u_buffer.bank_window[rd_bank]) begin
+            assert (sn_bank[rd_bank] == lin_t'(TOTAL_SEG - 1));
+            assert (u_dut.u_buffer.bank_index[!rd_bank] == '0);
+          end else begin
+            assert (u_dut.u_buffer.bank_index[!rd_bank] ==
+                    (u_dut.u_buffer.bank_window_end[rd_bank] ? '0 :
+                     u_dut.u_buffer.bank_index[rd_bank] + 1'b1));
+          end
+        end else if (!u_dut.u_buffer.bank_window[rd_bank]) begin
+          assert (w_any ? (sn_bank[rd_bank] == lin_t'(TOTAL_SEG - 1)) :
+                          (next_release_sn == sn_bank[rd_bank] + 1'b1));
         end
       end else begin
         assert (drain_row == '0 && drain_pos == '0);
+      end
+      // the segment side goes on from the latest released segment
+      if (w_any && (full != '0) && (meas || seg_state == S_WAIT_BANK || seg_state == S_WAIT_LOCK ||
+                                    seg_state == S_RELEASE)) begin
+        assert (seg_index == ((latest_end || !u_dut.u_buffer.bank_window[latest]) ? '0 :
+                              u_dut.u_buffer.bank_index[latest] + 1'b1));
+      end
+      if (w_any && (full != '0) && (seg_state == S_FINISH)) begin
+        assert (latest_end);
       end
 
       // POINTS ON THEIR WAY OUT
       assert (fifo_count + 3'(pipe_valid) <= 3'd4);
       assert (fifo_wr == 2'(fifo_rd + 2'(fifo_count)));
-      assert (h_next + lin_t'(fifo_count) + lin_t'(pipe_valid) == issued_lin);
-      assert (ended == (h_next == lin_t'(TOTAL)));
+      if (issued_own < lin_t'(TOTAL) || !w_any) begin
+        assert (h_next + lin_t'(fifo_count) + lin_t'(pipe_valid) == issued_own);
+      end else begin
+        assert (h_next + lin_t'(fifo_count) + lin_t'(pipe_valid) >= lin_t'(TOTAL));
+      end
+      if (!WINDOWS) begin
+        assert (ended == (h_next == lin_t'(TOTAL)));
+      end
       for (int i = 0; i < 4; i++) begin
-        if (3'(i) < fifo_count) begin
+        if (3'(i) < fifo_count && (h_next + lin_t'(i) < lin_t'(TOTAL))) begin
           assert (id_ok(point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).slot,
                         point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).slot_pos,
                         point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).step));
@@ -927,16 +1215,18 @@ module lr_sweep_seq_point_fv
         end
       end
       if (pipe_valid) begin
+        assert (pipe_point.word.mant_i == '0 && pipe_point.word.flags.adc_over == 1'b0);
+        assert (pipe_point.word.flags.dac_clip == 1'b0 && pipe_point.word.flags.gap == 1'b0);
+      end
+      if (pipe_valid && (h_next + lin_t'(fifo_count) < lin_t'(TOTAL))) begin
         assert (id_ok(pipe_point.slot, pipe_point.slot_pos, pipe_point.step));
         assert (lin_of(pipe_point.slot, pipe_point.slot_pos, pipe_point.step) ==
                 h_next + lin_t'(fifo_count));
         assert (ends_ok(pipe_point));
-        assert (pipe_point.word.mant_i == '0 && pipe_point.word.flags.adc_over == 1'b0);
-        assert (pipe_point.word.flags.dac_clip == 1'b0 && pipe_point.word.flags.gap == 1'b0);
       end
 
       // THE FOLLOWED POINT
-      if (active) begin
+      if (active && !WINDOWS) begin
         assert (id_ok(x_slot, x_pos, x_step));
         if (x_lin < h_next) begin
           assert (x_state == X_LEFT);
