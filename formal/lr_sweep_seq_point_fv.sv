@@ -1007,6 +1007,7 @@ module lr_sweep_seq_point_fv
       if (setup_state == 3'd1) begin
         assert (u_dut.u_setup.count <= 4'd10);
         assert (u_dut.u_setup.pos_acc == '0);
+        assert (u_dut.u_setup.total_points == '0);
         // shift and add of P * step, one bit of P a cycle
         assert (u_dut.u_setup.points_shift == POINTS_W'(POINTS) >> u_dut.u_setup.count);
         assert (u_dut.u_setup.step_shift == desc.step << u_dut.u_setup.count);
@@ -1018,6 +1019,7 @@ module lr_sweep_seq_point_fv
         assert (u_dut.u_setup.pos_acc == ((u_dut.u_setup.count < 4'($countones(MEAS_SLOTS))) ?
                                           SLOT_W'(u_dut.u_setup.count) :
                                           SLOT_W'($countones(MEAS_SLOTS))));
+        assert (u_dut.u_setup.total_points == 16'(POINTS) * 16'(u_dut.u_setup.pos_acc));
         for (int j = 0; j < NUM_SLOTS; j++) begin
           if (SLOT_W'(j) < u_dut.u_setup.pos_acc) begin
             assert (u_dut.u_setup.pos_slot[j] == SLOT_W'(j));
@@ -1037,6 +1039,7 @@ module lr_sweep_seq_point_fv
       end
       if (setup_state >= 3'd3) begin
         assert (u_dut.u_setup.settle_cycles == SETTLE_W'(S_CYCLES));
+        assert (u_dut.u_setup.total_points == 16'(POINTS * $countones(MEAS_SLOTS)));
         for (int j = 0; j < $countones(MEAS_SLOTS); j++) begin
           assert (u_dut.u_setup.pos_slot[j] == SLOT_W'(j));
         end
@@ -1060,7 +1063,7 @@ module lr_sweep_seq_point_fv
                                                                    (SLOT_W + 1)'(ROWK)));
         assert (beats_left != '0);
       end
-      assert ((pending & ~MEAS_SLOTS) == '0);
+      assert (w_any || (pending & ~MEAS_SLOTS) == '0);
       if (TRACK || w_any) begin
         assert (pending == '0 || pending == (NUM_SLOTS'(1) << window_slot));
         assert (!stage_valid || (SLOT_W'(stage_slot) == window_slot));
@@ -1125,7 +1128,7 @@ module lr_sweep_seq_point_fv
       if (u_dut.u_segment.seg_unlock && (meas || seg_state == S_WAIT_LOCK)) begin
         assert (seg_low);
       end
-      if (seg_state == S_SETUP || seg_state == S_WAIT_BANK) begin
+      if (seg_state == S_SETUP || seg_state == S_WAIT_BANK || seg_state == S_FINISH) begin
         assert (!u_dut.u_segment.remeasured && !u_dut.u_segment.unlock_seen);
       end
 
@@ -1165,7 +1168,8 @@ module lr_sweep_seq_point_fv
           if (!u_dut.u_buffer.bank_window[!rd_bank]) begin
             assert (!u_dut.u_buffer.bank_window[rd_bank]);
             assert (sn_bank[!rd_bank] == sn_bank[rd_bank] + 1'b1);
-            assert (w_any || next_release_sn == sn_bank[!rd_bank] + 1'b1);
+            assert (w_any ? (sn_bank[!rd_bank] == lin_t'(TOTAL_SEG - 1)) :
+                            (next_release_sn == sn_bank[!rd_bank] + 1'b1));
           end else if (!u_dut.u_buffer.bank_window[rd_bank]) begin
             assert (sn_bank[rd_bank] == lin_t'(TOTAL_SEG - 1));
             assert (u_dut.u_buffer.bank_index[!rd_bank] == '0);
@@ -1278,6 +1282,330 @@ module lr_sweep_seq_point_fv
         end
         if (x_state != X_DUMPED) begin
           assert (x_flight == '0 || x_sn != sn_dut || 5'(x_off) + 5'd1 != step_in_seg);
+        end
+      end
+    end
+  end
+
+
+  // RE-SEARCH WINDOWS
+  // Units on the way out: the own sweep ends with sweep_last and each window
+  // with last. unit_before_* counts the unit ends ahead of each place.
+  localparam int unsigned WD_CYCLES = D_CYCLES;
+
+  function automatic logic [15:0] win_settle(logic [15:0] dwell_w);
+    return (dwell_w < 16'(MIN_STEP_CYCLES)) ?
+        ((16'(SETTLE) > 16'(MIN_STEP_CYCLES) - dwell_w) ? 16'(SETTLE) :
+         16'(MIN_STEP_CYCLES) - dwell_w) : 16'(SETTLE);
+  endfunction
+
+  logic [3:0] fifo_end_before [5];  // unit ends among the first i FIFO entries
+  logic [15:0] fifo_x_before [5];  // points of the followed window among them
+  logic [3:0] e_rd;  // unit ends before bank rd_bank
+  logic [3:0] e_nrd;
+  logic [3:0] e_cur;  // unit ends before the segment side's open unit
+  logic pipe_own;
+  logic pipe_end;
+  logic [1:0] has_end;
+  logic unit_open;  // the segment side has a unit not all released
+  logic [15:0] out_n;  // points of the followed window that have left
+  logic [15:0] n_next;  // the next point of the followed window to leave the banks
+  logic [15:0] rel_n;  // points of the followed window released to the banks
+  logic x_open;  // the followed window is the segment side's open unit
+  logic [1:0] x_unit_bank;  // bank b holds points of the followed window
+  logic [SEG_INDEX_W-1:0] x_last_seg;
+  logic [ROW_BITS+SLOT_BITS-1:0] xw_addr;
+  point_word_t xw_ram;
+  logic xw_bank;
+
+  function automatic logic item_end(point_t point, logic own);
+    return own ? point.sweep_last : point.last;
+  endfunction
+
+  always_comb begin
+    fifo_end_before[0] = '0;
+    fifo_x_before[0] = '0;
+    for (int i = 0; i < 4; i++) begin
+      fifo_end_before[i+1] = fifo_end_before[i];
+      fifo_x_before[i+1] = fifo_x_before[i];
+      if (3'(i) < fifo_count) begin
+        fifo_end_before[i+1] = fifo_end_before[i] + 4'(item_end(
+            point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]), h_next + lin_t'(i) < lin_t'(TOTAL)));
+        fifo_x_before[i+1] = fifo_x_before[i] + 16'(fifo_end_before[i] == x_ahead &&
+            !(h_next + lin_t'(i) < lin_t'(TOTAL)));
+      end
+    end
+    pipe_own = (h_next + lin_t'(fifo_count) < lin_t'(TOTAL));
+    pipe_end = pipe_valid && item_end(pipe_point, pipe_own);
+    for (int b = 0; b < 2; b++) begin
+      has_end[b] = full[b] && (u_dut.u_buffer.bank_window[b] ? u_dut.u_buffer.bank_window_end[b] :
+                               u_dut.u_buffer.bank_final[b]);
+    end
+    e_rd = fifo_end_before[4] + 4'(pipe_end);
+    e_nrd = e_rd + 4'(has_end[rd_bank]);
+    e_cur = e_nrd + 4'(has_end[!rd_bank]);
+    unit_open = (seg_state != S_FINISH) || (u_dut.u_window.state != '0);
+    out_n = x_win_done ? x_count : (x_ahead == '0) ? xo_idx : '0;
+    x_unit_bank[0] = full[rd_bank] && u_dut.u_buffer.bank_window[rd_bank] && (e_rd == x_ahead);
+    x_unit_bank[1] = full[!rd_bank] && u_dut.u_buffer.bank_window[!rd_bank] && (e_nrd == x_ahead);
+    n_next = out_n + fifo_x_before[4] + 16'(pipe_valid && !pipe_own && (fifo_end_before[4] == x_ahead));
+    x_open = x_valid && !x_win_done && unit_open && (e_cur == x_ahead);
+    rel_n = !x_open ? x_count : (seg_state == S_FINISH) ? '0 :
+        16'(seg_index) * 16'(SEGMENT_STEPS);
+    x_last_seg = SEG_INDEX_W'((x_count - 1'b1) >> ROW_BITS);
+    xw_addr = {x_idx[ROW_BITS-1:0], x_slot[SLOT_BITS-1:0]};
+    xw_bank = (x_unit_bank[0] && (u_dut.u_buffer.bank_index[rd_bank] == SEG_INDEX_W'(x_idx >> ROW_BITS))) ?
+        rd_bank : (x_unit_bank[1] && (u_dut.u_buffer.bank_index[!rd_bank] ==
+                                       SEG_INDEX_W'(x_idx >> ROW_BITS))) ? !rd_bank : wr_bank;
+    xw_ram = xw_bank ? point_word_t'(u_dut.u_buffer.g_bank[1].u_ram.g_flops.mem[xw_addr]) :
+        point_word_t'(u_dut.u_buffer.g_bank[0].u_ram.g_flops.mem[xw_addr]);
+  end
+
+  always_comb begin
+    if (GOAL == 0 && inv_on && WINDOWS && active) begin
+      // window constants: the window being set up or measured is the latest taken
+      if (u_dut.u_window.state != '0) begin
+        assert (seg_state == S_FINISH && m_win && m_seg == '0 && m_step == '0 && !m_stop);
+      end
+      if (seg_state == S_FINISH && u_dut.u_window.state == '0) begin
+        assert (!m_win);
+      end
+      if (w_any) begin
+        assert (w_points != '0 && w_points <= POINTS_W'(WIN_MAX_POINTS));
+        assert (w_count == clip_count('{slot: w_slot, start: '0, points: w_points,
+                                        first_pos: w_first_pos, first_step: w_first_step,
+                                        repeats_log2: w_repeats, last: w_last}));
+        assert (w_slot < SLOT_W'(NUM_SLOTS));
+        assert (w_repeats <= REPEAT_LOG2_W'(MAX_REPEAT_LOG2));
+        assert (TRACK || (w_first_pos < SLOT_W'(K) && w_first_step < STEP_W'(POINTS)));
+      end
+      if (x_valid) begin
+        assert (x_count != '0 && x_count <= 16'(WIN_MAX_POINTS));
+        assert (TRACK || (x_first_pos < SLOT_W'(K) && x_first_step < STEP_W'(POINTS)));
+        assert (TRACK || (x_count <= 16'(K * POINTS) - (16'(x_first_pos) * 16'(POINTS) +
+                                                          16'(x_first_step))));
+      end
+      if (w_any) begin
+        assert (u_dut.u_window.slot == w_slot && u_dut.u_window.first_pos == w_first_pos);
+        assert (u_dut.u_window.first_step == w_first_step);
+        assert (u_dut.u_window.final_window == w_last);
+        assert (u_dut.u_window.repeats_log2 == w_repeats);
+        assert (u_dut.u_window.request_points == w_points);
+        assert (u_dut.u_window.dwell_cycles == 16'(WD_CYCLES) << w_repeats);
+        assert (w_count != '0 && w_count <= 16'(w_points));
+        assert (w_count == clip_count('{slot: w_slot, start: '0, points: w_points,
+                                        first_pos: w_first_pos, first_step: w_first_step,
+                                        repeats_log2: w_repeats, last: w_last}));
+        assert (w_slot < SLOT_W'(NUM_SLOTS));
+        assert (w_repeats <= REPEAT_LOG2_W'(MAX_REPEAT_LOG2));
+        if (u_dut.u_window.state == 2'd1) begin
+          assert (u_dut.u_window.grid_offset == 16'(w_first_step) + 16'(POINTS) *
+                  16'(w_first_pos & ((SLOT_W'(1) << u_dut.u_window.bit_index) - 1'b1)));
+          assert (u_dut.u_window.points_shift == 16'(POINTS) << u_dut.u_window.bit_index);
+        end
+        if (u_dut.u_window.state == 2'd2 || u_dut.u_window.state == 2'd3) begin
+          assert (u_dut.u_window.grid_offset == 16'(w_first_step) + 16'(POINTS) * 16'(w_first_pos));
+        end
+        if (u_dut.u_window.state != 2'd1) begin
+          assert (16'(u_dut.u_window.settle_cycles) == win_settle(u_dut.u_window.dwell_cycles));
+        end
+        if (u_dut.u_window.state == 2'd3 || u_dut.u_window.state == 2'd0) begin
+          assert (u_dut.u_window.count == w_count);
+        end
+      end
+      if (m_win && seg_state != S_FINISH) begin
+        assert (u_dut.u_window.state == '0);
+        assert (window_slot == w_slot);
+        assert (seg_index <= w_last_seg);
+        assert (seg_state == S_RELEASE || seg_state == S_STOP || m_seg == seg_index);
+      end
+      if (w_any && seg_state == S_RELEASE) begin
+        assert (window_slot == w_slot);
+      end
+      if (w_any && seg_state == S_RELEASE) begin
+        assert (seg_index <= w_last_seg);
+        if (seg_index == w_last_seg) begin
+          assert (!m_win);
+        end else begin
+          assert (m_win && m_seg == seg_index + 1'b1);
+        end
+      end
+      if (w_any && (meas || seg_state == S_WAIT_BANK || seg_state == S_WAIT_LOCK)) begin
+        assert (m_win);
+      end
+      if (w_any && seg_state == S_STOP) begin
+        assert (m_stop);
+      end
+
+      // units
+      assert (4'(o_own) + w_pending == e_cur + 4'(unit_open));
+      // with no open unit the last point on its way out ends a unit
+      if (!unit_open && full == '0) begin
+        if (pipe_valid) begin
+          assert (pipe_end);
+        end else if (fifo_count != '0) begin
+          assert (fifo_end_before[fifo_count] == fifo_end_before[fifo_count-1'b1] + 1'b1);
+        end
+      end
+      assert (w_pending <= 4'd9);
+
+      // THE FOLLOWED POINT IN ITS WINDOW
+      if (x_valid) begin
+        assert (x_count != '0 && x_idx < x_count && xo_idx <= x_count);
+        assert (x_slot < SLOT_W'(NUM_SLOTS));
+        assert (x_pos == '0 && x_step == '0);
+        assert (x_ahead <= w_pending);
+        assert (!x_win_done || x_state == X_LEFT);
+        assert (!x_win_done || (x_ahead == '0 && xo_idx == x_count && !xm));
+        if (!x_win_done) begin
+          assert (o_own + w_pending > 4'(x_ahead));
+          assert (4'(o_own) <= x_ahead);
+          assert (e_cur >= x_ahead);
+          assert (xm == (x_open && !(seg_state == S_RELEASE && seg_index == w_last_seg)));
+          if (!x_open) begin
+            assert (e_cur > x_ahead);
+          end
+          if (x_open) begin
+            assert (w_slot == x_slot && w_first_pos == x_first_pos && w_first_step == x_first_step);
+            assert (w_count == x_count && w_last == x_w_last);
+          end
+          if (x_ahead != '0) begin
+            assert (xo_idx == '0);
+          end
+          // points of the followed window in the output FIFO and the read stage
+          for (int i = 0; i < 4; i++) begin
+            if (3'(i) < fifo_count && fifo_end_before[i] == x_ahead &&
+                !(h_next + lin_t'(i) < lin_t'(TOTAL))) begin
+              assert (out_n + fifo_x_before[i] < x_count);
+              assert (point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).slot == x_slot);
+              assert ({point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).slot_pos,
+                       point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).step} ==
+                      walk(x_first_pos, x_first_step, out_n + fifo_x_before[i]));
+              assert (point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).last ==
+                      (out_n + fifo_x_before[i] == x_count - 1'b1));
+              assert (point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).sweep_last ==
+                      (point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).last && x_w_last));
+            end
+          end
+          if (pipe_valid && !pipe_own && fifo_end_before[4] == x_ahead) begin
+            assert (out_n + fifo_x_before[4] < x_count);
+            assert (pipe_point.slot == x_slot);
+            assert ({pipe_point.slot_pos, pipe_point.step} ==
+                    walk(x_first_pos, x_first_step, out_n + fifo_x_before[4]));
+            assert (pipe_point.last == (out_n + fifo_x_before[4] == x_count - 1'b1));
+            assert (pipe_point.sweep_last == (pipe_point.last && x_w_last));
+          end
+          // banks of the followed window
+          for (int k = 0; k < 2; k++) begin
+            if (x_unit_bank[k]) begin
+              assert (u_dut.u_buffer.bank_slot[k ? !rd_bank : rd_bank] == x_slot);
+              assert (u_dut.u_buffer.bank_index[k ? !rd_bank : rd_bank] <= x_last_seg);
+              assert (u_dut.u_buffer.bank_steps[k ? !rd_bank : rd_bank] ==
+                      ((u_dut.u_buffer.bank_index[k ? !rd_bank : rd_bank] == x_last_seg) ?
+                       5'((x_count - 1'b1) & 16'(SEGMENT_STEPS - 1)) + 5'd1 : 5'(SEGMENT_STEPS)));
+              assert (u_dut.u_buffer.bank_window_end[k ? !rd_bank : rd_bank] ==
+                      (u_dut.u_buffer.bank_index[k ? !rd_bank : rd_bank] == x_last_seg));
+              assert (u_dut.u_buffer.bank_final[k ? !rd_bank : rd_bank] ==
+                      (u_dut.u_buffer.bank_window_end[k ? !rd_bank : rd_bank] && x_w_last));
+              if (u_dut.u_buffer.bank_index[k ? !rd_bank : rd_bank] == '0) begin
+                assert (u_dut.u_buffer.bank_first_pos[k ? !rd_bank : rd_bank] == x_first_pos);
+                assert (u_dut.u_buffer.bank_first_step[k ? !rd_bank : rd_bank] == x_first_step);
+              end
+            end
+          end
+          // the grid walk stands at the next point of the followed window
+          if (n_next != '0 && n_next < x_count) begin
+            assert ({u_dut.u_buffer.walk_pos, u_dut.u_buffer.walk_step} ==
+                    walk(x_first_pos, x_first_step, n_next));
+          end
+          if (x_unit_bank[0]) begin
+            assert (16'(u_dut.u_buffer.bank_index[rd_bank]) * 16'(SEGMENT_STEPS) +
+                    16'(drain_row) == n_next);
+            if (x_unit_bank[1]) begin
+              assert (u_dut.u_buffer.bank_index[!rd_bank] ==
+                      u_dut.u_buffer.bank_index[rd_bank] + 1'b1);
+            end
+          end else if (x_unit_bank[1]) begin
+            assert (n_next == '0 && u_dut.u_buffer.bank_index[!rd_bank] == '0);
+          end else begin
+            assert (n_next == rel_n);
+          end
+          if (x_open && (x_unit_bank != '0)) begin
+            assert (16'(u_dut.u_buffer.bank_index[x_unit_bank[1] ? !rd_bank : rd_bank]) + 1'b1 ==
+                    16'(seg_index));
+          end
+          if (!x_open && (x_unit_bank != '0)) begin
+            assert (u_dut.u_buffer.bank_window_end[x_unit_bank[1] ? !rd_bank : rd_bank]);
+          end
+          if (x_open && (x_unit_bank == '0)) begin
+            assert (n_next == rel_n);
+          end
+          if (x_ahead == '0 && fifo_count == '0 && !pipe_valid) begin
+            assert (xo_idx == n_next);
+          end
+
+          // where the followed point is
+          if (x_idx < out_n) begin
+            assert (x_state == X_LEFT);
+          end else if (x_idx < out_n + fifo_x_before[4]) begin
+            assert (x_state == X_RELEASED);
+            for (int i = 0; i < 4; i++) begin
+              if (3'(i) < fifo_count && fifo_end_before[i] == x_ahead &&
+                  !(h_next + lin_t'(i) < lin_t'(TOTAL)) && (out_n + fifo_x_before[i] == x_idx)) begin
+                assert (word_ok(point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).word));
+                assert (marks_ok(point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).word.flags.retried,
+                                 point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).word.flags.flagged,
+                                 point_t'(u_dut.u_release.u_fifo.mem[2'(fifo_rd + 2'(i))]).word.flags.unlock));
+              end
+            end
+          end else if (x_idx < n_next) begin
+            assert (x_state == X_RELEASED && pipe_valid && x_pipe_ok);
+          end else if (x_idx < rel_n) begin
+            assert (x_state == X_RELEASED && stored_ok(xw_ram));
+            assert (x_unit_bank[xw_bank != rd_bank] && (xw_bank != wr_bank || full == 2'b11));
+            assert (marks_ok(u_dut.u_buffer.bank_retried[xw_bank], u_dut.u_buffer.bank_flagged[xw_bank],
+                             u_dut.u_buffer.bank_unlock[xw_bank]));
+          end else if (x_open && seg_state == S_STOP) begin
+            assert (x_state == X_WAIT || x_state == X_STOPPED);
+          end else if (x_open && seg_state != S_FINISH &&
+                       (SEG_INDEX_W'(x_idx >> ROW_BITS) == seg_index)) begin
+            assert (xw_bank == wr_bank);
+            if (seg_state == S_WAIT_BANK) begin
+              assert (x_state == X_WAIT && !x_twice && !x_flagged && !x_lock);
+            end else begin
+              assert (u_dut.u_segment.remeasured == x_twice);
+              assert (!x_lock || u_dut.u_segment.unlock_seen);
+              assert (!u_dut.u_segment.unlock_seen || x_lock ||
+                      ((seg_state == S_RELEASE) ? x_low : seg_low));
+              assert (!x_flagged || seg_state == S_RELEASE);
+            end
+            if (seg_state == S_WAIT_LOCK) begin
+              assert (x_state == X_WAIT && x_twice && x_lock);
+            end
+            if (seg_state == S_RELEASE) begin
+              assert (x_state == X_RELEASED && stored_ok(xw_ram));
+              assert (x_flagged == u_dut.u_segment.release_flagged);
+            end
+            if (meas) begin
+              if (5'(x_idx[ROW_BITS-1:0]) + 5'd1 < step_in_seg) begin
+                assert (x_state == X_MEASURED && stored_ok(xw_ram));
+              end else if (5'(x_idx[ROW_BITS-1:0]) + 5'd1 == step_in_seg) begin
+                if (x_flight != '0) begin
+                  assert (x_state == X_DUMPED);
+                end else begin
+                  assert (x_state == X_MEASURED && stored_ok(xw_ram));
+                end
+              end else begin
+                assert (x_state == X_WAIT);
+              end
+            end
+          end else begin
+            assert (x_state == X_WAIT && !x_twice && !x_flagged && !x_lock);
+          end
+          if (x_state != X_DUMPED) begin
+            assert (x_flight == '0 || !xm || SEG_INDEX_W'(x_idx >> ROW_BITS) != seg_index ||
+                    5'(x_idx[ROW_BITS-1:0]) + 5'd1 != step_in_seg);
+          end
         end
       end
     end
