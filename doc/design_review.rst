@@ -173,9 +173,11 @@ known-issues list of the README.
      - The window walks the recording grid into the next slot position and
        is clipped to the recorded span.
      - The sweep sequencer's window mode and its checker, which follows the
-       walk of every window point, are built. Only track windows run, and
-       they do not carry, so a search window across a boundary with a
-       reference waits for the bin assigner
+       walk of every window point, are built, and the ``comb_windows`` task
+       of the sweep proof in *Formal proofs* proves the walk, its carry and
+       the clip for every window on a two-slot comb of 64 points. Only track
+       windows run in simulation, and they do not carry, so a search window
+       across a boundary with a reference waits for the bin assigner
    * - A slot stops being busy while its pulse still plays, or a play with
        no acquisition is busy forever.
      - medium

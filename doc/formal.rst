@@ -95,24 +95,61 @@ when run with ``JOBS=2`` while other jobs shared the machine.
      - 60 cycles
      - goal reached at cycle 28
      - 15 to 21 s
-   * - ``lr_sweep_seq`` (``one_point``)
-     - ``lr_sweep_seq``, 2 slots, 2 lanes, one point
-     - ``abc bmc3``
-     - 100 cycles
-     - no failure up to the bound
-     - 45 to 120 s
+   * - ``lr_sweep_seq`` (``track``)
+     - ``lr_sweep_seq``, 2 slots, 2 lanes, track job of two windows of
+       two segments of two points
+     - ``smtbmc yices``, induction
+     - unbounded
+     - proved
+     - T_TRACK
+   * - ``lr_sweep_seq`` (``single``)
+     - same, single-tone search of two segments of two points
+     - ``smtbmc yices``, induction
+     - unbounded
+     - proved
+     - T_SINGLE
+   * - ``lr_sweep_seq`` (``comb``)
+     - same, comb search over 2 slots of 64 points, segments of 16 steps
+     - ``smtbmc yices``, induction
+     - unbounded
+     - proved
+     - T_COMB
+   * - ``lr_sweep_seq`` (``track_windows``)
+     - as ``track``, with re-search windows
+     - ``smtbmc yices``, induction
+     - unbounded
+     - proved
+     - T_TRACKW
+   * - ``lr_sweep_seq`` (``single_windows``)
+     - as ``single``, with re-search windows
+     - ``smtbmc yices``, induction
+     - unbounded
+     - proved
+     - T_SINGLEW
+   * - ``lr_sweep_seq`` (``comb_windows``)
+     - as ``comb`` with segments of 2 steps, with re-search windows
+     - ``smtbmc yices``, induction
+     - unbounded
+     - proved
+     - T_COMBW
    * - ``lr_sweep_seq`` (``reach_end``)
-     - same
+     - as ``track``, calm surrounding
      - ``abc bmc3``
-     - 100 cycles
-     - goal reached at cycle 60
-     - 10 to 15 s
+     - 400 cycles
+     - goal reached at cycle C_END
+     - T_END
    * - ``lr_sweep_seq`` (``reach_retry``)
-     - same
+     - same, every segment measured twice
      - ``abc bmc3``
-     - 100 cycles
-     - goal reached at cycle 99
-     - 60 to 100 s
+     - 700 cycles
+     - goal reached at cycle C_RETRY
+     - T_RETRY
+   * - ``lr_sweep_seq`` (``reach_window``)
+     - as ``single_windows``, calm surrounding, every segment measured twice
+     - ``abc bmc3``
+     - 500 cycles
+     - goal reached at cycle C_WINDOW
+     - T_WINDOW
 
 Tone generator
 --------------
@@ -186,47 +223,129 @@ behaviour. We prove:
 Sweep sequencer
 ---------------
 
-This proof is bounded. A full proof of the sequencer would need many
-hand-written invariants on its segment, buffer and release state, and an
-unrolled search over a whole sweep is too slow beyond a few hundred cycles.
-We therefore fix the descriptor per task and restrict the job to one start
-right after reset, with no further reset. The unit holds no state between
-reset and start, so a later start gives the same behaviour shifted in time. Within the job, these
-inputs stay free in every cycle:
+This proof has no bound. It follows one sweep point, chosen freely, from
+the dump that measures it to the cycle it leaves on the point stream, as
+the FIFO proof follows one item. Every point of the sweep is that point in
+some run of the proof, so the properties hold for all of them.
 
-- ``halt``, at any time while the job is active,
+The harness (``formal/lr_sweep_seq_fv.sv``) runs ``lr_sweep_seq`` with 2
+slots and 2 lanes. The sizes come from the unit's own parameters:
+``NUM_SLOTS`` and ``SEGMENT_STEPS``, the steps of a full segment (16 in the
+chip, where the top leaves it at its default). Each task fixes the
+descriptor, with slot mask 3, dwell 64 and settle 0 (34 cycles a step):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Job
+     - Segments
+   * - ``track``
+     - track job, ``P`` = 4, ``SEGMENT_STEPS`` = 2
+     - two windows (slots 0 and 1) of two segments of two points
+   * - ``single``
+     - single-tone search, ``P`` = 4, ``SEGMENT_STEPS`` = 2
+     - two segments of two points
+   * - ``comb``
+     - comb search over slots 0 and 1, ``P`` = 64 (the least comb),
+       ``SEGMENT_STEPS`` = 16
+     - four segments of 16 rows of two points
+   * - ``track_windows``, ``single_windows``
+     - as ``track`` and ``single``, then re-search windows
+     - as above, then each window's own segments
+   * - ``comb_windows``
+     - as ``comb`` with ``SEGMENT_STEPS`` = 2, then re-search windows
+     - 32 segments of two rows, then each window's own segments
+
+Reset is low in the first cycle and high after it. A job may start whenever
+none is active and may be halted at any time while it is active, and every
+halt clears the unit, so each job starts from the same state. These inputs
+stay free in every cycle:
+
 - ``quiet`` and ``lo_locked``,
-- the verdict acknowledge and its value (any defined verdict, but only while
-  a verdict is requested),
+- the verdict acknowledge, while a verdict is requested, and its code: any
+  of the eight codes of three bits at every segment, so release, release
+  clipped or with a gap, measure again 6 dB lower, measure again after a
+  missing beat, wait for lock, abort and the unused code 7,
 - ``ready`` of the point, record and plan streams,
-- the ``adc_over``, ``dac_clip`` and ``gap`` flags of every dumped point.
+- the ``adc_over``, ``dac_clip`` and ``gap`` flags and a token in the
+  mantissa of every dumped point,
+- in the window tasks, the re-search requests: when they come, how many,
+  and their slot, points, first point, repeats and ``last``. The requester
+  holds a request until it is taken, asks for 1 to ``64 * SEGMENT_STEPS``
+  points (the segment index of the window), at most 4 as
+  ``repeats_log2``, a slot below ``NUM_SLOTS`` and, in a search, a first
+  point inside the recorded span.
 
 A small model stands in for the demodulator. After each dump it returns one
 point for every requested slot, in ascending slot order, one a cycle,
-starting two cycles later. Its mantissas are zero, because the sequencer
-only stores and forwards them.
+starting two cycles later.
 
-The descriptor is a single-tone search of one point with slot mask 3, dwell
-64 and settle 0 (32 cycles a step). We check these properties in every
-cycle up to the bound:
+The harness numbers the steps from the ports alone: a measurement starts at
+the first step of its segment and each dump measures the next step. A
+release moves on to the next segment, after the last one of a track window
+to the next window, and after the own sweep to each taken re-search window.
+A verdict that measures again starts the segment over. The followed point
+is chosen at the start of the job in the own-sweep tasks, and in the window
+tasks as a point of a window chosen freely when it is taken. It is measured
+by the dump of its step, and its dumped point is the one of its slot from
+that dump. The first verdict after that dump decides it: a release, a new
+measurement or a stop. We prove in every cycle:
 
-- every point leaves in sweep order (step and position), so none is lost or
-  sent twice,
-- no point leaves before a release verdict covers it,
-- nothing is offered after the point that carries ``sweep_last``,
-- ``sweep_last`` comes with exactly K times P points, and ``last`` and
-  ``sweep_last`` are set exactly where the sweep shape puts them.
+- the demodulator is never asked for a dump while it still sends one, and
+  no step is dumped beyond its segment, after the end or after a stop,
+- a verdict is requested only after every step of the segment is dumped and
+  all its points arrived, and names the segment being measured,
+- the points of the job's own sweep leave in sweep order, each once, every
+  one inside the sweep, with ``last`` and ``sweep_last`` where the sweep
+  shape puts them, and nothing leaves after ``sweep_last`` (own-sweep tasks),
+- in the own-sweep tasks, every point before the followed one in sweep
+  order leaves before it, and every point after it leaves after it, so no
+  point is skipped, repeated or lost between segments or track windows,
+- the followed point leaves exactly once and only after a release verdict
+  on its latest measurement, with that measurement's token and flags. It
+  carries ``retried`` exactly when it was measured more than once,
+  ``flagged`` exactly when it was released clipped or with a gap, and
+  ``unlock`` whenever its segment had a ``WAIT_LOCK`` verdict and only when
+  that verdict came or ``lo_locked`` was low between the release verdict
+  before its segment and its own,
+- after the own sweep every point belongs to a taken window, and the
+  followed point's window leaves whole and in order, after every unit
+  taken before it: its points walk the
+  recording grid from the window's first point, carrying into the next comb
+  position after step ``P - 1`` in a search, clipped to the recorded span,
+  with ``last`` on the final point only and ``sweep_last`` only there and
+  only with the request's ``last``.
 
-A bounded check says nothing if the bound ends before anything happens.
-The engines used here prove safety only, so each reachability goal is stated
-as an assertion that the goal never happens, and its task expects that
-assertion to fail. The task passes only when the engine returns a trace
-to the goal within the bound. ``reach_end`` reaches the release of the
-sweep's last point at cycle 60. ``reach_retry`` reaches the release of the
-last point after a re-measured segment at cycle 99, so the retry path is
-inside the bound of 100 cycles. The reachability tasks use the same bound as
-the safety task, so a design change that moves a goal past the bound fails
-``make formal``, and the depth must then be raised.
+The engine is induction (``smtbmc yices``, k-induction of depth 1). The
+properties alone are not inductive, so the harness also states, as
+assertions that are proved with them, how the unit's state stands to the
+harness: the setup's
+shift-and-add, the step timer against the demodulator model, the rows
+written against the dumps, the two banks and the drain walk against the
+released segments, the output FIFO's entries, and where the followed point
+and its window are (measured, in a bank, in the read stage, in the FIFO or
+gone). Together they hold in the first cycle and are kept by every
+cycle, so they hold in every reachable state. Each invariant is an
+assertion of the task, so a wrong one fails the proof. The abc ``pdr``
+engine did not close the bare properties in ten minutes, because the steps
+of 34 cycles and the spacing of 32 cycles make its frames deep.
+
+A proof without a bound could hold because its goals are out of reach, so
+three bounded tasks run the same harness in a calm surrounding (one job,
+always quiet and locked, every stream ready, each verdict at once, a fixed
+pattern of verdicts and one fixed window request). The engines used here prove safety only, so
+each goal is stated as an assertion that it never happens, and its task
+expects that assertion to fail. The task passes only when the engine
+returns a trace to the goal within the bound:
+
+- ``reach_end`` reaches the release of the last point of the track sweep,
+  every segment released at once,
+- ``reach_retry`` reaches it when every segment of the track sweep was
+  measured twice and released flagged,
+- ``reach_window`` reaches the followed point of a re-search window leaving
+  retried and flagged, after a single-tone sweep whose segments were all
+  measured twice, with a window request that the search clips to one point.
 
 Bin assigner
 ------------
@@ -264,22 +383,27 @@ task fail:
   offered again after it took the input,
 - record merge: the lock never set inside a record, and the round-robin
   search order reversed,
-- sweep sequencer: a measured segment released without a verdict,
+- sweep sequencer, each fault in its own copy, with the proof task
+  (``track``, or ``single_windows`` for the window) and a bounded search of
+  the same harness in the calm surrounding of the reachability tasks
+  (``GOAL_RETRIES=1``), with the induction invariants off
+  (``INVARIANTS=0``), so that its trace breaks a property rather than an
+  invariant. A failed induction alone could be a missing invariant, and the
+  trace shows a real run:
+
+  - a point lost across a retry: the bank write dropped while the segment
+    is measured again, so the released point keeps the data of the
+    measurement before. The proof fails, and the search finds the followed
+    point leaving with the old measurement's token at cycle 167,
+  - a retried segment's points lost: ``RETRY_LOWER`` also moves the
+    segment index on. The proof fails, and the search finds the verdict
+    request of the measurement again naming the next segment at cycle 163,
+  - a measured segment released without a verdict. The proof fails, and
+    the search finds the followed point leaving unreleased at cycle 93,
+  - a re-search window not clipped to the recorded span. The proof of
+    ``single_windows`` fails, and the search finds the window measuring a
+    step past its clipped end at cycle 242,
 - bin assigner: a slot handed out without being taken off the free slots.
-
-Longer sweep check
-------------------
-
-``formal/long/`` holds proofs that are too slow for ``make formal``. They
-are run by hand from that folder, for example::
-
-   sby -f --prefix ../../build/formal/long lr_sweep_seq_two_points.sby
-
-``lr_sweep_seq_two_points.sby`` runs the sweep properties on a two-point
-sweep to a depth of 135 cycles, with the same reachability check for the end
-of the sweep. On the development machine the end was reached at cycle 126
-and the bounded check found no failure, in about 4 minutes for both tasks
-together.
 
 Surviving mutants
 -----------------
@@ -329,18 +453,26 @@ What is not proved
 - The bin assigner proof leaves out the values of the records, the
   windows and the committed entries. The unit testbench checks them
   against the model.
-- Sweeps of more than two points, comb sweeps (at least 64 points), track
-  windows and sweeps of more than one segment lie beyond any bound that
-  finishes in a few minutes. Simulation covers them. The two-point sweep is
-  checked only by the longer proof above, outside ``make formal``.
+- The sweep proof is proved at the sizes of its tasks only: 2 slots, the
+  descriptors of the table above, segments of 2 steps (16 in the comb
+  task), and windows of up to ``64 * SEGMENT_STEPS`` points on the grid of
+  those sweeps. The invariants do not depend on the sizes, but larger
+  sizes were not run.
+- The sweep proof is a safety proof. It shows that no point is lost,
+  repeated, reordered or left with stale data, and that every point has
+  left once ``sweep_last`` has, but not that a sweep ends: halts, verdicts,
+  ``quiet`` and the streams' ``ready`` are free, so a run may stall or
+  measure a segment again forever.
+- The sweep proof leaves out the frequency words, the tone outputs, the
+  segment records, the reference plans and the spacing of the point
+  stream. The sequencer's checker covers them in simulation.
 - The tone generator's sine tables, amplitude scaling and DAC sum are not
   part of the phase proof.
 - The readout engine and the feedback sequencer have no proofs. Their
   properties run as concurrent assertions in simulation only.
 - The sweep proof uses a demodulator model rather than ``lr_demod``.
-- The sweep proof never requests a re-search window (the request's
-  ``valid`` is tied low), so the window mode is checked only in simulation,
-  by the sequencer's checker and the top-level track tests.
+- Each sweep task fixes one descriptor and its window tasks one kind of
+  job, so descriptor fields stay out of the proof.
 
 Bound assertions
 ----------------
@@ -376,3 +508,13 @@ checker under ``rtl/checkers/``. The rest are in ``rtl/checkers/formal_props/``:
    * - ``lr_sweep_seq_end_props.sv``
      - ``lr_sweep_seq``
      - nothing is offered after the point that ends the sweep
+
+The sweep sequencer's own checker, ``lr_sweep_seq_checker``, holds the
+properties of the point proof. Simulation cannot choose one point freely,
+so the checker follows every point: ``a_verdict_steps`` and ``a_beat_row``
+number the dumped points of each measurement as the harness numbers the
+steps, a release queues the segment's points with the words of the released
+measurement and the segment's marks, and ``a_point_released``,
+``a_point_word`` and ``a_point_marks`` take the next queued point for every
+point that leaves. ``a_point_order``, ``a_sweep_count``, ``a_last_flags``
+and the window walk assertions give the order.

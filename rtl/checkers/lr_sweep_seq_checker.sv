@@ -251,19 +251,19 @@ module lr_sweep_seq_checker
     logic        unlock_max;  // or lo_locked low while it was measured
   } fate_t;
 
-  logic        [                    4:0]                meas_steps;  // dumps of the open measurement
+  logic        [                          4:0]          meas_steps;  // dumps of the measurement
   point_word_t [SEGMENT_STEPS-1:0][NUM_SLOTS-1:0]       meas_word;
   logic        [SEGMENT_STEPS-1:0][NUM_SLOTS-1:0]       meas_have;
   logic                                                 seg_again;  // measured before
   logic                                                 seg_lock;  // a WAIT_LOCK verdict on it
-  logic                                                 seg_low;  // lo_locked low since the last release
+  logic                                                 seg_low;  // lo_locked low since a release
   logic                                                 meas_verdict;
   logic                                                 release_clip;
-  fate_t                                                fate_queue [$];
+  fate_t                                                fate_queue      [$];
   fate_t                                                fate_head;
   logic                                                 fate_any;
   logic                                                 beat_row_ok;
-  logic        [ $clog2(SEGMENT_STEPS)-1:0]             beat_row;
+  logic        [        $clog2(SEGMENT_STEPS)-1:0]      beat_row;
 
   assign meas_verdict = verdict_ack && ((verdict == VERDICT_RETRY_LOWER) ||
       (verdict == VERDICT_REMEASURE) || (verdict == VERDICT_WAIT_LOCK));
