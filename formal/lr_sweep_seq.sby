@@ -20,7 +20,7 @@ reach_retry: depth 700
 reach_window: depth 500
 
 [engines]
-prove: smtbmc bitwuzla
+prove: smtbmc yices
 reach: abc bmc3
 
 [script]
