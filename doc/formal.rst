@@ -30,7 +30,10 @@ Results
 The times are wall clock on the development machine with other jobs
 running, so they vary by a factor of about two. The whole target took 3 to 3.5
 minutes before the bin assigner's proof was added, and 16 minutes with it
-when run with ``JOBS=2`` while other jobs shared the machine.
+when run with ``JOBS=2`` while other jobs shared the machine. The sweep
+sequencer's tasks, measured one at a time on one core, the lower times with
+few other jobs and the higher ones with a load of about 27 on the eight
+cores, add 12 to 25 minutes of one core to it.
 
 .. list-table::
    :header-rows: 1
@@ -101,55 +104,62 @@ when run with ``JOBS=2`` while other jobs shared the machine.
      - ``smtbmc yices``, induction
      - unbounded
      - proved
-     - T_TRACK
+     - 10 to 26 s
    * - ``lr_sweep_seq`` (``single``)
      - same, single-tone search of two segments of two points
      - ``smtbmc yices``, induction
      - unbounded
      - proved
-     - T_SINGLE
+     - 10 to 23 s
    * - ``lr_sweep_seq`` (``comb``)
      - same, comb search over 2 slots of 64 points, segments of 16 steps
      - ``smtbmc yices``, induction
      - unbounded
      - proved
-     - T_COMB
+     - 12 to 27 s
    * - ``lr_sweep_seq`` (``track_windows``)
      - as ``track``, with re-search windows
      - ``smtbmc yices``, induction
      - unbounded
      - proved
-     - T_TRACKW
+     - 2.5 to 3.5 min
    * - ``lr_sweep_seq`` (``single_windows``)
      - as ``single``, with re-search windows
      - ``smtbmc yices``, induction
      - unbounded
      - proved
-     - T_SINGLEW
+     - 33 to 44 s
    * - ``lr_sweep_seq`` (``comb_windows``)
      - as ``comb`` with segments of 2 steps, with re-search windows
      - ``smtbmc yices``, induction
      - unbounded
      - proved
-     - T_COMBW
+     - 2.8 to 3 min
    * - ``lr_sweep_seq`` (``reach_end``)
      - as ``track``, calm surrounding
      - ``abc bmc3``
      - 400 cycles
-     - goal reached at cycle C_END
-     - T_END
+     - goal reached at cycle 351
+     - 40 s to 3 min
    * - ``lr_sweep_seq`` (``reach_retry``)
      - same, every segment measured twice
      - ``abc bmc3``
      - 700 cycles
-     - goal reached at cycle C_RETRY
-     - T_RETRY
+     - goal reached at cycle 643
+     - 2.5 to 8 min
    * - ``lr_sweep_seq`` (``reach_window``)
      - as ``single_windows``, calm surrounding, every segment measured twice
      - ``abc bmc3``
      - 500 cycles
-     - goal reached at cycle C_WINDOW
-     - T_WINDOW
+     - goal reached at cycle 402
+     - 1.5 to 4 min
+   * - ``lr_sweep_seq`` (``reach_comb``)
+     - comb of ``comb_windows``, calm surrounding, every segment measured
+       twice
+     - ``abc bmc3``
+     - 250 cycles
+     - goal reached at cycle 170
+     - 80 s
 
 Tone generator
 --------------
@@ -332,7 +342,7 @@ engine did not close the bare properties in ten minutes, because the steps
 of 34 cycles and the spacing of 32 cycles make its frames deep.
 
 A proof without a bound could hold because its goals are out of reach, so
-three bounded tasks run the same harness in a calm surrounding (one job,
+four bounded tasks run the same harness in a calm surrounding (one job,
 always quiet and locked, every stream ready, each verdict at once, a fixed
 pattern of verdicts and one fixed window request). The engines used here prove safety only, so
 each goal is stated as an assertion that it never happens, and its task
@@ -345,7 +355,9 @@ returns a trace to the goal within the bound:
   measured twice and released flagged,
 - ``reach_window`` reaches the followed point of a re-search window leaving
   retried and flagged, after a single-tone sweep whose segments were all
-  measured twice, with a window request that the search clips to one point.
+  measured twice, with a window request that the search clips to one point,
+- ``reach_comb`` reaches a point of comb position 1 leaving retried, in the
+  comb sweep of ``comb_windows`` (segments of two steps).
 
 Bin assigner
 ------------
@@ -386,10 +398,11 @@ task fail:
 - sweep sequencer, each fault in its own copy, with the proof task
   (``track``, or ``single_windows`` for the window) and a bounded search of
   the same harness in the calm surrounding of the reachability tasks
-  (``GOAL_RETRIES=1``), with the induction invariants off
-  (``INVARIANTS=0``), so that its trace breaks a property rather than an
-  invariant. A failed induction alone could be a missing invariant, and the
-  trace shows a real run:
+  (every segment measured twice for the first three), with the induction
+  invariants off (``INVARIANTS=0``), so that its trace breaks a property
+  rather than an invariant. A failed induction alone could be a missing
+  invariant, and the trace shows a real run. The proof task ends undecided
+  (its induction fails), which fails ``make formal``:
 
   - a point lost across a retry: the bank write dropped while the segment
     is measured again, so the released point keeps the data of the

@@ -1671,6 +1671,7 @@ module lr_sweep_seq_fv
       1: goal_hit = accept && points.data.sweep_last;
       2: goal_hit = accept && is_x && x_twice && x_flagged;
       3: goal_hit = accept && points.data.sweep_last && all_retried;
+      4: goal_hit = accept && (points.data.slot_pos == SLOT_W'(1)) && points.data.word.flags.retried;
       default: goal_hit = 1'b0;
     endcase
   end
