@@ -1316,9 +1316,9 @@ module lr_sweep_seq_fv
 
   // RE-SEARCH WINDOWS
   // Units on the way out: the own sweep ends with sweep_last and each window
-  // with last. unit_before_* counts the unit ends ahead of each place.
-  localparam int unsigned WD_CYCLES = D_CYCLES;
-
+  // with last. fifo_end_before, e_rd, e_nrd and e_cur count the unit ends
+  // ahead of each FIFO entry, of each bank and of the segment side's open
+  // unit. The followed window is the unit x_ahead ends behind the head.
   function automatic logic [15:0] win_settle(logic [15:0] dwell_w);
     return (dwell_w < 16'(MIN_STEP_CYCLES)) ?
         ((16'(SETTLE) > 16'(MIN_STEP_CYCLES) - dwell_w) ? 16'(SETTLE) :
@@ -1424,7 +1424,7 @@ module lr_sweep_seq_fv
         assert (u_dut.u_window.final_window == w_last);
         assert (u_dut.u_window.repeats_log2 == w_repeats);
         assert (u_dut.u_window.request_points == w_points);
-        assert (u_dut.u_window.dwell_cycles == 16'(WD_CYCLES) << w_repeats);
+        assert (u_dut.u_window.dwell_cycles == 16'(D_CYCLES) << w_repeats);
         assert (w_count != '0 && w_count <= 16'(w_points));
         assert (w_count == clip_count('{slot: w_slot, start: '0, points: w_points,
                                         first_pos: w_first_pos, first_step: w_first_step,

@@ -251,19 +251,19 @@ module lr_sweep_seq_checker
     logic        unlock_max;  // or lo_locked low while it was measured
   } fate_t;
 
-  logic        [                          4:0]          meas_steps;  // dumps of the measurement
-  point_word_t [SEGMENT_STEPS-1:0][NUM_SLOTS-1:0]       meas_word;
-  logic        [SEGMENT_STEPS-1:0][NUM_SLOTS-1:0]       meas_have;
-  logic                                                 seg_again;  // measured before
-  logic                                                 seg_lock;  // a WAIT_LOCK verdict on it
-  logic                                                 seg_low;  // lo_locked low since a release
-  logic                                                 meas_verdict;
-  logic                                                 release_clip;
-  fate_t                                                fate_queue      [$];
-  fate_t                                                fate_head;
-  logic                                                 fate_any;
-  logic                                                 beat_row_ok;
-  logic        [        $clog2(SEGMENT_STEPS)-1:0]      beat_row;
+  logic [4:0] meas_steps;  // dumps of the measurement
+  point_word_t [SEGMENT_STEPS-1:0][NUM_SLOTS-1:0] meas_word;
+  logic [SEGMENT_STEPS-1:0][NUM_SLOTS-1:0] meas_have;
+  logic seg_again;  // measured before
+  logic seg_lock;  // a WAIT_LOCK verdict on it
+  logic seg_low;  // lo_locked low since a release
+  logic meas_verdict;
+  logic release_clip;
+  fate_t fate_queue[$];
+  fate_t fate_head;
+  logic fate_any;
+  logic beat_row_ok;
+  logic [$clog2(SEGMENT_STEPS)-1:0] beat_row;
 
   assign meas_verdict = verdict_ack && ((verdict == VERDICT_RETRY_LOWER) ||
       (verdict == VERDICT_REMEASURE) || (verdict == VERDICT_WAIT_LOCK));
@@ -288,21 +288,16 @@ module lr_sweep_seq_checker
         meas_steps <= meas_steps + 1'b1;
       end
       if (dump_valid && beat_row_ok) begin
-        meas_word[beat_row][dump_data.slot[SLOT_BITS-1:0]] <=
-            dump_data.word;
+        meas_word[beat_row][dump_data.slot[SLOT_BITS-1:0]] <= dump_data.word;
         meas_have[beat_row][dump_data.slot[SLOT_BITS-1:0]] <= 1'b1;
       end
       if (release_verdict) begin
         for (int row = 0; row < SEGMENT_STEPS; row++) begin
           for (int slot = 0; slot < NUM_SLOTS; slot++) begin
             if ((5'(row) < meas_steps) && meas_have[row][slot]) begin
-              fate_queue.push_back('{
-                  word: meas_word[row][slot],
-                  retried: seg_again,
-                  flagged: release_clip,
-                  unlock_min: seg_lock,
-                  unlock_max: seg_lock || seg_low || !lo_locked
-              });
+              fate_queue.push_back('{word: meas_word[row][slot], retried: seg_again,
+                                   flagged: release_clip, unlock_min: seg_lock,
+                                   unlock_max: seg_lock || seg_low || !lo_locked});
             end
           end
         end
@@ -347,8 +342,7 @@ module lr_sweep_seq_checker
       rst_n
   ) || $sampled(
       halt
-  )) dump_valid |-> beat_row_ok &&
-      !meas_have[beat_row][dump_data.slot[SLOT_BITS-1:0]]);
+  )) dump_valid |-> beat_row_ok && !meas_have[beat_row][dump_data.slot[SLOT_BITS-1:0]]);
 
   // Every point that leaves was released, with the word of its released
   // measurement, retried when its segment was measured more than once,
@@ -365,8 +359,7 @@ module lr_sweep_seq_checker
       rst_n
   ) || $sampled(
       halt
-  )) accept && fate_any |->
-      (points_data.word.mant_i == fate_head.word.mant_i) &&
+  )) accept && fate_any |-> (points_data.word.mant_i == fate_head.word.mant_i) &&
       (points_data.word.mant_q == fate_head.word.mant_q) &&
       (points_data.word.exp == fate_head.word.exp) &&
       (points_data.word.flags.adc_over == fate_head.word.flags.adc_over) &&

@@ -2,12 +2,11 @@
 module lr_sweep_seq
   import lr_pkg::*;
 #(
-    parameter  int unsigned NUM_SLOTS     = 16,
-    parameter  int unsigned LANES         = 4,
-    // Steps of a full segment: a power of two from 2 to 16, P <= 64 * SEGMENT_STEPS
-    parameter  int unsigned SEGMENT_STEPS = SEG_STEPS,
-    localparam int unsigned OUT_DEPTH     = 4,
-    localparam int unsigned OUT_W         = $clog2(OUT_DEPTH + 1)
+    parameter int unsigned NUM_SLOTS = 16,
+    parameter int unsigned LANES = 4,
+    parameter int unsigned SEGMENT_STEPS = SEG_STEPS,  // power of two, P <= 64 * SEGMENT_STEPS
+    localparam int unsigned OUT_DEPTH = 4,
+    localparam int unsigned OUT_W = $clog2(OUT_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -96,7 +95,10 @@ module lr_sweep_seq
   logic [     SETTLE_W-1:0] window_settle;
   logic [             15:0] window_dwell;
 
-  lr_sweep_window #(.LANES(LANES), .SEGMENT_STEPS(SEGMENT_STEPS)) u_window (
+  lr_sweep_window #(
+      .LANES        (LANES),
+      .SEGMENT_STEPS(SEGMENT_STEPS)
+  ) u_window (
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
@@ -178,7 +180,10 @@ module lr_sweep_seq
   logic                               record_push;
   logic [           63:0]             record_body;
 
-  lr_sweep_segment #(.NUM_SLOTS(NUM_SLOTS), .SEGMENT_STEPS(SEGMENT_STEPS)) u_segment (
+  lr_sweep_segment #(
+      .NUM_SLOTS    (NUM_SLOTS),
+      .SEGMENT_STEPS(SEGMENT_STEPS)
+  ) u_segment (
       .clk                (clk),
       .rst_n              (rst_n),
       .flush              (flush),
