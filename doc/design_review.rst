@@ -181,7 +181,10 @@ known-issues list of the README.
        of a missing resonance starts in sub-band 0 and walks into sub-band 1
        with reference division, its points against the model and the sweep
        sequencer checker following the walk of every window point.
-       CombResearchRaw runs the same window with raw points
+       CombResearchRaw runs the same window with raw points. The
+       ``comb_windows`` task of the sweep proof in *Formal proofs* proves the
+       walk, its carry and the clip for every window on a two-slot comb of
+       64 points
    * - A slot stops being busy while its pulse still plays, or a play with
        no acquisition is busy forever.
      - medium
