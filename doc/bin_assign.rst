@@ -105,10 +105,10 @@ The unit is split into four modules.
   and stores its frequency word.
 - ``lr_assign_commit`` then feeds every used slot, in ascending order,
   through a five-stage pipeline that reads the active entry, forms the
-  frequency change, multiplies it by the delay (registered operands, two
-  registered partial products for the halves of the delay, then their
-  registered sum), rounds the rotation and writes the whole entry on the
-  commit port.
+  frequency change, multiplies it by the delay (the shared pipelined
+  multiplier ``lr_mul``: operand registers of its own, registered partial
+  products, then their registered sum), rounds the rotation and writes the
+  whole entry on the commit port.
 
 The design list is ``NUM_SLOTS`` words of flops written by the register
 file. The unit has no RAM.

@@ -100,18 +100,15 @@ Structure
 - The half width is decoded once into a one-hot select, and the taps are
   picked with an AND-OR. The subtraction has its own stage because the
   select lines fan out to every tap.
-- The 33 x 16 bit product is formed as four partial products, from the
-  signed high byte and the unsigned low byte of the coefficient times the
-  signed high 17 bits and the unsigned low 16 bits of the difference. Each
-  partial product is itself the sum of two nibble products, so the first
-  product stage forms eight 17 x 4 products and holds no adder beyond their
-  arrays. The second stage adds each pair of nibble products. The third
-  joins the low-low and high-high parts, which do not overlap, and adds the
-  other two to them.
-- The coefficients hold still for the whole job. Each difference half reads
-  its own registered copy of them, which synthesis keeps apart, so that no
-  coefficient bit drives the products of both halves. The copies lag the
-  configuration by a cycle, long before the first point.
+- Each tap's 33 x 16 bit product is the shared pipelined multiplier
+  ``lr_mul``. Its operand registers take the difference and the coefficient
+  in the first product stage, so the difference register drives one product
+  array only. The second stage registers six partial products, a 12-bit
+  part of the difference by a 9-bit part of the coefficient, each with its
+  sign or zero bit, and the third their sum, as one adder tree with a single
+  carry chain.
+- The coefficients hold still for the whole job, so their operand copies
+  lag the configuration by a cycle, long before the first point.
 - The pipeline never stalls. Every point that will produce an output takes
   one credit of the output queue when it is accepted and returns it when
   its output leaves the queue, so input ready falls when eight outputs are
@@ -123,17 +120,9 @@ cycles, the filter sustains eight points in eleven cycles. The input rule
 of at most one point per slot every 32 cycles is the tighter limit in
 practice.
 
-The third product stage was added for timing. In a full-design run of
-``make synth`` on the version before it, the 17 x 8 partial products missed the
-10.42 ns clock by up to 0.53 ns (large build, 31 endpoints) and 0.06 ns
-(small build, two endpoints). In the run on this version under the same
-settings the nibble products missed it by 0.03 ns (large, one endpoint) and
-0.21 ns (small, two endpoints), the product sum by 0.08 ns (large) and the
-span of the head window, which settles from the configuration, by 0.39 ns
-(large). Synthesis missed its own 8.0 ns target in both runs on a path of
-the readout engine (see *Readout engine*, section *Timing*), so these
-figures move from run to run by more than the change, and the small build
-came out worse than before.
+The three product stages are the multiplier's own. Their timing in
+``make synth`` is given in *Sample path*, section *Timing*, with that of the
+other multipliers.
 
 Errors and flush
 ----------------

@@ -64,24 +64,29 @@ never meet on the single port. The checker asserts this.
 Fetch and execute
 -----------------
 
-An instruction is read in the cycle before it executes and stays on the RAM
-output while it executes, however long its wait lasts, because the RAM is
-not read again until the next address is known. In the execute cycle the
-next address is formed from the RAM output (address plus one, the branch
-target, or the loop stack entry) and presented to the RAM in the same cycle.
-A taken branch or a jumping ``NEXT`` therefore costs no extra cycle.
+An instruction is read in the cycle before it executes. In the execute cycle
+the next address is formed from the RAM output (address plus one, the branch
+target, or the loop stack entry) and presented to the RAM in the same cycle,
+so a taken branch or a jumping ``NEXT`` costs no extra cycle. A running
+program reads the RAM in every cycle, whether or not the instruction moves
+on, so the RAM's enable does not wait for the decode. Only a wait, ``END`` or
+a program error leaves ``RUN`` without moving on, and none of them reads the
+RAM output again: a counted interval, a trigger wait and a result wait run
+from their own registers, and the instruction after a wait is read again in
+its last cycle.
 
-Note that this path runs from the macro's output through the branch compare
-and an address multiplexer back into the macro's address input within one
-cycle, and the loop stack's count update hangs off the same output. The
-macro's clock-to-output time takes about half the period at the slow corner.
-The path met the clock in a synthesis of the sequencer alone at the slow
-corner with the macro's Liberty timing, before placement, and it was not the
-worst path of that run (the wait counter's increment was). So the branch
-keeps its zero-cycle timing. It has not been read from a ``make synth``
-report of the whole design. If it fails there or after placement, the fix is
-to read both successors ahead, not an extra cycle per branch, because the
-instruction timing is part of the specification.
+The path from the macro's output through the branch compare and an address
+multiplexer back into the macro's address input must fit one cycle. The
+macro's clock-to-output time takes about half the period at the slow corner,
+and it leaves even less of the shorter period that synthesis builds for
+(*Tools*, section *Synthesis*). So as little as possible follows the RAM output: the wait
+counter, the program counter and the resume address load in every running
+cycle, so their inputs hang on a few instruction bits rather than on the
+whole decode, and a program error only ends the job, so it gates no register
+but the state, the error outputs and the free flag. If the path still fails
+after placement, the fix is to read both successors ahead, not an extra
+cycle per branch, because the instruction timing is part of the
+specification.
 
 The free-interval compare of a wait (``K >= R + 2``) takes ``R + 2`` from
 the shadowed configuration, so only a compare, and no subtraction, follows
@@ -116,10 +121,14 @@ States
        holds no shot record
 
 One 32-bit down counter serves every counted interval. A wait of ``K``
-cycles loads ``K - 2`` in its execute cycle, and the last cycle of the wait
-is the one in which the counter is zero, which is also the cycle that fetches
-the next instruction. A readout job reuses the same counter for its shot
-gaps with ``K = T``. The counter steps down in two 16-bit halves, the upper
+cycles loads ``K`` itself in its execute cycle, and the last cycle of the
+wait is the one in which the counter reads 2, which is also the cycle that
+fetches the next instruction. The count field thus goes from the RAM output
+into the counter with no adder, and a wait of one cycle, or of zero taken
+as one, is told by its upper 31 bits being zero. A readout job reuses the
+same counter for its shot gaps with ``K = T``, and the lead and the ring-down
+tail load ``R + 1``. In a counted interval the next cycle is free while the
+counter is above ``R + 2``. The counter steps down in two 16-bit halves, the upper
 half only when the lower one is zero, because a borrow through all 32 bits
 missed the clock in the full-chip synthesis report.
 
@@ -167,8 +176,9 @@ Assertions
 ``lr_fb_seq_checker`` is bound to the unit and checks:
 
 - a program never issues a play and an acquisition in one cycle,
-- every fetch is followed by an execute cycle, and every execute cycle of a
-  program by a fetch in the cycle before,
+- every fetch outside an execute cycle (a job's start or a wait's end) is
+  followed by an execute cycle, and every execute cycle of a program comes
+  after a fetch in the cycle before,
 - a host write to the program memory never meets a fetch,
 - plays and acquisitions come only from an execute cycle of an active job
   with no halt, and nothing runs in the cycle after a halt,

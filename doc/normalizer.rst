@@ -71,12 +71,14 @@ side.
    * - 2
      - Alignment of the point, ramp multiply
      - Alignment of the reference
-   * - 15
-     - Quarter-turn step and 14 CORDIC iterations, one per stage
+   * - 14
+     - Quarter-turn step and 14 CORDIC iterations, one per stage, the last
+       sum unregistered
      - Squared magnitude, clamp compare, reciprocal seed and Newton-Raphson
        step, reference scaled by the inverse CORDIC gain
-   * - 3
-     - Complex multiply by the conjugate reference
+   * - 4
+     - Complex multiply by the conjugate reference, from the operand
+       registers that hold the last CORDIC sum
      -
    * - 3
      - Scaling by the reciprocal
@@ -89,19 +91,23 @@ side.
        fixed-point conversion, rounding over two stages
      -
 
-Every multiplier wider than 8 x 8 halves both operands, registers the four
-partial products and then their sum (``lr_norm_mul``), so no wide adder
-follows a product array in the same stage. The low-low and high-high products
-do not overlap and are joined without an adder, so the sum has three terms.
-The scaling multipliers, the reference gain and the magnitude gain
-correction reduce those three terms to a sum and a carry word in a stage of
-their own (``SUM_STAGES = 2``), so their final add is the only carry chain of
-its stage. The others add the three terms in one stage.
-The complex multiply forms the same partial products itself and reduces the
-six terms of each output to a sum and a carry word in its second stage, so
-its only carry chain is the final add in the third stage. The squared
-magnitude of the reference is the real part of the same complex multiply of
-the reference by its own conjugate.
+Every multiplier is the shared pipelined multiplier ``lr_mul``. It loads
+its operands into registers of its own, which synthesis keeps apart, so no
+register outside drives more than one product array. The next stage
+registers the partial products, each of an operand part of at most 12 bits
+and its sign or zero bit by another such part, and the third stage their
+sum, built as one adder tree with a single carry chain. Where an operand
+register of the old design fed only the multiplier, the multiplier now takes
+that register's input, so the latencies are unchanged: the ramp multiplier
+loads the point's frequency beside the input registers and the cable delay
+from the job, the reciprocal's error multiplier loads the seed straight from
+its table, and its refinement multiplier loads the correction and the last
+stage of the seed's wait. The complex multiply is four such multipliers,
+whose operand registers hold the last CORDIC sum and the last stage of the
+conjugate reference's wait, and a fourth stage that adds each pair of
+products. The squared magnitude of the reference is the sum of two squares,
+added in the stage that aligns it, as the only adder after the product
+registers.
 
 Each CORDIC iteration adds and subtracts whole words, with the direction
 taken from the sign of the previous stage's result. Every add of both

@@ -61,12 +61,13 @@ Plays
 
 A play reads one envelope row per cycle from its issue cycle on, with the
 first row taken straight from the command. The row data arrive one cycle
-later and are registered as they leave the macro, because the macro's access
-time (up to 5.3 ns at the slow corner) leaves no room for a multiplier
-behind it. The two 16 x 8 partial products of ``A * E`` are registered in
-the next cycle, and their sum with the rounding bias is the amplitude
-register that feeds ``pulse_tone.amp``. The rounding constant rides on the
-low partial product, so that stage has one adder. Together with the tone
+later and go straight into the operand registers of each slot's multiplier
+(``lr_mul``), because the macro's access time (up to 5.3 ns at the slow
+corner) leaves no room for logic behind it. The other operand register
+takes the amplitude that the slot's entry copy takes in the same cycle. The
+partial products of ``A * E`` are registered in the next cycle, and their sum
+with the rounding bias in the cycle after, and only the slot mask follows
+that register on the way to ``pulse_tone.amp``. Together with the tone
 generator's 8 cycles, row 0 reaches the DAC port 12 cycles after the issue.
 
 The frequency and amplitude of each slot are copied from the active tone
@@ -102,7 +103,9 @@ Discriminator
 
 The demodulator holds a window's integrals for one cycle only, in the cycle
 of its ``result_valid``, eight cycles after the last beat. Each slot's
-``lr_readout_rotate`` registers them in that cycle and then:
+``lr_readout_rotate`` loads them in that cycle, together with the slot's
+unit phasor, into the operand registers of its four multipliers
+(``lr_mul``) and then:
 
 .. list-table::
    :header-rows: 1
@@ -112,14 +115,15 @@ of its ``result_valid``, eight cycles after the last beat. Each slot's
      - Work
      - Adders
    * - 9
-     - integrals held
+     - integrals and phasor held in each multiplier's operand registers
      - none
    * - 10
-     - eight 50 x 8 partial products (upper byte of the unit signed)
+     - ten partial products per product, an 11-bit part of the integral
+       by a 9-bit part of the unit, each with its sign or zero bit
      - none
    * - 11
-     - four 66-bit products
-     - one, 66 bits
+     - four 66-bit products, each the sum of its partial products
+     - one tree, 66 bits
    * - 12
      - ``v_re`` and ``v_im``, bits 64:33 of the 67-bit sums
      - one, 67 bits
@@ -135,9 +139,11 @@ and sine of each angle come from the tone generator's own lane module
 (``lr_nco_lane``) with the angle in the upper 16 phase bits. Two such lanes
 serve all slots, one slot each per cycle from the cycle after the issue, so
 the last phasor is held from cycle ``NUM_SLOTS / 2 + 3`` after the issue
-(11 in the large build). The shortest acquisition needs it in cycle 12, when
-its one-beat window's partial products are formed. A lane per slot would
-cost 32 quarter-wave tables in the large build instead of 4.
+(11 in the large build). The shortest acquisition needs it in cycle 11, when
+the operand registers take its one-beat window's integrals. Each lane's
+angles are loaded into a shift register at the issue, so the sine table of
+a lane reads a register rather than a selection among the slots. A lane per
+slot would cost 32 quarter-wave tables in the large build instead of 4.
 
 An integral stays below 2\ :sup:`48` in magnitude within the window limits
 (the rounded lane sum is below 2\ :sup:`22.5`, the weight below

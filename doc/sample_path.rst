@@ -95,26 +95,39 @@ for an input change in cycle ``c``.
 Cycle  Work                                              Adder levels
 =====  ================================================  ==============
 1      owner select, amplitude mute, lane offsets        one, 32 bits
-2      lane phases, base plus lane offset                one, 32 bits
-3      table lookups, 8x8 slope product, correction      one, 17 bits
-4      ``s(x)`` and quadrant signs                       one and negation
-5      amplitude partial products (8 x 16 bits)          none
-6      partial product sum and attenuation shift         one, 32 bits
+2      lane phases and the sine table lookups            one, 32 bits
+3      slope product ``d * S[i]`` (8 x 9 bits, signed)   none
+4      ``s(x)`` and quadrant signs, shifted amplitude    one and negation
+5      amplitude partial products (four, 10 x 9 bits)    none
+6      product, the sum of the partial products          one tree, 35 bits
 7      slot pairs                                        one, 39 bits
 8      slot total, rounding, saturation (DAC port)       three, 39 bits
 =====  ================================================  ==============
 
-The 16 x 16 amplitude multiplier is split into two 8 x 16 partial products,
-registered in cycle 5 and added in cycle 6, so it has two register stages and
-one wide adder after its first stage. The slot sum is a pairwise tree, with
+Every multiplier of both units is the shared pipelined multiplier
+``lr_mul``. It loads its operands into registers of its own, which synthesis
+keeps apart, registers the partial products in the next cycle and their sum
+in the cycle after. Each partial product takes a part of at most 12 bits of
+each operand with its sign or zero bit, and the sum is one adder tree with a
+single carry chain. The amplitude multiplier takes the amplitude shifted left
+by ``3 - atten``, which is exact because the product keeps full precision,
+and the unit phasor from the value ahead of the phasor register of its lane,
+so its operand registers are the cycle 4 registers and the latency is
+unchanged. Each slot and lane thus has two copies of the shifted amplitude,
+one for the cosine product and one for the sine product, and no register
+drives more than one product array. The slot sum is a pairwise tree, with
 one level in the cycle after the multiplier and the rest in the next cycle.
 The phasors are delayed by four registers to stay aligned with the DAC port.
 The lane offsets ``k * inc`` are registered next to the increment in cycle 1,
 from the same selected frequency word, so each lane phase in cycle 2 is the
-base plus one registered offset. The last amplitude register before the
-scaling multipliers is copied for every slot and lane, and again for the
-cosine and the sine products of a lane, because one register per slot would
-drive the multipliers of four lanes.
+base plus one registered offset.
+
+The sine tables read the lane phase before its register, in cycle 2, and
+their outputs go straight into the registers of the slope product, with the
+fraction as the signed offset ``d`` (its top bit flipped). The slope product
+is a single 8 x 9 array with no adder behind it, so it has one stage of its
+own in cycle 3 and is the one multiplier outside ``lr_mul``. The lane phase
+registers remain for the checks of the phase accumulators.
 
 ``dac_valid`` and ``phasor.valid`` are low for the first 8 cycles after reset
 and the DAC samples are zero until then, so no value from before reset reaches
@@ -225,14 +238,14 @@ Latency
 =====  ===============================================  ===============
 Cycle  Work                                             Adder levels
 =====  ===============================================  ===============
-1      port registers, flag latches                     none
-2      mixing partial products (8 x 16 bits)            none
-3      partial product pairs and their sum              two, 26 and 33 bits
-4      lane pairs                                       one, 35 bits
-5      lane total, and the rounded readout lane sum     one, or 3 inputs
+1      mixing operand registers, flag latches           none
+2      mixing partial products (four of 9 x 9 bits)     none
+3      mixing products, four per slot and lane          one tree, 32 bits
+4      lane pairs of the two products of each output    one tree, 35 bits
+5      lane total, rounded lane sum to the weight       one, or 3 inputs
 6      sweep integrators                                one, 50 bits
-6      weight partial products (four of 12 x 8 bits)    none
-7      weighted product from the four partial products  one, 40 bits
+6      weight partial products (six of 9 x 9 bits)      none
+7      weighted product from the partial products       one tree, 40 bits
 8      readout integrators                              one, 50 bits
 =====  ===============================================  ===============
 
@@ -243,20 +256,19 @@ The pulse-side result delay is 8 cycles: ``acq.dump`` in port cycle ``c``
 raises ``result_valid`` in cycle ``c + 8``, and the integrators hold the
 window's result in that cycle. This delay is part of the feedback latency,
 whose budget in the specification is 24 cycles from the end of the
-integration window. The register copies of the ADC port and of the tone
-amplitudes added no stage, so the delay is unchanged. Every stage added later
-on the weighted path (mixing, lane sums, weight multiplier or integrator)
-costs the budget one cycle.
+integration window. Every stage added on the weighted path (mixing, lane
+sums, weight multiplier or integrator) costs the budget one cycle.
 
-The 16 x 16 mixing multipliers and the 24 x 16 weight multipliers both have
-two register stages, and each is followed by one wide adder only. The weight
-multiplier splits both operands in halves, because a 24 x 8 partial product
-in one cycle missed the clock by 5 ns once the readout engine drove the
-weights. The eight
-mixing partial products are registered before they are paired, because every
-sample register drives the mixers of many slots. The ADC port registers are
-copied once for every two slots, so each copy drives the mixers of two slots
-only. The phasors are registered at the port together with the ADC beat.
+Each mixer output is ``x_i * cos + x_q * sin`` or ``x_q * cos - x_i * sin``,
+formed by four ``lr_mul`` multipliers of 16 x 16 bits per slot and lane. The
+ADC samples and the phasors go from the ports straight into their operand
+registers, which are the port registers of the data path, so each sample
+register drives one product array only and the mixing adds no stage. The
+two products of an output are added in the lane pair stage, together with
+those of the neighbouring lane, as one adder tree with one carry chain. The
+weight multiplier (24 x 16 bits) loads the rounded lane sum into its operand
+registers in place of a register of its own, and its weight from the last
+stage of the weight's wait.
 
 Flush
 ~~~~~

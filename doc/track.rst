@@ -172,11 +172,13 @@ the halt that the AXI error causes ends the wait without a commit.
 Timing and size
 ---------------
 
-The two products (17 by 32 and 32 by 24 bits) use the normalizer's
-two-stage multiplier, and each is followed by one adder stage. The delay
-operand is a copy of the configuration field taken at the job start, because
-the multiplier missed the clock in ``make synth`` when it started at the
-configuration register itself. The slot
+The two products (16 by 32 and 32 by 24 bits) use the shared pipelined
+multiplier ``lr_mul``, and each is followed by one adder stage. The
+multipliers' operand registers take the candidate's fraction in stage 0 and
+the drift in stage 5, in place of registers of their own, so the stages are
+unchanged. The delay operand is loaded from a copy of the configuration
+field taken at the job start, because the multiplier missed the clock in
+``make synth`` when it started at the configuration register itself. The slot
 bests, the reference entries and the per-slot state are flops, about 5,000
 in the large build. The unit has not been synthesized yet.
 

@@ -18,6 +18,7 @@ common/lr_ram_2p.sv
 common/lr_fifo.sv
 common/lr_pacer.sv
 common/lr_stream_fork.sv
+common/lr_mul.sv
 tone/lr_qtable.sv
 tone/lr_qsine.sv
 tone/lr_nco_lane.sv
@@ -42,7 +43,6 @@ sweep/lr_sweep_release.sv
 sweep/lr_sweep_record.sv
 sweep/lr_sweep_window.sv
 sweep/lr_sweep_seq.sv
-norm/lr_norm_mul.sv
 norm/lr_norm_delay.sv
 norm/lr_norm_align.sv
 norm/lr_norm_split_add.sv

@@ -1,3 +1,4 @@
+common/lr_mul.sv
 assign/lr_assign_pkg.sv
 assign/lr_assign_sort.sv
 assign/lr_assign_window.sv

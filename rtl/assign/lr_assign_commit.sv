@@ -15,7 +15,6 @@ module lr_assign_commit
 );
 
   localparam int unsigned DELAY_W = 24;
-  localparam int unsigned DELAY_HALF_W = DELAY_W / 2;
   localparam int unsigned ROUND_W = 40;  // angle bits 39:24 and the carry into them
   localparam int unsigned ANGLE_LSB = 24;
   localparam int unsigned STAGES = 5;
@@ -26,8 +25,6 @@ module lr_assign_commit
   tone_entry_t               old_entry                             [STAGES];
   logic        [DELAY_W-1:0] delay_held;
   logic signed [ FREQ_W-1:0] delta;
-  logic signed [ROUND_W-1:0] product_low;  // low half of the delay
-  logic signed [ROUND_W-1:0] product_high;
   logic signed [ROUND_W-1:0] product;  // modulo 2^40 is enough
   logic        [       15:0] rotation;
   tone_entry_t               active_entry;
@@ -66,14 +63,25 @@ module lr_assign_commit
     end
   end
 
-  // The multiplier has registered operands, two registered partial products
-  // and a registered sum.
+  // The multiplier's operand registers hold the frequency change in stage 1,
+  // its partial products stage 2 and its product stage 3.
+  assign delta = $signed(new_freq[0] - old_entry[0].freq);
+
+  lr_mul #(
+      .A_W     (FREQ_W),
+      .B_W     (DELAY_W),
+      .B_SIGNED(1'b0),
+      .P_W     (ROUND_W)
+  ) u_mul (
+      .clk (clk),
+      .load(1'b1),
+      .a   (delta),
+      .b   (delay_held),
+      .p   (product)
+  );
+
   always_ff @(posedge clk) begin
-    delta        <= $signed(new_freq[0] - old_entry[0].freq);
-    product_low  <= ROUND_W'(delta * $signed({1'b0, delay_held[DELAY_HALF_W-1:0]}));
-    product_high <= ROUND_W'(delta * $signed({1'b0, delay_held[DELAY_W-1:DELAY_HALF_W]}));
-    product      <= product_low + (product_high <<< DELAY_HALF_W);
-    rotation     <= 16'((product + ROUND_W'(1 << (ANGLE_LSB - 1))) >> ANGLE_LSB);
+    rotation <= 16'((product + ROUND_W'(1 << (ANGLE_LSB - 1))) >> ANGLE_LSB);
   end
 
   // COMMIT PORT

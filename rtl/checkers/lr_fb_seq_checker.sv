@@ -43,9 +43,11 @@ module lr_fb_seq_checker
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !readout |-> !(play && acquire))
   else $error("a program issued a play and an acquisition in one cycle");
 
+  // A running program reads the RAM in every cycle. A read in any other
+  // cycle ends a wait or starts the job, and its instruction runs next.
   a_fetch_then_run :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt || start) fetch && !readout
-                   |=> running)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt || start) fetch &&
+                   !readout && !running |=> running)
   else $error("fetched instruction not executed in the next cycle");
 
   a_run_after_fetch :

@@ -20,7 +20,8 @@ module lr_demod
     lr_stream_if.source   dump
 );
 
-  localparam int unsigned MIX_W = SAMPLE_W + UNIT_W + 1;
+  localparam int unsigned PRODUCT_W = SAMPLE_W + UNIT_W;
+  localparam int unsigned MIX_W = PRODUCT_W + 1;
   localparam int unsigned LANE_SHIFT = $clog2(LANES);
   localparam int unsigned LANE_TOTAL_W = MIX_W + LANE_SHIFT;
   localparam int unsigned WEIGHTED_W = LANE_SUM_W + WEIGHT_W;
@@ -28,16 +29,14 @@ module lr_demod
   localparam logic signed [LANE_TOTAL_W-1:0] ROUND_BIAS = LANE_TOTAL_W'(1) <<< (DROP - 1);
   localparam int unsigned SWEEP_DELAY = 4;  // port register to the integrator
   localparam int unsigned PULSE_DELAY = 6;
-  localparam int unsigned GROUP_SLOTS = 2;  // slots served by one copy of the ADC port registers
-  localparam int unsigned GROUPS = NUM_SLOTS / GROUP_SLOTS;
+  localparam int unsigned WEIGHT_DELAY = SWEEP_DELAY - 1;  // to the weight operand registers
 
   // PORT REGISTERS
-  logic signed [GROUPS-1:0][LANES-1:0][SAMPLE_W-1:0] sample_i;
-  logic signed [GROUPS-1:0][LANES-1:0][SAMPLE_W-1:0] sample_q;
+  // The ADC samples and the phasors go straight from the ports to the
+  // operand registers of the mixing multipliers, which are the port
+  // registers of the data path.
   logic [LANES-1:0] over;
   logic sample_valid;
-  logic signed [NUM_SLOTS-1:0][LANES-1:0][UNIT_W-1:0] cosine;
-  logic signed [NUM_SLOTS-1:0][LANES-1:0][UNIT_W-1:0] sine;
   logic clip;
 
   logic [NUM_SLOTS-1:0] sweep_slots;
@@ -53,26 +52,7 @@ module lr_demod
   logic signed [NUM_SLOTS-1:0][WEIGHT_W-1:0] weight;
   logic [NUM_SLOTS-1:0] pulse_dump;
 
-  // Each sample bit drives the mixers of every slot, too many loads for one
-  // register, so each group of two slots has its own copy. Synthesis keeps the
-  // copies apart.
-  for (genvar group = 0; group < GROUPS; group++) begin : g_port_copy
-    logic signed [LANES-1:0][SAMPLE_W-1:0] copy_i;
-    logic signed [LANES-1:0][SAMPLE_W-1:0] copy_q;
-
-    (* keep = "true" *)
-    always_ff @(posedge clk) begin
-      copy_i <= adc_i;
-      copy_q <= adc_q;
-    end
-
-    assign sample_i[group] = copy_i;
-    assign sample_q[group] = copy_q;
-  end
-
   always_ff @(posedge clk) begin
-    cosine     <= phasor.cosine;
-    sine       <= phasor.sine;
     exp_adjust <= ctrl.exp_adjust;
     weight     <= acq.weight;
   end
@@ -142,31 +122,48 @@ module lr_demod
   end
 
   // MIXING
-  logic signed [NUM_SLOTS-1:0][LANES-1:0][MIX_W-1:0] mixed_i;
-  logic signed [NUM_SLOTS-1:0][LANES-1:0][MIX_W-1:0] mixed_q;
+  logic signed [NUM_SLOTS-1:0][LANES-1:0][PRODUCT_W-1:0] i_cos;
+  logic signed [NUM_SLOTS-1:0][LANES-1:0][PRODUCT_W-1:0] q_sin;
+  logic signed [NUM_SLOTS-1:0][LANES-1:0][PRODUCT_W-1:0] q_cos;
+  logic signed [NUM_SLOTS-1:0][LANES-1:0][PRODUCT_W-1:0] i_sin;
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_mix
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       lr_demod_mix u_mix (
           .clk(clk),
-          .x_i(sample_i[slot/GROUP_SLOTS][lane]),
-          .x_q(sample_q[slot/GROUP_SLOTS][lane]),
-          .cosine(cosine[slot][lane]),
-          .sine(sine[slot][lane]),
-          .y_i(mixed_i[slot][lane]),
-          .y_q(mixed_q[slot][lane])
+          .x_i(adc_i[lane*SAMPLE_W+:SAMPLE_W]),
+          .x_q(adc_q[lane*SAMPLE_W+:SAMPLE_W]),
+          .cosine(phasor.cosine[slot][lane]),
+          .sine(phasor.sine[slot][lane]),
+          .i_cos(i_cos[slot][lane]),
+          .q_sin(q_sin[slot][lane]),
+          .q_cos(q_cos[slot][lane]),
+          .i_sin(i_sin[slot][lane])
       );
     end
   end
 
   // LANE SUMS
-  // One adder level follows the mixer, the second level has a stage of its own.
+  // The first stage after the products adds the two products of each mixer
+  // output for a pair of lanes, as one adder tree with a single carry chain.
+  // The second level has a stage of its own.
   logic signed [NUM_SLOTS-1:0][MAX_LANES/2-1:0][LANE_TOTAL_W-1:0] lane_pair_i;
   logic signed [NUM_SLOTS-1:0][MAX_LANES/2-1:0][LANE_TOTAL_W-1:0] lane_pair_q;
   logic signed [NUM_SLOTS-1:0][LANE_TOTAL_W-1:0] lane_total_i;
   logic signed [NUM_SLOTS-1:0][LANE_TOTAL_W-1:0] lane_total_q;
   logic signed [NUM_SLOTS-1:0][LANE_SUM_W-1:0] lane_rounded_i;
   logic signed [NUM_SLOTS-1:0][LANE_SUM_W-1:0] lane_rounded_q;
+  logic signed [NUM_SLOTS-1:0][LANES-1:0][MIX_W-1:0] mixed_i;
+  logic signed [NUM_SLOTS-1:0][LANES-1:0][MIX_W-1:0] mixed_q;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        mixed_i[slot][lane] = MIX_W'($signed(i_cos[slot][lane])) + MIX_W'($signed(q_sin[slot][lane]));
+        mixed_q[slot][lane] = MIX_W'($signed(q_cos[slot][lane])) - MIX_W'($signed(i_sin[slot][lane]));
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -175,38 +172,45 @@ module lr_demod
     end
   end
 
+  // The rounded readout lane sum goes to the weight multipliers' own operand
+  // registers, which take the place of a register stage here.
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      lane_total_i[slot]   <= lane_pair_i[slot][0] + lane_pair_i[slot][1];
-      lane_total_q[slot]   <= lane_pair_q[slot][0] + lane_pair_q[slot][1];
-      lane_rounded_i[slot] <= round_lanes(lane_pair_i[slot]);
-      lane_rounded_q[slot] <= round_lanes(lane_pair_q[slot]);
+      lane_total_i[slot] <= lane_pair_i[slot][0] + lane_pair_i[slot][1];
+      lane_total_q[slot] <= lane_pair_q[slot][0] + lane_pair_q[slot][1];
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      lane_rounded_i[slot] = round_lanes(lane_pair_i[slot]);
+      lane_rounded_q[slot] = round_lanes(lane_pair_q[slot]);
     end
   end
 
   // READOUT WEIGHTS
-  logic signed [SWEEP_DELAY-1:0][NUM_SLOTS-1:0][WEIGHT_W-1:0] weight_pipe;
+  logic signed [WEIGHT_DELAY-1:0][NUM_SLOTS-1:0][WEIGHT_W-1:0] weight_pipe;
   logic signed [NUM_SLOTS-1:0][WEIGHTED_W-1:0] weighted_i;
   logic signed [NUM_SLOTS-1:0][WEIGHTED_W-1:0] weighted_q;
 
   // A beat without adc_valid is weighted by zero, so a window still clears
   // its integrator on the first beat and sums only its valid beats.
   always_ff @(posedge clk) begin
-    weight_pipe <= {weight_pipe[SWEEP_DELAY-2:0], sample_valid ? weight : '0};
+    weight_pipe <= {weight_pipe[WEIGHT_DELAY-2:0], sample_valid ? weight : '0};
   end
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_weight
     lr_demod_weight u_weight_i (
         .clk(clk),
         .rounded(lane_rounded_i[slot]),
-        .weight(weight_pipe[SWEEP_DELAY-1][slot]),
+        .weight(weight_pipe[WEIGHT_DELAY-1][slot]),
         .weighted(weighted_i[slot])
     );
 
     lr_demod_weight u_weight_q (
         .clk(clk),
         .rounded(lane_rounded_q[slot]),
-        .weight(weight_pipe[SWEEP_DELAY-1][slot]),
+        .weight(weight_pipe[WEIGHT_DELAY-1][slot]),
         .weighted(weighted_q[slot])
     );
   end

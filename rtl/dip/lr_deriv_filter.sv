@@ -392,40 +392,17 @@ module lr_deriv_filter
   end
 
   // STAGES 4 TO 6 PRODUCTS
-  // The coefficient is split into a signed high byte and an unsigned low
-  // byte, and the difference into a signed high half and an unsigned low
-  // half. Each byte is split again into two nibbles. Stage 4 forms the eight
-  // nibble products, stage 5 joins each pair into one of the four partial
-  // products and stage 6 adds those. The unsigned low-low product ends where
-  // the high-high product starts, so the two are joined without an adder.
-  localparam int unsigned DIFF_LO_W = DIFF_W / 2;
-  localparam int unsigned DIFF_HI_W = DIFF_W - DIFF_LO_W;
-  localparam int unsigned PART_LO_W = DIFF_LO_W + 10;
-  localparam int unsigned PART_HI_W = DIFF_HI_W + 9;
-  localparam int unsigned CORNER_LO_W = DIFF_LO_W + 8;
-  localparam int unsigned CORNER_HI_W = PROD_W - CORNER_LO_W;  // modulo the product width
-  localparam int unsigned NIBBLE_LO_W = DIFF_LO_W + 5;
-  localparam int unsigned NIBBLE_HI_W = DIFF_HI_W + 5;
-
-  // nibble products, index 1 for the upper nibble of the byte
-  logic                          s4_valid;
-  logic signed [NIBBLE_LO_W-1:0] s4_low_high [MAX_HALF_TAPS] [2];
-  logic signed [NIBBLE_LO_W-1:0] s4_low_low  [MAX_HALF_TAPS] [2];
-  logic signed [NIBBLE_HI_W-1:0] s4_high_high[MAX_HALF_TAPS] [2];
-  logic signed [NIBBLE_HI_W-1:0] s4_high_low [MAX_HALF_TAPS] [2];
-  meta_t                         s4_meta;
-
-  // partial products
-  logic                          s5_valid;
-  logic signed [  PART_LO_W-1:0] s5_low_high [MAX_HALF_TAPS];
-  logic        [CORNER_LO_W-1:0] s5_low_low  [MAX_HALF_TAPS];
-  logic signed [CORNER_HI_W-1:0] s5_high_high[MAX_HALF_TAPS];
-  logic signed [  PART_HI_W-1:0] s5_high_low [MAX_HALF_TAPS];
-  meta_t                         s5_meta;
-
-  logic                          s6_valid;
-  logic signed [     PROD_W-1:0] s6_prod     [MAX_HALF_TAPS];
-  meta_t                         s6_meta;
+  // Each tap has its own multiplier, whose operand registers form stage 4,
+  // its partial products stage 5 and their sum stage 6. The coefficients
+  // hold still for the whole job, so their operand copies may lag them by a
+  // cycle.
+  logic                      s4_valid;
+  meta_t                     s4_meta;
+  logic                      s5_valid;
+  meta_t                     s5_meta;
+  logic                      s6_valid;
+  logic signed [PROD_W-1:0]  s6_prod     [MAX_HALF_TAPS];
+  meta_t                     s6_meta;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -439,59 +416,22 @@ module lr_deriv_filter
     end
   end
 
-  // Each coefficient bit drives the products of both difference halves, too
-  // many loads for one register, so each half has its own copy. Synthesis
-  // keeps the copies apart. The coefficients hold still for the whole job,
-  // so the copies may lag them by a cycle.
-  logic [MAX_HALF_TAPS-1:0][COEF_W-1:0] coef_for_low;
-  logic [MAX_HALF_TAPS-1:0][COEF_W-1:0] coef_for_high;
-
-  (* keep = "true" *)
-  always_ff @(posedge clk) begin
-    coef_for_low  <= coef;
-    coef_for_high <= coef;
-  end
-
-  logic signed [DIFF_LO_W:0] diff_low[MAX_HALF_TAPS];
-  logic signed [DIFF_HI_W-1:0] diff_high[MAX_HALF_TAPS];
-  logic signed [4:0] nibble_low[MAX_HALF_TAPS][4];  // nibble 3 signed, the others unsigned
-  logic signed [4:0] nibble_high[MAX_HALF_TAPS][4];
-
-  always_comb begin
-    for (int k = 0; k < MAX_HALF_TAPS; k++) begin
-      diff_low[k]  = $signed({1'b0, s3_diff[k][DIFF_LO_W-1:0]});
-      diff_high[k] = s3_diff[k][DIFF_W-1:DIFF_LO_W];
-      for (int n = 0; n < 3; n++) begin
-        nibble_low[k][n]  = $signed({1'b0, coef_for_low[k][4*n+:4]});
-        nibble_high[k][n] = $signed({1'b0, coef_for_high[k][4*n+:4]});
-      end
-      nibble_low[k][3]  = 5'($signed(coef_for_low[k][COEF_W-1-:4]));
-      nibble_high[k][3] = 5'($signed(coef_for_high[k][COEF_W-1-:4]));
-    end
+  for (genvar k = 0; k < MAX_HALF_TAPS; k++) begin : g_tap
+    lr_mul #(
+        .A_W(DIFF_W),
+        .B_W(COEF_W),
+        .P_W(PROD_W)
+    ) u_mul (
+        .clk (clk),
+        .load(1'b1),
+        .a   (s3_diff[k]),
+        .b   (coef[k]),
+        .p   (s6_prod[k])
+    );
   end
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < MAX_HALF_TAPS; k++) begin
-      for (int n = 0; n < 2; n++) begin
-        s4_low_high[k][n]  <= NIBBLE_LO_W'(diff_low[k] * nibble_low[k][n+2]);
-        s4_low_low[k][n]   <= NIBBLE_LO_W'(diff_low[k] * nibble_low[k][n]);
-        s4_high_high[k][n] <= NIBBLE_HI_W'(diff_high[k] * nibble_high[k][n+2]);
-        s4_high_low[k][n]  <= NIBBLE_HI_W'(diff_high[k] * nibble_high[k][n]);
-      end
-    end
     s4_meta <= s3_meta;
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < MAX_HALF_TAPS; k++) begin
-      s5_low_high[k] <= (PART_LO_W'(s4_low_high[k][1]) <<< 4) + PART_LO_W'(s4_low_high[k][0]);
-      s5_low_low[k] <= (CORNER_LO_W'(s4_low_low[k][1]) << 4) + CORNER_LO_W'(s4_low_low[k][0]);
-      s5_high_high[k] <= (CORNER_HI_W'(s4_high_high[k][1]) <<< 4)
-                       + CORNER_HI_W'(s4_high_high[k][0]);
-      s5_high_low[k] <= (PART_HI_W'(s4_high_low[k][1]) <<< 4) + PART_HI_W'(s4_high_low[k][0]);
-      s6_prod[k] <= {s5_high_high[k], s5_low_low[k]} + (PROD_W'(s5_low_high[k]) <<< 8)
-                  + (PROD_W'(s5_high_low[k]) <<< DIFF_LO_W);
-    end
     s5_meta <= s4_meta;
     s6_meta <= s5_meta;
   end

@@ -66,6 +66,7 @@ module lr_fb_seq
 
   localparam int unsigned ADDR_W = $clog2(PROG_DEPTH);
   localparam int unsigned WAIT_HALF_W = 16;  // lower half of the wait counter
+  localparam logic [31:0] COUNT_LAST = 32'd2;  // counter value in the last cycle of an interval
   localparam int unsigned TRIGGER_W = 8;
   localparam int unsigned LOOP_COUNT_W = 16;
   localparam int unsigned STACK_DEPTH = 4;
@@ -111,7 +112,7 @@ module lr_fb_seq
   logic       [   NUM_SLOTS-1:0] instr_slots;
   logic       [   ENV_LEN_W-1:0] instr_length;
   logic                          length_bad;
-  logic       [            31:0] wait_cycles;
+  logic                          wait_short;  // a wait of one cycle, or of zero taken as one
   logic       [   TRIGGER_W-1:0] trigger_width;
   logic       [LOOP_COUNT_W-1:0] loop_count;
   logic                          branch_taken;
@@ -122,7 +123,7 @@ module lr_fb_seq
   assign instr_slots = instr[SLOTS_LSB+:NUM_SLOTS] & slots_allowed;
   assign instr_length = instr[LENGTH_LSB+:ENV_LEN_W];
   assign length_bad = (instr_length == '0) || (instr_length > MAX_LENGTH);
-  assign wait_cycles = (instr[WAIT_COUNT_LSB+:32] == '0) ? 32'd1 : instr[WAIT_COUNT_LSB+:32];
+  assign wait_short = (instr[WAIT_COUNT_LSB+1+:31] == '0);
   assign trigger_width = (instr[WIDTH_LSB+:TRIGGER_W] == '0) ? TRIGGER_W'(1) :
       instr[WIDTH_LSB+:TRIGGER_W];
   assign loop_count    = (instr[LOOP_COUNT_LSB+:LOOP_COUNT_W] == '0) ? LOOP_COUNT_W'(1) :
@@ -151,13 +152,15 @@ module lr_fb_seq
 
   // FREE INTERVAL LENGTH
   // A wait of K cycles has free time when K - 2 >= R. The sum is formed from
-  // the shadowed configuration, so only a compare follows the RAM output.
+  // the shadowed configuration, so only a compare follows the RAM output. A
+  // wait of fewer than two cycles never reaches the counter, so the count
+  // field is compared as it stands.
   logic [16:0] free_margin;
   logic        long_interval;
 
   assign free_margin = 17'(ringdown) + 17'd2;
   assign long_interval = readout ? (24'(job.desc.shot_period) >= 24'(free_margin)) :
-      (wait_cycles >= 32'(free_margin));
+      (instr[WAIT_COUNT_LSB+:32] >= 32'(free_margin));
 
   // EXECUTE
   logic                     issue_play;
@@ -187,7 +190,6 @@ module lr_fb_seq
     advance       = 1'b0;
     next_addr     = {1'b0, pc} + 1'b1;
     go_count      = 1'b0;
-    count_load    = '0;
     count_free    = 1'b0;
     go_trigger    = 1'b0;
     go_result     = 1'b0;
@@ -210,7 +212,6 @@ module lr_fb_seq
               advance = 1'b1;
             end else begin
               go_count   = 1'b1;
-              count_load = 32'(job.desc.shot_period) - 32'd2;
               count_free = job.desc.free_gaps;
             end
           end
@@ -229,11 +230,10 @@ module lr_fb_seq
               next_addr = {1'b0, pc} + 1'b1;
               case (wait_mode)
                 WAIT_CYCLES: begin
-                  if (wait_cycles == 32'd1) begin
+                  if (wait_short) begin
                     advance = 1'b1;
                   end else begin
                     go_count   = 1'b1;
-                    count_load = wait_cycles - 32'd2;
                     count_free = instr[WAIT_FREE_BIT];
                   end
                 end
@@ -242,8 +242,7 @@ module lr_fb_seq
                     go_trigger = 1'b1;
                     free_next  = instr[WAIT_FREE_BIT];
                   end else if (instr[WAIT_FREE_BIT] && (ringdown != '0)) begin
-                    go_count   = 1'b1;
-                    count_load = 32'(ringdown) - 32'd1;
+                    go_count = 1'b1;
                   end else begin
                     advance = 1'b1;
                   end
@@ -302,10 +301,10 @@ module lr_fb_seq
 
       STATE_COUNT: begin
         next_addr = resume;
-        if (wait_count == '0) begin
+        if (wait_count == COUNT_LAST) begin
           advance = 1'b1;
         end else begin
-          free_next = wait_free && (wait_count > 32'(ringdown));
+          free_next = wait_free && (wait_count > 32'(free_margin));
         end
       end
 
@@ -314,8 +313,7 @@ module lr_fb_seq
         if (!trigger_edge) begin
           free_next = wait_free;
         end else if (wait_free && (ringdown != '0)) begin
-          go_count   = 1'b1;
-          count_load = 32'(ringdown) - 32'd1;
+          go_count = 1'b1;
         end else begin
           advance = 1'b1;
         end
@@ -348,14 +346,38 @@ module lr_fb_seq
 
   assign stop_commands = job.halt || cmd.overlap;
 
+  // COUNT LOAD
+  // The counter loads in every cycle that runs an instruction or a shot,
+  // whatever it is, because only a counted interval reads it. Its input then
+  // hangs on two bits of the instruction rather than on the decode that
+  // follows the RAM output.
+  logic load_count;
+
+  assign load_count = (state == STATE_RUN) || ((state == STATE_TRIGGER) && go_count);
+
+  always_comb begin
+    if (readout) begin
+      count_load = 32'(job.desc.shot_period);
+    end else if ((state != STATE_RUN) || (wait_mode == WAIT_TRIGGER)) begin
+      count_load = 32'(ringdown) + 32'd1;
+    end else begin
+      count_load = instr[WAIT_COUNT_LSB+:32];
+    end
+  end
+
   // FETCH
   logic start_run;
   logic start_fetch;
 
   assign start_run = job.start && !start_refused && (job.cfg.ringdown == '0);
   assign start_fetch = start_run && (job.desc.kind == JOB_SEQUENCE);
-  assign fetch = !job.halt && (start_fetch ||
-      ((state != STATE_IDLE) && !readout && advance && (cause == '0)));
+  // A program reads the RAM in every cycle in which it runs. The read takes the
+  // next address whether or not the instruction moves on, so the RAM's
+  // enable does not wait for the decode. Only a wait or an end leaves RUN
+  // without moving on, and neither reads the RAM output again before the
+  // read at its end.
+  assign fetch = !job.halt && (start_fetch || (!readout && ((state == STATE_RUN) ||
+      ((state != STATE_IDLE) && advance))));
   assign fetch_addr = start_fetch ? job.desc.program_start : next_addr[ADDR_W-1:0];
 
   lr_fb_program u_program (
@@ -407,29 +429,33 @@ module lr_fb_seq
         end else if (job.cfg.ringdown == '0) begin
           state <= STATE_RUN;
         end else begin
-          wait_count <= 32'(job.cfg.ringdown) - 32'd1;
+          wait_count <= 32'(job.cfg.ringdown) + 32'd1;
           state      <= STATE_COUNT;
         end
       end else if (job.halt) begin
         state <= STATE_IDLE;
-      end else if (cause != '0) begin
-        program_error <= 1'b1;
-        error_cause   <= cause;
-        state         <= STATE_IDLE;
       end else begin
-        free_now <= free_next;
+        // A program error only ends the job, so the other registers update
+        // as usual and need not wait for the cause.
+        free_now <= free_next && (cause == '0);
+        // The address registers load in every running cycle too, since a
+        // wait, an end or an error leaves them unread until they load again.
+        if (advance || (state == STATE_RUN)) begin
+          pc <= next_addr[ADDR_W-1:0];
+        end
         if (advance) begin
-          pc    <= next_addr[ADDR_W-1:0];
           state <= STATE_RUN;
         end
-        if (go_count) begin
+        if (load_count) begin
           wait_count <= count_load;
-          state      <= STATE_COUNT;
+        end
+        if (go_count) begin
+          state <= STATE_COUNT;
         end
         if (go_count && (state == STATE_RUN)) begin
           wait_free <= count_free;
         end
-        if ((go_count || go_trigger || go_result) && (state == STATE_RUN)) begin
+        if (state == STATE_RUN) begin
           resume <= {1'b0, pc} + 1'b1;
         end
         if (go_trigger) begin
@@ -441,7 +467,7 @@ module lr_fb_seq
         end
         // The count steps down in two halves, so the borrow never ripples
         // through all 32 bits in one cycle.
-        if ((state == STATE_COUNT) && (wait_count != '0)) begin
+        if ((state == STATE_COUNT) && (wait_count != COUNT_LAST)) begin
           wait_count[WAIT_HALF_W-1:0] <= wait_count[WAIT_HALF_W-1:0] - 1'b1;
           if (wait_count[WAIT_HALF_W-1:0] == '0) begin
             wait_count[31:WAIT_HALF_W] <= wait_count[31:WAIT_HALF_W] - 1'b1;
@@ -457,6 +483,11 @@ module lr_fb_seq
         if (readout && issue_play) begin
           shots_left <= shots_left - 1'b1;
         end
+        if (cause != '0) begin
+          program_error <= 1'b1;
+          error_cause   <= cause;
+          state         <= STATE_IDLE;
+        end
       end
     end
   end
@@ -469,7 +500,7 @@ module lr_fb_seq
       depth       <= '0;
     end else if (job.start) begin
       depth <= '0;
-    end else if (!job.halt && (cause == '0)) begin
+    end else if (!job.halt) begin
       if (push) begin
         stack_addr[depth[STACK_INDEX_W-1:0]]  <= ADDR_W'(pc + 1'b1);
         stack_count[depth[STACK_INDEX_W-1:0]] <= loop_count;

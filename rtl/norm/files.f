@@ -1,4 +1,3 @@
-norm/lr_norm_mul.sv
 norm/lr_norm_delay.sv
 norm/lr_norm_align.sv
 norm/lr_norm_split_add.sv

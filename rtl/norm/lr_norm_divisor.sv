@@ -23,7 +23,7 @@ module lr_norm_divisor #(
   // The threshold follows the job's configuration, which is static while a
   // job runs, so its square is settled long before the first point.
   logic        [ SHIFT_W-1:0] threshold_shift;
-  logic        [  MANT_W-1:0] threshold_norm;
+  logic        [  MANT_W-1:0] threshold_norm;  // the next value of the multiplier's operands
   logic signed [   EXP_W-1:0] threshold_norm_exp;
   logic                       threshold_zero;
   logic signed [  SQUARE_W:0] threshold_square;
@@ -42,21 +42,25 @@ module lr_norm_divisor #(
     end
   end
 
+  assign threshold_norm = clamp_mant << threshold_shift;
+
   always_ff @(posedge clk) begin
-    threshold_norm     <= clamp_mant << threshold_shift;
     threshold_norm_exp <= EXP_W'(clamp_exp) - EXP_W'(threshold_shift);
     threshold_zero     <= (clamp_mant == '0);
   end
 
-  lr_norm_mul #(
-      .A_W     (MANT_W + 1),
+  lr_mul #(
+      .A_W     (MANT_W),
       .B_W     (MANT_W),
-      .B_SIGNED(1'b0)
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0),
+      .P_W     (SQUARE_W + 1)
   ) u_threshold_square (
-      .clk(clk),
-      .a  ($signed({1'b0, threshold_norm})),
-      .b  (threshold_norm),
-      .p  (threshold_square)
+      .clk (clk),
+      .load(1'b1),
+      .a   (threshold_norm),
+      .b   (threshold_norm),
+      .p   (threshold_square)
   );
 
   lr_norm_delay #(
@@ -80,12 +84,12 @@ module lr_norm_divisor #(
   end
 
   // REFERENCE SQUARED MAGNITUDE
-  // The real part of r times conj(r) is the squared magnitude. The complex
-  // multiply keeps its sum in carry-save form until the final add.
+  // The two squares are added in the stage that aligns their sum, as the
+  // only adder after the product registers.
   /* verilator lint_off UNUSEDSIGNAL */
-  // The imaginary part is zero, and the sign bit of the real part is zero.
-  logic signed [  SQUARE_W:0] square_sum;
-  logic signed [  SQUARE_W:0] square_cross;
+  // The sign bits of the squares are zero.
+  logic signed [  SQUARE_W-1:0] square_i;
+  logic signed [  SQUARE_W-1:0] square_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [SQUARE_W-1:0] ref_square;
   logic signed [   EXP_W-1:0] ref_exp_held;
@@ -94,20 +98,29 @@ module lr_norm_divisor #(
   logic                       ref_zero;
   logic                       divide_late;
 
-  lr_norm_cmul #(
+  lr_mul #(
       .A_W(MANT_W),
       .B_W(MANT_W)
-  ) u_square (
-      .clk    (clk),
-      .point_i(ref_i),
-      .point_q(ref_q),
-      .ref_i  (ref_i),
-      .ref_q  (ref_q),
-      .out_i  (square_sum),
-      .out_q  (square_cross)
+  ) u_square_i (
+      .clk (clk),
+      .load(1'b1),
+      .a   (ref_i),
+      .b   (ref_i),
+      .p   (square_i)
   );
 
-  assign ref_square = square_sum[SQUARE_W-1:0];
+  lr_mul #(
+      .A_W(MANT_W),
+      .B_W(MANT_W)
+  ) u_square_q (
+      .clk (clk),
+      .load(1'b1),
+      .a   (ref_q),
+      .b   (ref_q),
+      .p   (square_q)
+  );
+
+  assign ref_square = $unsigned(square_i) + $unsigned(square_q);
 
   lr_norm_delay #(
       .WIDTH (EXP_W),

@@ -31,16 +31,18 @@ module lr_norm_fixed #(
   logic signed [    EXP_W-1:0] exp_held;
   logic                        zero_held;
 
-  lr_norm_mul #(
-      .A_W       (IN_W + 1),
-      .B_W       (GAIN_W),
-      .B_SIGNED  (1'b0),
-      .SUM_STAGES(2)
+  lr_mul #(
+      .A_W     (IN_W),
+      .B_W     (GAIN_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0),
+      .P_W     (PRODUCT_W)
   ) u_gain (
-      .clk(clk),
-      .a  ($signed({1'b0, in_mag})),
-      .b  (INV_GAIN),
-      .p  (product)
+      .clk (clk),
+      .load(1'b1),
+      .a   (in_mag),
+      .b   (INV_GAIN),
+      .p   (product)
   );
 
   lr_norm_delay #(

@@ -26,12 +26,15 @@ module lr_norm_recip (
   end
 
   // SEED
+  // The table output goes straight into the operand register of the error
+  // multiplier, and into a register of its own for the refinement.
+  logic [SEED_W-1:0] seed_next;
   logic [SEED_W-1:0] seed;
-  logic [      23:0] mant_held;
+
+  assign seed_next = seed_table[in_mant[22-:INDEX_W]];
 
   always_ff @(posedge clk) begin
-    seed      <= seed_table[in_mant[22-:INDEX_W]];
-    mant_held <= in_mant;
+    seed <= seed_next;
   end
 
   // ERROR TERM
@@ -41,20 +44,25 @@ module lr_norm_recip (
   logic        [      34:0] difference;
   logic        [SEED_W-1:0] seed_late;
 
-  lr_norm_mul #(
-      .A_W     (25),
+  lr_mul #(
+      .A_W     (24),
       .B_W     (SEED_W),
-      .B_SIGNED(1'b0)
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0),
+      .P_W     (35)
   ) u_error (
-      .clk(clk),
-      .a  ($signed({1'b0, mant_held})),
-      .b  (seed),
-      .p  (product)
+      .clk (clk),
+      .load(1'b1),
+      .a   (in_mant),
+      .b   (seed_next),
+      .p   (product)
   );
 
+  // The refinement's operand registers take the place of a last delay stage
+  // and of a correction register.
   lr_norm_delay #(
       .WIDTH (SEED_W),
-      .STAGES(3)
+      .STAGES(2)
   ) u_seed_delay (
       .clk(clk),
       .in (seed),
@@ -62,10 +70,7 @@ module lr_norm_recip (
   );
 
   assign difference = 35'(1) << 34;
-
-  always_ff @(posedge clk) begin
-    correction <= 22'((difference - $unsigned(product)) >> 13);
-  end
+  assign correction = 22'((difference - $unsigned(product)) >> 13);
 
   // REFINEMENT
   /* verilator lint_off UNUSEDSIGNAL */
@@ -73,15 +78,18 @@ module lr_norm_recip (
   logic signed [32:0] refined;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  lr_norm_mul #(
-      .A_W     (23),
+  lr_mul #(
+      .A_W     (22),
       .B_W     (SEED_W),
-      .B_SIGNED(1'b0)
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0),
+      .P_W     (33)
   ) u_refine (
-      .clk(clk),
-      .a  ($signed({1'b0, correction})),
-      .b  (seed_late),
-      .p  (refined)
+      .clk (clk),
+      .load(1'b1),
+      .a   (correction),
+      .b   (seed_late),
+      .p   (refined)
   );
 
   assign recip_mant = refined[30:11];

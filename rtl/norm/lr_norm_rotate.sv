@@ -1,4 +1,4 @@
-// Rotates a complex value by a phase angle with a quadrant step and a pipelined CORDIC.
+// Rotates a complex value by a phase angle with a quadrant step and a pipelined CORDIC, the last sum unregistered.
 module lr_norm_rotate #(
     parameter int unsigned IN_W = 24,
     parameter int unsigned GUARD = 4,
@@ -51,7 +51,10 @@ module lr_norm_rotate #(
   } turn_t;
 
   logic        [       1:0] quadrant;
-  vector_t                  pipe     [ITERATIONS+1];
+  vector_t                  pipe     [  ITERATIONS];
+  /* verilator lint_off UNUSEDSIGNAL */
+  vector_t                  last;  // the rest of the last iteration is not needed
+  /* verilator lint_on UNUSEDSIGNAL */
   turn_t                    turn     [  ITERATIONS];
   logic signed [DATA_W-1:0] wide_i;
   logic signed [DATA_W-1:0] wide_q;
@@ -124,19 +127,23 @@ module lr_norm_rotate #(
         .sum     (next.rest)
     );
 
-    always_ff @(posedge clk) begin
-      pipe[stage+1] <= next;
-    end
+    if (stage < ITERATIONS - 1) begin : g_next
+      always_ff @(posedge clk) begin
+        pipe[stage+1] <= next;
+      end
 
-    if (stage < ITERATIONS - 1) begin : g_turn
       (* keep = "true" *)
       always_ff @(posedge clk) begin
         turn[stage+1] <= {6{next.rest[31]}};
       end
+    end else begin : g_last
+      assign last = next;
     end
   end
 
-  assign out_i = OUT_W'(pipe[ITERATIONS].x >>> GUARD);
-  assign out_q = OUT_W'(pipe[ITERATIONS].y >>> GUARD);
+  // The last sums go to the operand registers of the complex multiplier,
+  // which hold them in place of a register stage here.
+  assign out_i = OUT_W'(last.x >>> GUARD);
+  assign out_q = OUT_W'(last.y >>> GUARD);
 
 endmodule

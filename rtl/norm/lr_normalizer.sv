@@ -71,7 +71,6 @@ module lr_normalizer
   logic signed [MANT_W-1:0] in_point_i;
   logic signed [MANT_W-1:0] in_point_q;
   logic signed [ EXP_W-1:0] in_point_exp;
-  logic        [FREQ_W-1:0] in_freq;
   logic signed [MANT_W-1:0] in_ref_i;
   logic signed [MANT_W-1:0] in_ref_q;
   logic signed [ EXP_W-1:0] in_ref_exp;
@@ -91,7 +90,6 @@ module lr_normalizer
     in_point_i   <= point_data.word.mant_i;
     in_point_q   <= point_data.word.mant_q;
     in_point_exp <= point_data.word.exp;
-    in_freq      <= point_data.freq;
     in_ref_i     <= ref_data.mant_i;
     in_ref_q     <= ref_data.mant_q;
     in_ref_exp   <= ref_data.exp;
@@ -138,24 +136,21 @@ module lr_normalizer
       .out_exp(ref_exp)
   );
 
-  // The cable delay is held here for the job, so the ramp multiplier does not
-  // start at the register file. It has 8 fraction bits, so the angle is bits
-  // 39:8 of the product, and only those bits are used.
-  logic [23:0] cable_delay;
-
-  always_ff @(posedge clk) begin
-    cable_delay <= job.cfg.delay;
-  end
-
-  lr_norm_mul #(
+  // The ramp multiplier's operand registers take the frequency beside the
+  // input registers and the cable delay from the job, so the multiplier does
+  // not start at the register file. The delay has 8 fraction bits, so the
+  // angle is bits 39:8 of the product, and only those bits are used.
+  lr_mul #(
       .A_W     (FREQ_W),
       .B_W     (24),
-      .B_SIGNED(1'b0)
+      .B_SIGNED(1'b0),
+      .P_W     (56)
   ) u_ramp (
-      .clk(clk),
-      .a  ($signed(in_freq)),
-      .b  (cable_delay),
-      .p  (ramp)
+      .clk (clk),
+      .load(1'b1),
+      .a   (point_data.freq),
+      .b   (job.cfg.delay),
+      .p   (ramp)
   );
 
   assign angle = ramp[39:8];
@@ -184,33 +179,34 @@ module lr_normalizer
   logic signed [ MANT_W-1:0] conj_i;
   logic signed [ MANT_W-1:0] conj_q;
 
-  lr_norm_mul #(
-      .A_W       (MANT_W),
-      .B_W       (23),
-      .B_SIGNED  (1'b0),
-      .SUM_STAGES(2)
+  lr_mul #(
+      .A_W     (MANT_W),
+      .B_W     (23),
+      .B_SIGNED(1'b0)
   ) u_ref_gain_i (
-      .clk(clk),
-      .a  (ref_i),
-      .b  (INV_GAIN),
-      .p  (ref_scaled_i)
+      .clk (clk),
+      .load(1'b1),
+      .a   (ref_i),
+      .b   (INV_GAIN),
+      .p   (ref_scaled_i)
   );
 
-  lr_norm_mul #(
-      .A_W       (MANT_W),
-      .B_W       (23),
-      .B_SIGNED  (1'b0),
-      .SUM_STAGES(2)
+  lr_mul #(
+      .A_W     (MANT_W),
+      .B_W     (23),
+      .B_SIGNED(1'b0)
   ) u_ref_gain_q (
-      .clk(clk),
-      .a  (ref_q),
-      .b  (INV_GAIN),
-      .p  (ref_scaled_q)
+      .clk (clk),
+      .load(1'b1),
+      .a   (ref_q),
+      .b   (INV_GAIN),
+      .p   (ref_scaled_q)
   );
 
+  // The complex multiplier's operand registers are the last stage of the wait.
   lr_norm_delay #(
       .WIDTH (2 * MANT_W),
-      .STAGES(12)
+      .STAGES(11)
   ) u_ref_delay (
       .clk(clk),
       .in ({MANT_W'(ref_scaled_i >>> 23), MANT_W'(ref_scaled_q >>> 23)}),
@@ -314,28 +310,28 @@ module lr_normalizer
   assign ratio_i = RATIO_W'(product_i >>> 20);
   assign ratio_q = RATIO_W'(product_q >>> 20);
 
-  lr_norm_mul #(
-      .A_W       (RATIO_W),
-      .B_W       (RECIP_W),
-      .B_SIGNED  (1'b0),
-      .SUM_STAGES(2)
+  lr_mul #(
+      .A_W     (RATIO_W),
+      .B_W     (RECIP_W),
+      .B_SIGNED(1'b0)
   ) u_scale_i (
-      .clk(clk),
-      .a  (ratio_i),
-      .b  (recip_used),
-      .p  (scaled_full_i)
+      .clk (clk),
+      .load(1'b1),
+      .a   (ratio_i),
+      .b   (recip_used),
+      .p   (scaled_full_i)
   );
 
-  lr_norm_mul #(
-      .A_W       (RATIO_W),
-      .B_W       (RECIP_W),
-      .B_SIGNED  (1'b0),
-      .SUM_STAGES(2)
+  lr_mul #(
+      .A_W     (RATIO_W),
+      .B_W     (RECIP_W),
+      .B_SIGNED(1'b0)
   ) u_scale_q (
-      .clk(clk),
-      .a  (ratio_q),
-      .b  (recip_used),
-      .p  (scaled_full_q)
+      .clk (clk),
+      .load(1'b1),
+      .a   (ratio_q),
+      .b   (recip_used),
+      .p   (scaled_full_q)
   );
 
   // RENORMALIZATION

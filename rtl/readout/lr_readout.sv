@@ -78,15 +78,24 @@ module lr_readout
   assign tone.atten = '0;
 
   // ENTRY CAPTURE
+  // The play's multipliers load the amplitude that the capture takes next,
+  // into operand registers of their own.
   logic [NUM_SLOTS-1:0][AMP_W-1:0] entry_amp;
+  logic [NUM_SLOTS-1:0][AMP_W-1:0] entry_amp_next;
   logic [NUM_SLOTS-1:0][     15:0] angle;
   logic [NUM_SLOTS-1:0][     31:0] threshold;
 
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      entry_amp_next[slot] = held[slot] ? entry_amp[slot] : tone_table.active[slot].amp;
+    end
+  end
+
   always_ff @(posedge clk) begin
+    entry_amp <= entry_amp_next;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       if (!held[slot]) begin
         tone.freq[slot] <= tone_table.active[slot].freq;
-        entry_amp[slot] <= tone_table.active[slot].amp;
       end
       if (acq_start) begin
         angle[slot]     <= tone_table.active[slot].angle;
@@ -140,7 +149,7 @@ module lr_readout
       .start_slots (cmd.play_slots),
       .start_row   (cmd.play_row),
       .start_length(cmd.play_length),
-      .entry_amp   (entry_amp),
+      .entry_amp   (entry_amp_next),
       .env_read    (env_read),
       .env_row     (env_row),
       .env_data    (env_data),
@@ -218,11 +227,11 @@ module lr_readout
   // Two oscillator lanes, shared by all slots, turn the captured angles into
   // unit phasors one slot each per cycle. The last phasor is held from the
   // cycle NUM_SLOTS / 2 + 3 after the issue, and the earliest result needs
-  // it from cycle 12 on.
+  // it from cycle 11 on, when the rotation's operand registers take it.
   localparam int unsigned PHASOR_LANES = 2;
   localparam int unsigned PHASOR_STEPS = NUM_SLOTS / PHASOR_LANES;
   localparam int unsigned PHASOR_STEP_W = $clog2(PHASOR_STEPS + 1);
-  localparam int unsigned PHASOR_DELAY = 2;  // lr_nco_lane
+  localparam int unsigned PHASOR_DELAY = 2;  // lr_nco_lane from the queue's head register
 
   logic [PHASOR_STEP_W-1:0] phasor_step;
   logic [PHASOR_DELAY-1:0] phasor_valid;
@@ -249,23 +258,41 @@ module lr_readout
   end
 
   for (genvar lane = 0; lane < PHASOR_LANES; lane++) begin : g_phasor
-    logic [15:0] lane_angle;
+    // The lane's angles are loaded beside the captured angles and shifted
+    // out one a cycle, so the sine table reads a register, not a selection.
+    // The oscillator lane takes the queue's next head, one cycle ahead.
+    logic [PHASOR_STEPS-1:0][15:0] angle_queue;
+    logic [PHASOR_STEPS-1:0][15:0] queue_next;
+    logic [            15:0]       lane_angle;
 
     always_comb begin
-      lane_angle = '0;
+      queue_next = angle_queue;
       for (int step = 0; step < PHASOR_STEPS; step++) begin
-        if (phasor_step == PHASOR_STEP_W'(step)) begin
-          lane_angle = angle[lane*PHASOR_STEPS+step];
+        if (acq_start) begin
+          queue_next[step] = tone_table.active[lane*PHASOR_STEPS+step].angle;
+        end else if (step < PHASOR_STEPS - 1) begin
+          queue_next[step] = angle_queue[step+1];
         end
       end
     end
 
+    always_ff @(posedge clk) begin
+      angle_queue <= queue_next;
+    end
+
+    assign lane_angle = queue_next[0];
+
+    /* verilator lint_off PINCONNECTEMPTY */
     lr_nco_lane u_phasor (
-        .clk   (clk),
-        .phase ({lane_angle, {(PHASE_W - 16) {1'b0}}}),
-        .cosine(lane_cos[lane]),
-        .sine  (lane_sin[lane])
+        .clk        (clk),
+        .base       ({lane_angle, {(PHASE_W - 16) {1'b0}}}),
+        .offset     ('0),
+        .cosine     (lane_cos[lane]),
+        .sine       (lane_sin[lane]),
+        .cosine_next(),
+        .sine_next  ()
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     always_ff @(posedge clk) begin
       for (int step = 0; step < PHASOR_STEPS; step++) begin

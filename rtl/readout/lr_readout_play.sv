@@ -15,7 +15,7 @@ module lr_readout_play
     input logic [ENV_ADDR_W-1:0] start_row,
     input logic [ ENV_LEN_W-1:0] start_length,
 
-    input logic [NUM_SLOTS-1:0][AMP_W-1:0] entry_amp,  // held while the slot is busy
+    input logic [NUM_SLOTS-1:0][AMP_W-1:0] entry_amp,  // the capture's next value
 
     // Envelope memory
     output logic                  env_read,
@@ -29,8 +29,6 @@ module lr_readout_play
 
   localparam int unsigned TAIL = 3;  // active cycles beyond the length, up to the last amplitude
   localparam int unsigned SPAN_W = ENV_LEN_W + 1;
-  localparam int unsigned HALF_W = WEIGHT_W / 2;
-  localparam int unsigned PARTIAL_W = AMP_W + HALF_W + 1;
   localparam int unsigned PRODUCT_W = AMP_W + WEIGHT_W;
   localparam logic [ENV_LEN_W-1:0] MAX_LENGTH = ENV_LEN_W'(ENV_ROWS);
 
@@ -84,17 +82,15 @@ module lr_readout_play
   assign env_row  = start ? start_row : next_row;
 
   // ENVELOPE SCALING
-  // The row data are registered as they leave the macro, because the macro's
-  // access time leaves no room for a multiplier in the same cycle. The
-  // rounding bias rides on the low partial product, so the third stage has a
-  // single adder.
+  // The row data go from the macro straight into the multipliers' operand
+  // registers, because the macro's access time leaves no room for logic in
+  // the same cycle. The rounding bias rides on the product's sum stage, and
+  // only the slot mask follows the product register.
   logic [NUM_SLOTS-1:0] read_slots;
   logic [NUM_SLOTS-1:0] row_slots;
   logic [NUM_SLOTS-1:0] held_slots;
   logic [NUM_SLOTS-1:0] partial_slots;
-  logic [    ROW_W-1:0] row_data;
-  logic [NUM_SLOTS-1:0][PARTIAL_W-1:0] partial_high;
-  logic [NUM_SLOTS-1:0][PARTIAL_W-1:0] partial_low;
+  logic [NUM_SLOTS-1:0] product_slots;
 
   assign read_slots = start_read ? start_slots : slots;
 
@@ -103,34 +99,37 @@ module lr_readout_play
       row_slots     <= '0;
       held_slots    <= '0;
       partial_slots <= '0;
-      amp           <= '0;
+      product_slots <= '0;
     end else begin
       row_slots     <= env_read ? read_slots : '0;
       held_slots    <= row_slots;
       partial_slots <= held_slots;
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        amp[slot] <= partial_slots[slot] ? scaled(partial_high[slot], partial_low[slot]) : '0;
-      end
+      product_slots <= partial_slots;
     end
   end
 
-  always_ff @(posedge clk) begin
-    row_data <= env_data;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      partial_high[slot] <= PARTIAL_W'(entry_amp[slot] * row_data[slot*WEIGHT_W+HALF_W+:HALF_W]);
-      partial_low[slot] <= PARTIAL_W'(entry_amp[slot] * row_data[slot*WEIGHT_W+:HALF_W])
-          + PARTIAL_W'(1 << (WEIGHT_W - 1));
-    end
-  end
-
-  function automatic logic [AMP_W-1:0] scaled(logic [PARTIAL_W-1:0] high,
-                                              logic [PARTIAL_W-1:0] low);
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_scale
     // Only the rounded upper half is kept, and the top bit is never set
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [PRODUCT_W:0] sum;
+    logic signed [PRODUCT_W-1:0] product;
     /* verilator lint_on UNUSEDSIGNAL */
-    sum = ((PRODUCT_W + 1)'(high) << HALF_W) + (PRODUCT_W + 1)'(low);
-    return sum[WEIGHT_W+:AMP_W];
-  endfunction
+
+    lr_mul #(
+        .A_W     (AMP_W),
+        .B_W     (WEIGHT_W),
+        .A_SIGNED(1'b0),
+        .B_SIGNED(1'b0),
+        .P_W     (PRODUCT_W),
+        .BIAS    (1 << (WEIGHT_W - 1))
+    ) u_mul (
+        .clk (clk),
+        .load(1'b1),
+        .a   (entry_amp[slot]),
+        .b   (env_data[slot*WEIGHT_W+:WEIGHT_W]),
+        .p   (product)
+    );
+
+    assign amp[slot] = product_slots[slot] ? product[WEIGHT_W+:AMP_W] : '0;
+  end
 
 endmodule

@@ -1,4 +1,4 @@
-// Table value and linear correction of a first-quadrant sine, one cycle of latency.
+// Table value and linear correction of a first-quadrant sine, two cycles after the argument.
 module lr_qsine
   import lr_pkg::*;
 (
@@ -8,35 +8,45 @@ module lr_qsine
     output logic signed [                QCORR_W:0] correction
 );
 
-  localparam int unsigned PRODUCT_W = 2 * QCORR_W;
+  localparam int unsigned PRODUCT_W = 2 * QCORR_W + 1;
 
   logic        [QTABLE_ADDR_W-1:0] index;
-  logic        [      QCORR_W-1:0] fraction;
   logic        [       UNIT_W-2:0] table_value;
-  logic        [      QCORR_W-1:0] slope;
-  logic        [    PRODUCT_W-1:0] product;
-  logic signed [      PRODUCT_W:0] correction_full;
+  logic        [      QCORR_W-1:0] table_slope;
 
-  assign index    = argument[QCORR_W+:QTABLE_ADDR_W];
-  assign fraction = argument[QCORR_W-1:0];
+  assign index = argument[QCORR_W+:QTABLE_ADDR_W];
 
   lr_qtable u_table (
       .index(index),
       .value(table_value),
-      .slope(slope)
+      .slope(table_slope)
   );
 
-  // The fraction is offset binary, so the signed correction is (fraction - 128) * slope / 256.
-  assign product = fraction * slope;
-  assign correction_full = $signed(
-      {1'b0, product}
-  ) - $signed(
-      {2'b00, slope, {(QCORR_W - 1) {1'b0}}}
-  );
+  // TABLE REGISTERS
+  // The table output goes straight into the registers of the slope product.
+  // The fraction is offset binary, so flipping its top bit gives the signed
+  // offset d = fraction - 128.
+  logic        [ UNIT_W-2:0] value_held;
+  logic        [QCORR_W-1:0] slope;
+  logic signed [QCORR_W-1:0] offset;
 
   always_ff @(posedge clk) begin
-    value      <= table_value;
-    correction <= (QCORR_W + 1)'(correction_full >>> QCORR_W);
+    value_held <= table_value;
+    slope      <= table_slope;
+    offset     <= $signed({~argument[QCORR_W-1], argument[QCORR_W-2:0]});
+  end
+
+  // SLOPE PRODUCT
+  // One 8 x 8 array with no adder behind it, so it keeps a single stage.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [PRODUCT_W-1:0] product;  // the bits below the correction are dropped
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign product = PRODUCT_W'(offset) * PRODUCT_W'($signed({1'b0, slope}));
+
+  always_ff @(posedge clk) begin
+    value      <= value_held;
+    correction <= (QCORR_W + 1)'(product >>> QCORR_W);
   end
 
 endmodule

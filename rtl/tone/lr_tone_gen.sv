@@ -21,7 +21,7 @@ module lr_tone_gen
   localparam int unsigned LATENCY = 8;  // tone inputs to the DAC port
   localparam int unsigned LANE_SHIFT = $clog2(LANES);
   localparam int unsigned SCALED_W = AMP_W + UNIT_W + MAX_ATTEN;
-  localparam int unsigned AMP_DELAY = 3;  // select stage to the scaling stage
+  localparam int unsigned AMP_DELAY = 2;  // select stage to the scaling operands
   localparam int unsigned UNIT_DELAY = 4;  // unit phasor to the DAC port
   localparam int unsigned OWNER_DELAY = LATENCY - 1;
 
@@ -86,8 +86,20 @@ module lr_tone_gen
   end
 
   // PHASE ACCUMULATORS
+  // Each oscillator lane adds its own phase from the base and its offset, one
+  // cycle ahead of the phase registers, which hold the beat's phase for the
+  // checks.
   logic [NUM_SLOTS-1:0][PHASE_W-1:0] base;
+  logic [NUM_SLOTS-1:0][LANES-1:0][PHASE_W-1:0] phase_next;
   logic [NUM_SLOTS-1:0][LANES-1:0][PHASE_W-1:0] phase;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        phase_next[slot][lane] = base[slot] + lane_offset[slot][lane];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -96,34 +108,39 @@ module lr_tone_gen
     end else begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         base[slot] <= base[slot] + (inc[slot] << LANE_SHIFT);
-        for (int lane = 0; lane < LANES; lane++) begin
-          phase[slot][lane] <= base[slot] + lane_offset[slot][lane];
-        end
       end
+      phase <= phase_next;
     end
   end
 
   // UNIT PHASORS
+  // The values ahead of the phasor registers feed the operand registers of
+  // the scaling multipliers, so each multiplier loads a copy of its own.
   logic signed [NUM_SLOTS-1:0][LANES-1:0][UNIT_W-1:0] unit_cosine;
   logic signed [NUM_SLOTS-1:0][LANES-1:0][UNIT_W-1:0] unit_sine;
+  logic signed [NUM_SLOTS-1:0][LANES-1:0][UNIT_W-1:0] cosine_next;
+  logic signed [NUM_SLOTS-1:0][LANES-1:0][UNIT_W-1:0] sine_next;
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_nco
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       lr_nco_lane u_nco (
           .clk(clk),
-          .phase(phase[slot][lane]),
+          .base(base[slot]),
+          .offset(lane_offset[slot][lane]),
           .cosine(unit_cosine[slot][lane]),
-          .sine(unit_sine[slot][lane])
+          .sine(unit_sine[slot][lane]),
+          .cosine_next(cosine_next[slot][lane]),
+          .sine_next(sine_next[slot][lane])
       );
     end
   end
 
   // AMPLITUDE ALIGNMENT
-  logic [AMP_DELAY-2:0][NUM_SLOTS-1:0][  AMP_W-1:0] amp_pipe;
+  logic [AMP_DELAY-1:0][NUM_SLOTS-1:0][  AMP_W-1:0] amp_pipe;
   logic [AMP_DELAY-1:0][NUM_SLOTS-1:0][ATTEN_W-1:0] atten_pipe;
 
   always_ff @(posedge clk) begin
-    amp_pipe   <= {amp_pipe[AMP_DELAY-3:0], amp};
+    amp_pipe   <= {amp_pipe[AMP_DELAY-2:0], amp};
     atten_pipe <= {atten_pipe[AMP_DELAY-2:0], atten};
   end
 
@@ -133,26 +150,12 @@ module lr_tone_gen
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_scale
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      // The last amplitude stage is copied per lane and again for the cosine
-      // and the sine products, because one register cannot drive the
-      // multipliers of four lanes, nor both products of one lane, in time.
-      // Synthesis keeps the copies apart.
-      logic [AMP_W-1:0] amp_cosine;
-      logic [AMP_W-1:0] amp_sine;
-
-      (* keep = "true" *)
-      always_ff @(posedge clk) begin
-        amp_cosine <= amp_pipe[AMP_DELAY-2][slot];
-        amp_sine   <= amp_pipe[AMP_DELAY-2][slot];
-      end
-
       lr_tone_scale u_scale (
           .clk(clk),
-          .amp_cosine(amp_cosine),
-          .amp_sine(amp_sine),
+          .amp(amp_pipe[AMP_DELAY-1][slot]),
           .atten(atten_pipe[AMP_DELAY-1][slot]),
-          .cosine(unit_cosine[slot][lane]),
-          .sine(unit_sine[slot][lane]),
+          .cosine(cosine_next[slot][lane]),
+          .sine(sine_next[slot][lane]),
           .scaled_i(scaled_i[lane][slot]),
           .scaled_q(scaled_q[lane][slot])
       );

@@ -49,7 +49,6 @@ module lr_track_cand
   logic        [       9:5][FREQ_W-1:0] drift_pipe;
   logic        [       9:6][FREQ_W-1:0] size_pipe;
   logic        [      15:0]             angle;
-  logic        [FRAC_W-1:0]             frac;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -64,23 +63,27 @@ module lr_track_cand
     freq_pipe  <= {freq_pipe[2:0], cand_freq};
     depth_pipe <= {depth_pipe[STAGES-2:0], cand_depth};
     flags_pipe <= {flags_pipe[STAGES-2:0], cand_flags};
-    frac       <= cand_frac;
   end
 
   // FRACTION OF A STEP
+  // The multipliers' operand registers hold stage 0 of the fraction and
+  // stage 5 of the drift.
   logic signed [FRAC_PROD_W-1:0] frac_product;  // stage 2
   logic        [     FREQ_W-1:0] frac_word;  // stage 3
   logic        [     FREQ_W-1:0] dip_freq;  // stage 4
 
-  lr_norm_mul #(
-      .A_W     (FRAC_W + 1),
+  lr_mul #(
+      .A_W     (FRAC_W),
       .B_W     (FREQ_W),
-      .B_SIGNED(1'b0)
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0),
+      .P_W     (FRAC_PROD_W)
   ) u_frac_mul (
-      .clk(clk),
-      .a  ($signed({1'b0, frac})),
-      .b  (step),
-      .p  (frac_product)
+      .clk (clk),
+      .load(1'b1),
+      .a   (cand_frac),
+      .b   (step),
+      .p   (frac_product)
   );
 
   // Rounded half up to a whole frequency word
@@ -90,8 +93,12 @@ module lr_track_cand
   end
 
   // DRIFT AND ITS SIZE
+  logic [FREQ_W-1:0] drift;
+
+  assign drift = dip_freq - ref_freq[slot_pipe[4][SLOT_BITS-1:0]];
+
   always_ff @(posedge clk) begin
-    drift_pipe[5] <= dip_freq - ref_freq[slot_pipe[4][SLOT_BITS-1:0]];
+    drift_pipe[5] <= drift;
     drift_pipe[9:6] <= drift_pipe[8:5];
     size_pipe[6] <= drift_pipe[5][FREQ_W-1] ? -drift_pipe[5] : drift_pipe[5];
     size_pipe[9:7] <= size_pipe[8:6];
@@ -104,15 +111,16 @@ module lr_track_cand
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [            15:0] correction;  // stage 8
 
-  lr_norm_mul #(
+  lr_mul #(
       .A_W     (FREQ_W),
       .B_W     (24),
       .B_SIGNED(1'b0)
   ) u_angle_mul (
-      .clk(clk),
-      .a  ($signed(drift_pipe[5])),
-      .b  (delay),
-      .p  (angle_product)
+      .clk (clk),
+      .load(1'b1),
+      .a   (drift),
+      .b   (delay),
+      .p   (angle_product)
   );
 
   // Rounded half up, modulo one turn

@@ -1138,6 +1138,7 @@ def _run_chain(small_build, testcase):
             "rtl/common/lr_pacer.sv",
             "rtl/common/lr_fifo.sv",
             "rtl/common/lr_ram_sp.sv",
+            "rtl/common/lr_mul.sv",
             "rtl/dip/lr_dip_pkg.sv",
             "rtl/dip/lr_dip_divider.sv",
             "rtl/dip/lr_dip_queue.sv",
