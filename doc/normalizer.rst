@@ -132,46 +132,41 @@ Timing
 We time the unit in the full-chip synthesis (``make synth``) at the slow
 corner (1.08 V, 125 C) with the 10.42 ns clock, by the static timing of the
 unplaced netlist (ideal clocks, wires estimated from the area, no repair).
-Synthesis builds the netlist for a shorter period of its own (8.0 ns) and
+Synthesis builds the netlist for a shorter period of its own (7.0 ns) and
 trades every bit of slack that its own layout estimate shows for area, so an
 add that it may build as one ripple chain across a word ends up late in the
 static timing. The carry select above bounds the CORDIC's chains.
 
-Neither build has a failing endpoint in the CORDIC stages (``u_vector``,
-``u_rotate``) in the full-design run of ``make synth`` on this version. A run
-of the version before the change, under the same settings, had them miss
-the clock by 0.87 ns and 0.68 ns (large build) and by 0.68 ns and 0.50 ns
-(small build). Synthesis missed its own
-8.0 ns target in both runs on a path of the readout engine (see *Readout
-engine*, section *Timing*), and the slack of other paths moved by several
-tenths of a nanosecond between them. These paths of the unit missed the
-clock in the run on this version:
+Neither build has a failing endpoint in the unit on this version, and the
+CORDIC stages (``u_vector``, ``u_rotate``) and the gain correction have
+more than 1 ns to spare. The latest paths run from an operand register into
+a partial product array:
 
 .. list-table::
    :header-rows: 1
 
-   * - Path
+   * - Multiplier
      - Large build
      - Small build
-   * - Reference square's partial products (``u_divisor.u_square``)
-     - -1.00 ns
-     - -0.05 ns
-   * - Scaling multipliers' partial products (``u_scale_i``, ``u_scale_q``)
-     - -0.78 ns
-     - -0.34 ns
-   * - Last vectoring stage to the gain correction's partial products
-       (``u_fixed.u_gain``)
-     - -0.72 ns
-     - met
-   * - Complex multiply's partial products (``u_cmul``)
-     - -0.66 ns
-     - -0.09 ns
-   * - Threshold square (``u_divisor.u_threshold_square``)
-     - -0.42 ns
-     - -0.20 ns
+   * - Scaling by the reciprocal (``u_scale_i``, ``u_scale_q``)
+     - +0.42 ns
+     - +0.45 ns
+   * - Reciprocal refinement and error (``u_recip``)
+     - +0.48 ns
+     - +0.71 ns
+   * - Complex multiply (``u_cmul``)
+     - +0.81 ns
+     - +0.58 ns
+   * - Squares of the reference and threshold (``u_divisor``)
+     - +0.85 ns
+     - +0.56 ns
+   * - Ramp (``u_ramp``)
+     - +0.80 ns
+     - +0.95 ns
 
-The ramp multiplier is timed with the ramp's own changes and is left out
-here. No layout of the unit has been run.
+Before the shared multiplier, five of these missed the clock in the large
+build by 0.42 to 1.00 ns and in the small build by up to 0.34 ns. No layout
+of the unit has been run.
 
 Numeric rules
 -------------

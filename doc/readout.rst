@@ -186,49 +186,48 @@ Timing
 
 We time the engine in the full-design run of ``make synth`` at the slow
 corner (1.08 V, 125 C) with the 10.42 ns clock, by the static timing of the
-unplaced netlist. Synthesis builds the netlist for an 8.0 ns period of its
+unplaced netlist. Synthesis builds the netlist for a 7.0 ns period of its
 own and trades the slack that its own layout estimate shows for area.
 
-In that estimate the worst path of the whole design runs from an envelope
-macro's read data to the play multiplier's partial products
-(``u_play.partial_low``). It missed the 8.0 ns target by 0.83 ns in a run of
-the large build before the changes listed below, and by 1.10 ns (large) and
-0.82 ns (small) in the run on this version. The play path itself meets the
-clock in the static timing, but the slack of every other path moves by
-several tenths of a nanosecond from run to run while the target is missed.
-
-The rotation's 50 x 8 partial products miss the clock:
+Every multiplier of the engine is the shared pipelined multiplier
+``lr_mul``. Neither build has a failing endpoint in the engine in
+``make synth`` on this version. The rotation's partial products are the
+latest paths of the large build:
 
 .. list-table::
    :header-rows: 1
    :widths: 50 25 25
 
-   * - Run
+   * - Path
      - Large build
      - Small build
-   * - Before the changes of the normalizer and derivative filter
-     - -0.57 ns
-     - -0.09 ns
-   * - This version, rotation unchanged
+   * - Rotation, operand register to a partial product
+     - +0.29 ns
+     - +0.65 ns
+   * - Play, operand register to a partial product
+     - +0.88 ns
+     - +0.54 ns
+   * - Before the shared multiplier, rotation partial products
      - -0.48 ns
      - -0.17 ns
 
-Two changes to the rotation were tried and taken back, because both timed
-worse in the full design. Copies of the phasor and of the held integral for
-each product, registered in one more stage (15 cycles of feedback latency),
-gave -0.79 ns (large). The same copies taken with the load, which adds no
-stage, gave -1.06 ns (small). Synthesis gave the saved time back for area,
-so these paths need a change that it cannot undo, such as a split of each
-50 x 8 array over two stages, at one cycle of the feedback budget each.
+Each 50 x 16 product is cut into ten partial products of an 11-bit part of
+the integral by a 9-bit part of the unit, and each 9-bit part of the unit
+feeds five of them. Copies of the operands for every partial product, or for
+every two, were tried and taken back, because in both runs synthesis found
+its own period out of reach and the whole design missed the clock (*Tools*,
+section *Synthesis*).
 
 The memory macros give their read data 5.15 to 5.3 ns after the clock edge
 at the slow corner, so the engine places no arithmetic behind them. When the
 play still multiplied the envelope data in the cycle they arrived, that path
 could not meet the shorter period synthesis builds for, and synthesis
 relaxed the clock of the whole design. With the row data registered first,
-the paths through the macro outputs are these (static timing against the
+the paths through the macro outputs were these (static timing against the
 10.42 ns clock, the synthesis script of ``make synth-0`` and ``make synth-1``
-with reports through the macro outputs added).
+with reports through the macro outputs added), measured before the row data
+went straight into the play multipliers' operand registers and not read
+again since. The register at the macro output is the same in both forms.
 
 .. list-table::
    :header-rows: 1
@@ -348,6 +347,5 @@ Known limits
 - The rotation uses four 50 x 16 multipliers per slot. A shared rotator for
   the imaginary parts, which only the records need, would save a quarter of
   the engine's multipliers at the cost of a longer record path.
-- Timing is not closed (see *Timing*). One more register stage in the
-  rotation would cost one cycle of feedback latency (15 of the 24 allowed)
-  and a change of the specified latencies, which has not been made.
+- The rotation's partial products meet the clock with 0.29 ns to spare in
+  the large build (see *Timing*), the least of the design.

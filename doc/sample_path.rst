@@ -322,47 +322,32 @@ Timing
 ------
 
 We time both units in the full-chip synthesis (``make synth``) at the slow
-corner (1.08 V, 125 C) with the 10.42 ns clock. The figures below are the
-static timing of the unplaced netlist (ideal clocks, wires by fan-out, no
-repair), with synthesis aimed at 70% of the period.
+corner (1.08 V, 125 C) with the 10.42 ns clock. The figures are the static
+timing of the unplaced netlist (ideal clocks, wires by fan-out, no repair),
+with synthesis building for its own shorter period (*Tools*, section
+*Synthesis*). Every multiplier of the design is ``lr_mul``, with operand
+registers of its own, its partial products and its sum in stages of their
+own. Only the sine tables' slope products keep a single stage, fed from the
+table registers.
 
-=====================================  ===========  ===========
-Worst setup slack                      Large build  Small build
-=====================================  ===========  ===========
-Tone generator, amplitude product      -1.16 ns     met
-Demodulator, mixing partial products   -0.45 ns     met
-=====================================  ===========  ===========
+=======================================  ===========  ===========
+Worst setup slack                        Large build  Small build
+=======================================  ===========  ===========
+Tone generator, amplitude products       +0.64 ns     +0.30 ns
+Demodulator, weight partial products     +0.61 ns     +0.65 ns
+=======================================  ===========  ===========
 
-In the large build the tone generator also misses on the phase accumulator
-(-0.70 ns), the table correction of the unit phasor (-0.48 ns) and the lane
-offset adder fed from the sweep setup (-0.37 ns), and the demodulator on the
-pair sums after the mixing partial products (-0.23 ns). These are single
-multipliers and adders that synthesis builds small, because its own layout
-estimate shows slack there. They need to be split further in the RTL.
+Neither unit has a failing endpoint in either build. The mixing multipliers
+come next, at +0.64 ns (large) and +0.78 ns (small). The worst paths of both
+units run from an operand register into its partial product array.
 
-The ADC port registers are copied once for every two slots and the last
-amplitude register once for every slot and lane. The worst paths still start
-at these copies, but they now run mostly through the partial product arrays
-(8 x 16 bits), so the arrays rather than the fan-out set the limit.
-
-=====================================  ===========  ===========
-Worst setup slack                      Large build  Small build
-=====================================  ===========  ===========
-Tone generator, amplitude product      -1.16 ns     met
-Demodulator, mixing partial products   -0.45 ns     met
-=====================================  ===========  ===========
-
-In the large build the tone generator also misses on the phase accumulator
-(-0.70 ns), the table correction of the unit phasor (-0.48 ns) and the lane
-offset adder fed from the sweep setup (-0.37 ns), and the demodulator on the
-pair sums after the mixing partial products (-0.23 ns). These are single
-multipliers and adders that synthesis builds small, because its own layout
-estimate shows slack there. They need to be split further in the RTL.
-
-The ADC port registers are copied once for every two slots and the last
-amplitude register once for every slot and lane. The worst paths still start
-at these copies, but they now run mostly through the partial product arrays
-(8 x 16 bits), so the arrays rather than the fan-out set the limit.
+Synthesis trades the slack that its own layout estimate shows for area, so
+each multiplier is built just fast enough for the shorter period, and the
+static timing comes out a few tenths of a nanosecond above the clock on the
+largest partial product arrays of every unit alike. More room on these paths
+needs a shorter synthesis period, which the program memory's read path of
+the feedback sequencer limits (*Feedback sequencer*, section *Fetch and
+execute*).
 
 Limits
 ------
@@ -371,6 +356,6 @@ Limits
   top level.
 - ``phasor.valid`` and ``phasor.sweep_owned`` are driven but not used inside
   the demodulator.
-- The weighted path is driven by the readout engine. Its multipliers were
-  tied off when the timing above was measured, so that measurement does not
-  cover them (*Readout engine*, section *Timing*).
+- The timing above has 0.30 ns to spare on the small build's amplitude
+  products, which is less than the figures moved by between synthesis runs
+  of nearly the same text (*Tools*, section *Synthesis*).
