@@ -71,12 +71,14 @@ side.
    * - 2
      - Alignment of the point, ramp multiply
      - Alignment of the reference
-   * - 15
-     - Quarter-turn step and 14 CORDIC iterations, one per stage
+   * - 14
+     - Quarter-turn step and 14 CORDIC iterations, one per stage, the last
+       sum unregistered
      - Squared magnitude, clamp compare, reciprocal seed and Newton-Raphson
        step, reference scaled by the inverse CORDIC gain
-   * - 3
-     - Complex multiply by the conjugate reference
+   * - 4
+     - Complex multiply by the conjugate reference, from the operand
+       registers that hold the last CORDIC sum
      -
    * - 3
      - Scaling by the reciprocal
@@ -89,19 +91,23 @@ side.
        fixed-point conversion, rounding over two stages
      -
 
-Every multiplier wider than 8 x 8 halves both operands, registers the four
-partial products and then their sum (``lr_norm_mul``), so no wide adder
-follows a product array in the same stage. The low-low and high-high products
-do not overlap and are joined without an adder, so the sum has three terms.
-The scaling multipliers, the reference gain and the magnitude gain
-correction reduce those three terms to a sum and a carry word in a stage of
-their own (``SUM_STAGES = 2``), so their final add is the only carry chain of
-its stage. The others add the three terms in one stage.
-The complex multiply forms the same partial products itself and reduces the
-six terms of each output to a sum and a carry word in its second stage, so
-its only carry chain is the final add in the third stage. The squared
-magnitude of the reference is the real part of the same complex multiply of
-the reference by its own conjugate.
+Every multiplier is the shared pipelined multiplier ``lr_mul``. It loads
+its operands into registers of its own, which synthesis keeps apart, so no
+register outside drives more than one product array. The next stage
+registers the partial products, each of an operand part of at most 12 bits
+and its sign or zero bit by another such part, and the third stage their
+sum, built as one adder tree with a single carry chain. Where an operand
+register of the old design fed only the multiplier, the multiplier now takes
+that register's input, so the latencies are unchanged: the ramp multiplier
+loads the point's frequency beside the input registers and the cable delay
+from the job, the reciprocal's error multiplier loads the seed straight from
+its table, and its refinement multiplier loads the correction and the last
+stage of the seed's wait. The complex multiply is four such multipliers,
+whose operand registers hold the last CORDIC sum and the last stage of the
+conjugate reference's wait, and a fourth stage that adds each pair of
+products. The squared magnitude of the reference is the sum of two squares,
+added in the stage that aligns it, as the only adder after the product
+registers.
 
 Each CORDIC iteration adds and subtracts whole words, with the direction
 taken from the sign of the previous stage's result. Every add of both
@@ -126,46 +132,41 @@ Timing
 We time the unit in the full-chip synthesis (``make synth``) at the slow
 corner (1.08 V, 125 C) with the 10.42 ns clock, by the static timing of the
 unplaced netlist (ideal clocks, wires estimated from the area, no repair).
-Synthesis builds the netlist for a shorter period of its own (8.0 ns) and
+Synthesis builds the netlist for a shorter period of its own (7.0 ns) and
 trades every bit of slack that its own layout estimate shows for area, so an
 add that it may build as one ripple chain across a word ends up late in the
 static timing. The carry select above bounds the CORDIC's chains.
 
-Neither build has a failing endpoint in the CORDIC stages (``u_vector``,
-``u_rotate``) in the full-design run of ``make synth`` on this version. A run
-of the version before the change, under the same settings, had them miss
-the clock by 0.87 ns and 0.68 ns (large build) and by 0.68 ns and 0.50 ns
-(small build). Synthesis missed its own
-8.0 ns target in both runs on a path of the readout engine (see *Readout
-engine*, section *Timing*), and the slack of other paths moved by several
-tenths of a nanosecond between them. These paths of the unit missed the
-clock in the run on this version:
+Neither build has a failing endpoint in the unit on this version, and the
+CORDIC stages (``u_vector``, ``u_rotate``) and the gain correction have
+more than 1 ns to spare. The latest paths run from an operand register into
+a partial product array:
 
 .. list-table::
    :header-rows: 1
 
-   * - Path
+   * - Multiplier
      - Large build
      - Small build
-   * - Reference square's partial products (``u_divisor.u_square``)
-     - -1.00 ns
-     - -0.05 ns
-   * - Scaling multipliers' partial products (``u_scale_i``, ``u_scale_q``)
-     - -0.78 ns
-     - -0.34 ns
-   * - Last vectoring stage to the gain correction's partial products
-       (``u_fixed.u_gain``)
-     - -0.72 ns
-     - met
-   * - Complex multiply's partial products (``u_cmul``)
-     - -0.66 ns
-     - -0.09 ns
-   * - Threshold square (``u_divisor.u_threshold_square``)
-     - -0.42 ns
-     - -0.20 ns
+   * - Scaling by the reciprocal (``u_scale_i``, ``u_scale_q``)
+     - +0.42 ns
+     - +0.45 ns
+   * - Reciprocal refinement and error (``u_recip``)
+     - +0.48 ns
+     - +0.71 ns
+   * - Complex multiply (``u_cmul``)
+     - +0.81 ns
+     - +0.58 ns
+   * - Squares of the reference and threshold (``u_divisor``)
+     - +0.85 ns
+     - +0.56 ns
+   * - Ramp (``u_ramp``)
+     - +0.80 ns
+     - +0.95 ns
 
-The ramp multiplier is timed with the ramp's own changes and is left out
-here. No layout of the unit has been run.
+Before the shared multiplier, five of these missed the clock in the large
+build by 0.42 to 1.00 ns and in the small build by up to 0.34 ns. No layout
+of the unit has been run.
 
 Numeric rules
 -------------
