@@ -921,7 +921,8 @@ were.
    * - FullListResearch
      - More than 64 small dips fill the list, an unlock makes one of three
        design resonances unreliable, and its re-search window's candidate takes
-       the place of the least prominent entry. Window points, ASSIGN
+       the place of the least prominent entry. Own sweep and window DIP
+       records bit for bit, window points, ASSIGN
        records, tone table commits and the dropped count against the models
 
 The detection rows of the dip detector's testbench use the stimulus of

@@ -141,6 +141,24 @@ def check_exact(test, name, descriptor, trace, records, config, detector_args):
     return detector, points
 
 
+def check_window_exact(test, name, descriptor, window, traces, records, config, detector_args):
+    """DIP records of one single-tone re-search window against the integer model, which starts afresh on it."""
+    points = []
+    choices = []
+    for index, record in enumerate(traces):
+        point = record.points()[0]
+        options = magnitude_choices(point, config["mag_shift"])
+        last = index == len(traces) - 1
+        points.append(ModelPoint(slot=window.slot, step=record.header.info, freq=window.word(index, descriptor.step), mag=options[0], flags=point.flags, last=last, sweep_last=last))
+        choices.append(options)
+    exact = ExactDips(descriptor, test.build, config, detector_args)
+    seen = [record.body for record in records]
+    detector, _ = exact.match(points, choices, seen)
+    want = exact.bodies(detector)
+    test.scoreboard.check(seen == want, f"{name}: window DIP records {[describe(body) for body in seen]}, integer model {[describe(body) for body in want]}")
+    test.logger.info(f"{name}: {len(seen)} window DIP records against the integer model, {exact.ambiguous} ambiguous magnitudes")
+
+
 def dip_positions(records, descriptor):
     """Reported dips in steps from the sweep's start."""
     positions = []
@@ -490,6 +508,9 @@ class FullListResearch(UnattendedTest):
         found = [o for o in outcomes if o.design_index == 2 and o.flags & am.MATCHED and o.flags & am.FROM_RESEARCH]
         board.check(bool(found), f"model outcome of design index 2 is {[hex(o.flags) for o in outcomes if o.design_index == 2]}, not matched from the re-search")
         board.check(bool(result.research), "no re-search DIP record")
+        if board.check(len(result.model.windows) == 1, f"model asks for {len(result.model.windows)} windows, not one"):
+            window_traces = [record for record in result.trace if record.kind == TYPE_TRACE][descriptor.points :]
+            check_window_exact(self, "full list research window", descriptor, result.model.windows[0], window_traces, result.research, config, self.detector_args(config))
         await self.check_drops("full list research", result.report, result.model.dropped)
         self.logger.info(f"{len(result.first_pass)} first-pass and {len(result.research)} re-search candidates, {result.model.dropped} dropped, before {before}")
 
