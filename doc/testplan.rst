@@ -311,12 +311,11 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - Retune at the range. One word beyond, lost after exactly one wide
        window of ``2P`` points, whose candidate lies further out
    * - Candidate-drop rule, 64 candidates and 65
-     - ``test_track_limits`` TrackCandidatesAtLimit, TrackCandidateDropped
-     - Two slots of 148 points with dips 4 steps apart. At 64 candidates
-       the hold and the retune stand. At 65 the 65th is not reported, the
-       error record counts one dropped candidate with the overflow cause,
-       the hold stands and the retune becomes a final loss with the drop
-       flag and no wide window
+     - ``test_track_limits`` TrackCandidatesAtLimit, TrackCandidatesPastLimit
+     - Two slots of 148 points with dips 4 steps apart. The keep rule acts
+       only in a search, so at 64 and at 65 candidates every candidate gets
+       its DIP record, the error record counts no dropped candidate, and the
+       hold and the retune stand
    * - Host abort and watchdog while TRACK records wait for ring space
      - ``test_track_limits`` TrackAbortInRecords, TrackWatchdogInRecords
      - A report ring that holds the first two TRACK records of four. The

@@ -114,10 +114,10 @@ class TrackCaptureBoundary(LimitTest):
 
 # CANDIDATE-DROP RULE
 class CandidateDrop(LimitTest):
-    """A hold and a retune in a job with 64 candidates, or 65 with the last one dropped.
+    """A hold and a retune in a track job with 64 candidates, or 65.
 
     The retune slot's nearest dip lies 3.6 steps below its centre and its highest dip is the
-    last candidate of the job, so a 65th candidate is never the one its decision needs.
+    last candidate of the job. A track job keeps every candidate, so both outcomes stand at 65.
     """
 
     points = 148
@@ -147,8 +147,7 @@ class CandidateDrop(LimitTest):
         name = f"{self.total} candidates"
         run = await run_job(self, descriptor, config, entries, (2 * step, 40 * step), name)
         self.scoreboard.check(run.found == self.total, f"{name}: the float model finds {run.found} candidates, scenario wants {self.total}")
-        retune = tm.RETUNE | tm.CHOSEN if self.total <= 64 else tm.LOST | tm.LOST_DROPPED | tm.CHOSEN
-        self.expect(run, [(self.hold_slot, tm.HOLD | tm.CHOSEN), (self.retune_slot, retune)], name)
+        self.expect(run, [(self.hold_slot, tm.HOLD | tm.CHOSEN), (self.retune_slot, tm.RETUNE | tm.CHOSEN)], name)
         self.scoreboard.check(len(run.passes) == 1, f"{name}: {len(run.passes)} passes, expected the first pass alone")
 
 
@@ -158,7 +157,7 @@ class TrackCandidatesAtLimit(CandidateDrop):
 
 
 @test(timeout_time=40, timeout_unit="ms")
-class TrackCandidateDropped(CandidateDrop):
+class TrackCandidatesPastLimit(CandidateDrop):
     total = 65
 
 
@@ -462,7 +461,7 @@ CASES = [
     "TrackThresholdBoundary",
     "TrackCaptureBoundary",
     "TrackCandidatesAtLimit",
-    "TrackCandidateDropped",
+    "TrackCandidatesPastLimit",
     "TrackAbortInRecords",
     "TrackWatchdogInRecords",
     "TrackRetuneBesideReadout",

@@ -14,7 +14,6 @@ from model.start_window import dips_with_start
 from model.track import TYPE_TRACK, Tracker
 from tests.top.search_common import AMPLITUDE, STEP_HZ, hz_to_word
 
-CANDIDATE_LIMIT = 64
 
 
 def limit_descriptor(build, tag, mask, points=32, trace=True, watchdog=0):
@@ -104,7 +103,6 @@ def check_limit_job(test, descriptor, config, name, active, thresholds, events, 
         if len(taken) != len(windows):
             break
         dips = dips_of_pass(report, boundaries, number)
-        found_before = run.found
         unlocked = set()
         model_positions = []
         for run_, window in zip(taken, windows):
@@ -128,10 +126,9 @@ def check_limit_job(test, descriptor, config, name, active, thresholds, events, 
             model_positions += [origin + dip.position for dip in found]
             run.found += len(found)
 
-        # candidates past the limit are never reported
-        room = max(CANDIDATE_LIMIT - found_before, 0)
-        dropped = run.found > CANDIDATE_LIMIT and room < run.found - found_before
-        pair_dips(board, model_positions[:room], dip_steps(dips, descriptor), 0.1, f"{name} pass {number + 1}")
+        # The keep rule acts only in a search, so a track job reports every candidate
+        dropped = False
+        pair_dips(board, model_positions, dip_steps(dips, descriptor), 0.1, f"{name} pass {number + 1}")
         candidates = {}
         for order, record in enumerate(dips):
             candidates.setdefault(record.header.aux, []).append(Candidate.from_dip_body(record.body, order))
@@ -166,9 +163,9 @@ def check_limit_job(test, descriptor, config, name, active, thresholds, events, 
     done = check_job_end(board, report, descriptor.tag, status, None if cut else points_total, name, descriptor)
     if done is not None:
         board.check(done["candidates"] == kinds.count(TYPE_DIP), f"{name}: done record counts {done['candidates']} candidates, {kinds.count(TYPE_DIP)} DIP records")
-        board.check(run.reported == min(run.found, CANDIDATE_LIMIT), f"{name}: {run.reported} DIP records, float model {run.found} candidates")
+        board.check(run.reported == run.found, f"{name}: {run.reported} DIP records, float model {run.found} candidates")
         error = report[-2].error()
-        lost = max(run.found - CANDIDATE_LIMIT, 0)
+        lost = 0
         board.check(error["dropped"] == lost, f"{name}: error record counts {error['dropped']} dropped candidates, model {lost}")
         board.check(bool(error["causes"] & CAUSE_CANDIDATES) == (lost > 0), f"{name}: error causes {error['causes']:#x}, candidate overflow expected {lost > 0}")
     test.logger.info(f"{name}: passes {[[(w.slot, hex(w.start), w.points) for w in p] + ['dropped' if d else 'kept'] for p, d in run.passes]}, "
