@@ -18,6 +18,7 @@ export SIM
 endif
 
 # Simulator, synthesis and layout tools are named only in tools/
+include syn/units.mk
 include tools/flow.mk
 
 PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
@@ -27,7 +28,7 @@ PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 all: lint elab test
 
 # LINT
-lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
+lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build) lint-wrappers-$(build))
 
 lint-verilator-%: $(RTL_LIST) $(CHECKER_LIST) $(MACRO_LIST) $(WAIVERS)
 	verilator --lint-only -Wall --top-module $(TOP) -GSMALL_BUILD=$* \
@@ -36,6 +37,20 @@ lint-verilator-%: $(RTL_LIST) $(CHECKER_LIST) $(MACRO_LIST) $(WAIVERS)
 lint-slang-%: $(RTL_LIST) $(CHECKER_LIST) $(MACRO_LIST)
 	slang --quiet --top $(TOP) -G SMALL_BUILD=$* -Werror --error-limit 0 \
 	  -F $(RTL_LIST) -F $(CHECKER_LIST) -F $(MACRO_LIST)
+
+# The layout wrappers of syn/wrappers, one unit each, with the build's slots and lanes
+WRAPPER_WAIVERS := syn/wrappers/waivers.vlt
+
+lint-wrappers-%: $(RTL_LIST) $(CHECKER_LIST) $(MACRO_LIST) $(WAIVERS) $(WRAPPER_WAIVERS)
+	@for unit in $(PNR_UNITS); do \
+	  parameters="NUM_SLOTS=$(call build_slots,$*)"; \
+	  case " $(LANE_UNITS) " in *" $$unit "*) parameters="$$parameters LANES=$(call build_lanes,$*)";; esac; \
+	  echo "lint lr_$${unit}_wrap $$parameters"; \
+	  verilator --lint-only -Wall --top-module lr_$${unit}_wrap $$(printf -- '-G%s ' $$parameters) \
+	    $(WAIVERS) $(WRAPPER_WAIVERS) -F $(RTL_LIST) -F $(CHECKER_LIST) -F $(MACRO_LIST) syn/wrappers/lr_$${unit}_wrap.sv || exit 1; \
+	  slang --quiet --top lr_$${unit}_wrap $$(printf -- '-G %s ' $$parameters) -Werror --error-limit 0 \
+	    -F $(RTL_LIST) -F $(CHECKER_LIST) -F $(MACRO_LIST) syn/wrappers/lr_$${unit}_wrap.sv || exit 1; \
+	done
 
 # ELABORATION
 elab: $(foreach build,$(BUILDS),elab-$(build))
