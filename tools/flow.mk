@@ -18,6 +18,82 @@ synth-%: $(RTL_LIST) $(MACRO_LIST) syn/constraints.sdc syn/synthesis.sdc tools/s
 	  2>&1 | tee $(BUILD_DIR)/synth/$*/synth.log
 	@grep -i -E "cells|area|slack" $(BUILD_DIR)/synth/$*/results.txt
 
+# LAYOUT
+# Each unit of syn/units.mk behind its wrapper: gatesyn builds the netlist,
+# OpenROAD-flow-scripts lays it out with laypnr as its OpenROAD,
+# syn/check_layout.py reads the reports and eqcheck proves the routed netlist
+# against the RTL. make pnr runs every unit of both builds, one at a time, and
+# fails if any of them fails. make pnr-UNIT BUILD=1 SLOTS=N reruns one.
+BUILD ?= 0
+PNR_CORES ?= 4
+PNR_DIR := $(abspath $(BUILD_DIR))/pnr
+PNR_PLATFORM := $(FLOW_HOME)/platforms/ihp-sg13g2
+SRAM_LIB_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
+PNR_SLOW_LIBS := $(PNR_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  $(foreach macro,$(MACRO_NAMES),$(SRAM_LIB_DIR)/$(macro)_slow_1p08V_125C.lib)
+
+pnr_slots = $(or $(SLOTS),$(call unit_slots,$(1),$(BUILD)))
+pnr_dir = $(PNR_DIR)/$(call build_name,$(BUILD))/$(1)_$(call pnr_slots,$(1))
+pnr_parameters = $(call unit_parameters,$(1),$(BUILD),$(call pnr_slots,$(1)))
+pnr_nickname = $(1)_$(call build_name,$(BUILD))_$(call pnr_slots,$(1))
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 pnr:
-	@echo "make $@: not set up yet" >&2
-	@exit 1
+	@status=0; \
+	for build in 1 0; do \
+	  for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory pnr-$$unit BUILD=$$build || status=1; \
+	  done; \
+	done; \
+	$(PYTHON) syn/layout_table.py $(PNR_DIR); \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@rm -rf $(call pnr_dir,$*)
+	@mkdir -p $(call pnr_dir,$*)/synth $(call pnr_dir,$*)/eq/in
+	@date +%s > $(call pnr_dir,$*)/start
+	echo "unit $* build $(call build_name,$(BUILD)) slots $(call pnr_slots,$*)" > $(call pnr_dir,$*)/run.txt
+	JOBS=$(PNR_CORES) gatesyn tools/synth_unit.tcl lr_$*_wrap $(call pnr_dir,$*)/synth \
+	  "$(call pnr_parameters,$*)" \
+	  syn/wrappers/lr_$*_wrap.sv > $(call pnr_dir,$*)/synth/synth.log 2>&1
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  UNIT=$* SMALL_BUILD=$(BUILD) SLOTS=$(call pnr_slots,$*) WORK_HOME=$(call pnr_dir,$*)/flow \
+	  OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES=$(PNR_CORES) \
+	  SYNTH_NETLIST_FILES=$(call pnr_dir,$*)/synth/lr_$*_wrap.v finish \
+	  > $(call pnr_dir,$*)/flow.log 2>&1 || { tail -n 30 $(call pnr_dir,$*)/flow.log; exit 1; }
+	@date +%s > $(call pnr_dir,$*)/routed
+	status=0; \
+	$(PYTHON) syn/check_layout.py $(call pnr_dir,$*)/flow/reports/ihp-sg13g2/$(call pnr_nickname,$*)/base \
+	  --json $(call pnr_dir,$*)/layout.json || status=1; \
+	$(MAKE) --no-print-directory pnr-eqcheck-$* || status=1; \
+	date +%s > $(call pnr_dir,$*)/end; \
+	exit $$status
+
+# Equivalence of the routed netlist with the RTL. eqcheck refuses inputs in
+# its working folder, so they lie one folder below it.
+pnr-eqcheck-%:
+	gatesyn ref --top lr_$*_wrap $(addprefix -G ,$(call pnr_parameters,$*)) \
+	  $(foreach lib,$(PNR_SLOW_LIBS),--lib $(lib)) -o $(call pnr_dir,$*)/eq/in/ref.v \
+	  --findings $(call pnr_dir,$*)/eq/in/ref.found -F $(RTL_LIST) syn/wrappers/lr_$*_wrap.sv \
+	  > $(call pnr_dir,$*)/eq/ref.log 2>&1
+	cp $(call pnr_dir,$*)/flow/results/ihp-sg13g2/$(call pnr_nickname,$*)/base/6_final.v $(call pnr_dir,$*)/eq/in/net.v
+	rm -rf $(call pnr_dir,$*)/eq/in/stages
+	cp -r $(call pnr_dir,$*)/synth/stages $(call pnr_dir,$*)/eq/in/stages
+	printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: 'lr_$*_wrap'" \
+	  "verilog_design2_top: 'lr_$*_wrap'" \
+	  "liberty_files: ['$(firstword $(PNR_SLOW_LIBS))']" \
+	  "mode: replace" \
+	  "golden_x: free" \
+	  "coarse_cells: true" \
+	  "clock: ['clk']" \
+	  "hints: ['in/stages']" \
+	  "threads: $(PNR_CORES)" \
+	  "budget_wall_s: 3600" > $(call pnr_dir,$*)/eq/job.yaml
+	cd $(call pnr_dir,$*)/eq && { eqcheck --config job.yaml > eqcheck.log 2>&1; echo $$? > exit; }
+	@tail -n 1 $(call pnr_dir,$*)/eq/eqcheck.log
+	@test "$$(cat $(call pnr_dir,$*)/eq/exit)" = 0
