@@ -4,7 +4,8 @@
 Reads 6_signoff.rpt (written by signoff_report.tcl), 5_route_drc.rpt and
 6_finish.rpt in the reports folder. Every net must be routed, the router must
 leave no DRC violation, the setup and hold slack of every corner must not be
-negative and every port must have its minimum and maximum delay. A missing
+negative, every port must have its minimum and maximum delay and every macro
+supply pin must be on the power grid. A missing
 report, a missing line or a line that cannot be read fails the check.
 """
 
@@ -22,7 +23,10 @@ SIGNOFF_LINES = {
     "nets": re.compile(r"^signal nets (\d+) unrouted (\d+)$"),
     "die": re.compile(r"^die (\d+\.\d+) by (\d+\.\d+) um$"),
     "cells": re.compile(r"^cells (\d+) macros (\d+)$"),
+    "supply": re.compile(r"^macro supply pins (\d+) unconnected (\d+)$"),
+    "grid": re.compile(r"^power grid (\w+) connected$"),
 }
+SUPPLY_NETS = ("VDD", "VSS")
 
 DRC_LINES = re.compile(r"^(violation type:|srcs:|bbox = |comment:|congestion information:)")
 
@@ -40,7 +44,7 @@ def read_report(folder, name):
 
 def read_signoff(folder):
     path, lines = read_report(folder, "6_signoff.rpt")
-    figures = {"slack": {}, "violators": {}}
+    figures = {"slack": {}, "violators": {}, "grid": set()}
     constraint_lines = None
     for number, line in enumerate(lines, 1):
         line = line.strip()
@@ -68,11 +72,15 @@ def read_signoff(folder):
             figures["nets"], figures["unrouted"] = int(match[1]), int(match[2])
         elif kind == "die":
             figures["die"] = (float(match[1]), float(match[2]))
-        else:
+        elif kind == "cells":
             figures["cells"], figures["macros"] = int(match[1]), int(match[2])
+        elif kind == "supply":
+            figures["supply_pins"], figures["open_supply_pins"] = int(match[1]), int(match[2])
+        else:
+            figures["grid"].add(match[1])
     if constraint_lines is not None:
         raise ReportError(f"{path}: constraint check section not closed")
-    for key in ("nets", "die", "cells", "constraints"):
+    for key in ("nets", "die", "cells", "supply_pins", "constraints"):
         if key not in figures:
             raise ReportError(f"{path}: no {key} line")
     for corner in CORNERS:
@@ -82,6 +90,9 @@ def read_signoff(folder):
     for check in ("setup", "hold"):
         if check not in figures["violators"]:
             raise ReportError(f"{path}: no {check} violating endpoint count")
+    for net in SUPPLY_NETS:
+        if net not in figures["grid"]:
+            raise ReportError(f"{path}: no power grid line of {net}")
     return figures
 
 
@@ -132,6 +143,8 @@ def main():
         failures.append(f"{signoff['unrouted']} of {signoff['nets']} signal nets unrouted")
     if drc:
         failures.append(f"{drc} router DRC violations")
+    if signoff["open_supply_pins"]:
+        failures.append(f"{signoff['open_supply_pins']} of {signoff['supply_pins']} macro supply pins unconnected")
     for (corner, check), slack in sorted(signoff["slack"].items()):
         if slack < 0:
             failures.append(f"{check} slack {slack:.3f} ns at corner {corner}")

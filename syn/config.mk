@@ -47,6 +47,12 @@ export HOLD_SLACK_MARGIN = 0.2
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.6
 export MACRO_PLACE_HALO = 20 20
+
+# The single-port macros are 784 um wide, wider than the square core of a unit
+# with one or two of them
+ifneq ($(filter $(UNIT),$(MACRO_UNITS)),)
+export CORE_ASPECT_RATIO = 0.5
+endif
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 
 # The wrappers have thousands of ports, so pins take every track

@@ -50,6 +50,31 @@ puts $report [format "die %.2f by %.2f um" \
   [expr {double([$die dx]) / $micron}] [expr {double([$die dy]) / $micron}]]
 puts $report "cells $cells macros $macros"
 
+# POWER GRID
+# Each macro's VDD!, VDDARRAY! and VSS! must be on the grid, and every shape
+# of a supply net joined to the rest. check_power_grid stops the step if not.
+set supply_pins 0
+set open_pins 0
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  foreach iterm [$inst getITerms] {
+    if {[[$iterm getMTerm] getSigType] ni {POWER GROUND}} {
+      continue
+    }
+    incr supply_pins
+    if {[$iterm getNet] eq "NULL"} {
+      incr open_pins
+    }
+  }
+}
+puts $report "macro supply pins $supply_pins unconnected $open_pins"
+foreach net {VDD VSS} {
+  check_power_grid -net $net -error_file [file join $::env(REPORTS_DIR) 6_grid_$net.rpt]
+  puts $report "power grid $net connected"
+}
+
 # PORT DELAYS
 # Every port but the clock needs its own minimum and maximum delay
 puts $report "constraint check"

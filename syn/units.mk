@@ -5,6 +5,9 @@ PNR_UNITS := err_mon fb_seq regs dip_detect bin_assign dma sweep_seq track deriv
 # Units with a lane count of their own
 LANE_UNITS := regs tone_gen demod sweep_seq
 
+# Units that hold SRAM macros
+MACRO_UNITS := fb_seq sweep_seq normalizer deriv_filter readout
+
 build_name = $(if $(filter 1,$(1)),small,large)
 build_slots = $(if $(filter 1,$(1)),8,16)
 build_lanes = $(if $(filter 1,$(1)),2,4)
