@@ -28,10 +28,8 @@ BUILD ?= 0
 PNR_CORES ?= 4
 PNR_DIR := $(abspath $(BUILD_DIR))/pnr
 PNR_PLATFORM := $(FLOW_HOME)/platforms/ihp-sg13g2
-SRAM_LIB_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
-PNR_SLOW_LIBS := $(PNR_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
-  $(foreach macro,$(MACRO_NAMES),$(SRAM_LIB_DIR)/$(macro)_slow_1p08V_125C.lib)
+PNR_CELL_LIB := $(PNR_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
 pnr_slots = $(or $(SLOTS),$(call unit_slots,$(1),$(BUILD)))
 pnr_dir = $(PNR_DIR)/$(call build_name,$(BUILD))/$(1)_$(call pnr_slots,$(1))
@@ -70,12 +68,14 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	date +%s > $(call pnr_dir,$*)/end; \
 	exit $$status
 
-# Equivalence of the routed netlist with the RTL. eqcheck refuses inputs in
-# its working folder, so they lie one folder below it.
+# Equivalence of the routed netlist with the RTL, the SRAM macros compared at
+# their pins as black boxes. eqcheck refuses inputs in its working folder, so
+# they lie one folder below it.
 pnr-eqcheck-%:
 	gatesyn ref --top lr_$*_wrap $(addprefix -G ,$(call pnr_parameters,$*)) \
-	  $(foreach lib,$(PNR_SLOW_LIBS),--lib $(lib)) -o $(call pnr_dir,$*)/eq/in/ref.v \
-	  --findings $(call pnr_dir,$*)/eq/in/ref.found -F $(RTL_LIST) syn/wrappers/lr_$*_wrap.sv \
+	  --lib $(PNR_CELL_LIB) $(addprefix --blackbox ,$(MACRO_NAMES)) \
+	  -o $(call pnr_dir,$*)/eq/in/ref.v --findings $(call pnr_dir,$*)/eq/in/ref.found \
+	  -F $(RTL_LIST) -F $(MACRO_LIST) syn/wrappers/lr_$*_wrap.sv \
 	  > $(call pnr_dir,$*)/eq/ref.log 2>&1
 	cp $(call pnr_dir,$*)/flow/results/ihp-sg13g2/$(call pnr_nickname,$*)/base/6_final.v $(call pnr_dir,$*)/eq/in/net.v
 	rm -rf $(call pnr_dir,$*)/eq/in/stages
@@ -86,7 +86,7 @@ pnr-eqcheck-%:
 	  "  - ['in/net.v', 'in/ref.v.boxes']" \
 	  "verilog_design1_top: 'lr_$*_wrap'" \
 	  "verilog_design2_top: 'lr_$*_wrap'" \
-	  "liberty_files: ['$(firstword $(PNR_SLOW_LIBS))']" \
+	  "liberty_files: ['$(PNR_CELL_LIB)']" \
 	  "mode: replace" \
 	  "golden_x: free" \
 	  "coarse_cells: true" \
@@ -94,6 +94,17 @@ pnr-eqcheck-%:
 	  "hints: ['in/stages']" \
 	  "threads: $(PNR_CORES)" \
 	  "budget_wall_s: 3600" > $(call pnr_dir,$*)/eq/job.yaml
-	cd $(call pnr_dir,$*)/eq && { eqcheck --config job.yaml > eqcheck.log 2>&1; echo $$? > exit; }
+	cd $(call pnr_dir,$*)/eq && { eqcheck --config job.yaml > eqcheck.log 2>&1 && echo 0 > exit || echo $$? > exit; }
 	@tail -n 1 $(call pnr_dir,$*)/eq/eqcheck.log
 	@test "$$(cat $(call pnr_dir,$*)/eq/exit)" = 0
+
+# GATE-LEVEL SIMULATION
+# The synthesized netlist of the whole design in Poppy, every register started
+# at X: the reset check of dv/gates and one top-level test. Not part of CI.
+.PHONY: gates
+gates: $(BUILD_DIR)/synth/$(BUILD)/lr_vna_top.v
+	cd dv && SIM=poppy GATES_NETLIST=$(abspath $<) GATES_SMALL_BUILD=$(BUILD) \
+	  $(PYTHON) -m pytest -n 1 gates/test_gates.py $(PYTEST_ARGS)
+
+$(BUILD_DIR)/synth/%/lr_vna_top.v:
+	$(MAKE) --no-print-directory synth-$*
