@@ -59,6 +59,7 @@ class Job:
     timeout: float = 900.0
     timescale: str = "1ns/1ps"
     log: Path = None
+    gate_level: bool = False
 
 
 # SIMULATOR SELECTION
@@ -267,10 +268,13 @@ def run(
     test_dir=None,
     testcase=None,
     timeout=900.0,
+    gate_level=False,
 ):
     """Build and run cocotb tests, raise SimulationFailure unless every test passed.
 
     sources holds file lists (.f, read with -F) and single files such as bound checkers.
+    A gate-level run takes a netlist and the cell models among the sources, and
+    starts every register at X.
     """
     sim = simulator()
     timeout *= TIMEOUT_SCALE
@@ -316,6 +320,7 @@ def run(
         waves=waves,
         timeout=timeout,
         log=build_dir / "sim.log",
+        gate_level=gate_level,
     )
 
     outcome = build_dir / "outcome.txt"
@@ -324,6 +329,8 @@ def run(
     try:
         try:
             if sim == "verilator":
+                if gate_level:
+                    raise BuildFailure("gate-level runs need the default simulator")
                 returncode, errors, built = _run_verilator(job)
             else:
                 hooks = _load_hooks()
