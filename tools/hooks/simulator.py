@@ -23,12 +23,14 @@ def run_poppy(job):
         str(vpi),
         "--seed",
         str(job.seed),
-        f"--two-state=random:{job.seed}",
-        "--two-state-module",
-        job.toplevel,
         "--threads",
         "1",
     ]
+    # A netlist starts from X, with the cell models' timing paths off
+    if getattr(job, "gate_level", False):
+        command += ["-nospecify"]
+    else:
+        command += [f"--two-state=random:{job.seed}", "--two-state-module", job.toplevel]
     if job.waves:
         command += ["-vcd", str(job.build_dir / "dump.vcd")]
     for name, value in job.parameters.items():
