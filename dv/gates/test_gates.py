@@ -1,17 +1,16 @@
 import os
 from pathlib import Path
 
-from common.runner import BUILD_ROOT, ROOT, run
+from common.runner import BUILD_ROOT, run
 
 # The netlist of the whole design and the build it was synthesized for come
 # from make gates. The cell models are the PDK's own.
 NETLIST = os.environ.get("GATES_NETLIST", "")
 SMALL_BUILD = int(os.environ.get("GATES_SMALL_BUILD", "1"))
 CELL_MODELS = Path(os.environ.get("PDK_ROOT", "/opt/pdk")) / "ihp-sg13g2" / "libs.ref" / "sg13g2_stdcell" / "verilog"
-TOP_TESTS = ROOT / "dv" / "tests" / "top"
 
 
-def run_gates(test_module, test_dir, testcase=None):
+def run_gates(test_module, test_dir):
     assert NETLIST and Path(NETLIST).is_file(), f"no synthesized netlist at '{NETLIST}' (set GATES_NETLIST)"
     name = f"{test_module}_{'small' if SMALL_BUILD else 'large'}"
     return run(
@@ -21,7 +20,6 @@ def run_gates(test_module, test_dir, testcase=None):
         build_dir=BUILD_ROOT / "gates" / name,
         plusargs=[f"+small_build={SMALL_BUILD}"],
         test_dir=test_dir,
-        testcase=rf"\.{testcase}$" if testcase else None,
         timeout=7200.0,
         gate_level=True,
     )
@@ -32,4 +30,4 @@ def test_controls_known_after_reset():
 
 
 def test_register_reset_values():
-    run_gates("test_apb", TOP_TESTS, testcase="IdentificationAndResetValues")
+    run_gates("gate_top", Path(__file__).parent)
