@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Pass or fail one layout from the reports of the flow.
-
-Reads 6_signoff.rpt (written by signoff_report.tcl), 5_route_drc.rpt and
-6_finish.rpt in the reports folder. Every net must be routed, the router must
-leave no DRC violation, the setup and hold slack of every corner must not be
-negative, every port must have its minimum and maximum delay and every macro
-supply pin must be on the power grid. A missing
-report, a missing line or a line that cannot be read fails the check.
-"""
+"""Pass or fail one layout from the reports of the flow."""
 
 import argparse
 import json
@@ -125,7 +117,7 @@ def read_finish(folder):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", type=Path, help="reports folder of the flow's run")
     parser.add_argument("--json", type=Path, help="file for the figures")
     args = parser.parse_args()

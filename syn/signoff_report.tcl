@@ -1,6 +1,3 @@
-# Sign-off figures of the routed design, after extraction in the final report.
-# check_layout.py reads 6_signoff.rpt.
-
 set path [file join $::env(REPORTS_DIR) 6_signoff.rpt]
 set report [open $path w]
 
