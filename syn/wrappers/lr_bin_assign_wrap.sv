@@ -12,6 +12,7 @@ module lr_bin_assign_wrap
     input logic [15:0] host_mem_addr,
     input logic [31:0] host_mem_wdata,
     output logic assign_done,
+    output logic cand_drop,
 
     input logic  job_start,
     input logic  job_active,
@@ -87,7 +88,8 @@ module lr_bin_assign_wrap
       .windows(windows_if),
       .tone_table(tone_table_if),
       .records(records_if),
-      .assign_done(assign_done)
+      .assign_done(assign_done),
+      .cand_drop(cand_drop)
   );
 
 endmodule

@@ -23,8 +23,6 @@ module lr_dip_detect_wrap
     output logic  cands_ready,
     output cand_t cands_data,
 
-    output logic err_events_cand_overflow,
-
     output logic dip_records_valid,
     input logic dip_records_ready,
     output rec_beat_t dip_records_data
@@ -34,7 +32,6 @@ module lr_dip_detect_wrap
   lr_job_if job_if ();
   lr_stream_if #(.T(deriv_point_t)) deriv_points_if ();
   lr_stream_if #(.T(cand_t)) cands_if ();
-  lr_err_event_if err_events_if ();
   lr_stream_if #(.T(rec_beat_t)) dip_records_if ();
 
   assign job_if.start = job_start;
@@ -51,8 +48,6 @@ module lr_dip_detect_wrap
   assign cands_ready = cands_if.ready;
   assign cands_data = cands_if.data;
 
-  assign err_events_cand_overflow = err_events_if.cand_overflow;
-
   assign dip_records_valid = dip_records_if.valid;
   assign dip_records_if.ready = dip_records_ready;
   assign dip_records_data = dip_records_if.data;
@@ -67,7 +62,6 @@ module lr_dip_detect_wrap
       .job(job_if),
       .in(deriv_points_if),
       .cands(cands_if),
-      .err_events(err_events_if),
       .chain_done(chain_done)
   );
 

@@ -7,3 +7,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/assign/lr_assign_pkg.sv"
 
 // A wrapper leaves the interface signals outside its unit's modports open
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
+
+// The job port abort matches a C library name, which only renames it in the
+// lint model
+lint_off -rule SYMRSVDWORD -file "*rtl/err/lr_err_side.sv" -match "*abort*"
