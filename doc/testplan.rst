@@ -577,12 +577,13 @@ numbers across all jobs of a run.
        exactly at ``TOLERANCE`` it joins the list and is assigned, one word
        beyond it is dropped and the design index stays missing. The first
        candidate is extra in every case
-   * - Candidates beyond the detector's limit in a search
+   * - Candidates beyond the list's 64 places in a search
      - ``test_end_limits`` AssignCandidatesDropped
      - 66 resonances 4 steps apart in a search of 288 points without a
-       design list: the first 64 of the float model reported, the error
-       record counting 2 dropped with the overflow cause, and the ASSIGN
-       records of the 64 (two assigned, the rest with no slot) as the model
+       design list: all 66 of the float model reported, the error record
+       counting the 2 that the keep rule drops with the overflow cause, and
+       the ASSIGN records of the 64 kept (two assigned, the rest with no
+       slot) as the model
 
 Targets
 -------

@@ -296,9 +296,10 @@ class AssignToleranceBoundary(LurioTest):
 @test(timeout_time=80, timeout_unit="ms")
 class AssignCandidatesDropped(LurioTest):
     """A search over 66 resonances 4 steps apart, without a design list and with no expected
-    count, on two slots. The detector reports the first 64 and drops 2, which the error
-    record counts with the candidate overflow cause. The assigner works on the 64 reported
-    candidates alone: two assigned, the rest counted with no slot."""
+    count, on two slots. The detector reports all 66 with their DIP records, and the bin
+    assigner's keep rule drops 2, which the error record counts with the candidate overflow
+    cause. The assigner works on the 64 kept candidates: two assigned, the rest counted with
+    no slot."""
 
     points = 288  # the last resonance lies 20 steps before the end, away from the edge rules
     resonances = 66
@@ -320,16 +321,16 @@ class AssignCandidatesDropped(LurioTest):
         await stage_entries(self, {0: (descriptor.start, AMPLITUDE, 0x1357, 1000), 1: (descriptor.start + 0x10000, 1200, 0x2468, -700)})
         result = await run_assign_search(self, descriptor, config, name, (), 0, 0, main_dips=False)
 
-        # the float model's first 64 dips against the reported ones
+        # every dip of the float model against the reported ones
         model = SweepModel(descriptor, build, self.loop, config)
         rows, _ = expected_trace(model, model.attempts(self.loop.tracker.events))
         values = normalized_values(rows, descriptor, config, {})
         mags = [abs(values[(step, 0)][0]) * 2.0 ** (24 - config["mag_shift"]) for step in range(descriptor.points) if (step, 0) in values]
         found = dips_with_start(mags, config["half_taps"], config["hysteresis"], config["prominence"])
         board.check(len(found) == self.resonances, f"{name}: the float model finds {len(found)} dips, the scenario places {self.resonances}")
-        pair_dips(board, [dip.position for dip in found][:64], dip_steps(result.first_pass, descriptor), 0.1, name)
+        pair_dips(board, [dip.position for dip in found], dip_steps(result.first_pass, descriptor), 0.1, name)
         report = result.report
-        board.check(len(result.first_pass) == 64, f"{name}: {len(result.first_pass)} DIP records, expected 64")
+        board.check(len(result.first_pass) == len(found), f"{name}: {len(result.first_pass)} DIP records, expected {len(found)}")
         if len(report) >= 2 and report[-2].kind == 0x05:
             error = report[-2].error()
             lost = max(len(found) - 64, 0)
