@@ -131,9 +131,9 @@ def register_group(address):
         return "queue"
     if address < 0x070:
         return "status"
-    if 0x100 <= address < 0x13C:
+    if 0x100 <= address < 0x13C or 0x140 <= address < 0x14C:
         return "config"
-    if 0x138 <= address < 0x264:
+    if 0x138 <= address < 0x268:
         return "ring"
     if 0x400 <= address < 0x700:
         return "tone"
