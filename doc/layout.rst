@@ -156,7 +156,14 @@ layouts ran one at a time on three cores (``PNR_CORES=3``, two for the
 large error monitor and feedback sequencer) of a shared eight-core machine whose load average stayed near 20, so the wall times
 (synthesis, layout and equivalence check together) are longer than on a
 quiet machine. Slack is in ns, cells are those of the routed netlist
-without fill, and Equivalence is the exit code of the check.
+without fill, and Equivalence is the exit code of the check. These rows
+were measured on RTL older than the landed one, before the job end paths,
+the candidate keep rule and the shared pipelined multiplier were merged.
+The error monitor, feedback sequencer and sweep sequencer of both builds,
+and the register file, tracker and DMA engine of the small build, were then laid out
+again on the landed RTL with two cores each. Every one routed with no DRC
+violation, no negative slack at either corner and an equivalence exit of 0
+(``make pnr-UNIT``). The README's table gives those figures.
 
 ==========  =====  =====  ===============  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
 Unit        Build  Slots  Cells            Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
@@ -181,9 +188,9 @@ is mostly that check.
 
 Not laid out yet:
 
-* The tracker, derivative filter, normalizer, readout engine, demodulator
-  and tone generator, in both builds. Their multipliers are being
-  restructured, so they are to be laid out on that RTL.
+* The derivative filter, normalizer, readout engine, demodulator and tone
+  generator in both builds, and the tracker of the large build, for lack
+  of time.
 * The register file, dip detector, bin assigner and DMA engine of the large
   build, for lack of time. The dip detector of the small build took 21
   minutes at 151,486 cells. The large one has twice the slots and was not
@@ -209,7 +216,7 @@ lets the SRAM models' assertions see the test and port B write enables at X
 and fail, which a first run of the register test did.
 
 Measured by ``make gates BUILD=1`` on the netlist of ``make synth`` (807,101
-cells). ``ControlsKnownAfterReset`` passed: ``pready``, the AXI valid,
+cells), synthesized from the same older RTL as the layouts. ``ControlsKnownAfterReset`` passed: ``pready``, the AXI valid,
 ready and last outputs and ``dac_valid`` were unknown before the first
 clock edge, and all 13 control outputs were known on every one of the 200
 cycles after the reset (208 cycles in 26 minutes of wall time).

@@ -154,178 +154,227 @@ named with it. The targets are the requirements' figures.
 
 | Measure | Target | Result | Target run |
 | --- | --- | --- | --- |
-| Dip frequency within 0.1 step of the floating-point model | 95% of cases | 100% (48 of 48 dips at the top per build, 313 and 309 in the dip detector's own test) | `make test` (`test_targets`, `tests/dip_detect`) |
-| Dips found, 3 dB above the noise | 98% | missed: 12.8% (large) and 20.2% (small) of dips whose depth is 3 dB above the RMS magnitude noise of one point; 100% on dips far above the noise | `make test` (`tests/dip_detect`, detection_near_noise and the other dip tests) |
-| False detections | 1% or fewer | 0 far above the noise, 93.6% (large) and 92.7% (small) of candidates 3 dB above the noise (missed) | `make test` (`tests/dip_detect`) |
+| Dip frequency within 0.1 step of the floating-point model | 95% of cases | 100% (48 of 48 dips at the top per build in 12 one-sweep items, 313 and 309 in the dip detector's own test) | `make test` (`test_targets` DipTargetsSweep1 to 12, `tests/dip_detect`) |
+| Dips found, 3 dB above the noise | 98% | missed: 17.5% (large) and 15.5% (small) of dips whose depth is 3 dB above the RMS magnitude noise of one point, with thresholds from the noise set for such dips | `make test` (`tests/dip_detect`, detection_near_noise) |
+| False detections, 3 dB above the noise | 1% or fewer | missed: 92.0% of candidates in both builds | `make test` (`tests/dip_detect`, detection_near_noise) |
+| Dips 20 dB above the noise, reset thresholds from the noise | 98% found, 1% false (the requirement's figures, applied here) | 627 of 629 found with none false (large), 632 of 632 with 2 of 634 false (small) | `make test` (`tests/dip_detect`, detection_row 20) |
+| Dips 6 and 10 dB above the noise, reset thresholds from the noise | as above | missed: 0 and 0.6% found (large), 0 and 1.6% (small), because the reset prominence multiple is about 6.8 times the noise of one point | `make test` (`tests/dip_detect`, detection_row 6 and 10) |
+| Same thresholds across noise levels spanning 20 dB, dips 20 dB or more above the noise | every dip, no false candidate | 346 of 346 (large) and 397 of 397 (small) found, none false, bit for bit against the model. At the top every dip of both builds is found with no false candidate, bit for bit | `make test` (`tests/dip_detect` noise_thresholds, `test_unattended` NoiseLevelsSpan20dB) |
 | Dip on a comb sub-band boundary reported exactly once | every dip | 81 of 81 (large) and 45 of 45 (small) dips at -4 to +4 steps around the split of every inner boundary, each within 0.1 step of the float model | `make test` (`tests/dip_detect`, comb_split_offsets) |
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
-| Tracking retune drops no pulse on another tone | no pulse dropped | no pulse dropped or altered. With the retune's own commit landing during the shots, 150 pulses on 15 other slots (large) and 70 on 7 (small) of a readout job on every slot, and 24 pulses on 3 other slots (both builds), match the pulse model on every DAC beat. The retuned slot's plays change to the new entry at its first play after its TRACK record | `make test` (`test_track_limits` TrackBesidePulsesEverySlot, TrackRetuneBesideReadout) |
+| Tracking retune drops no pulse on another tone | no pulse dropped | no pulse dropped or altered. With the retune's own commit landing during the shots, 150 pulses on 15 other slots (large) and 70 on 7 (small) of a readout job on every slot, and 24 pulses on 3 other slots (both builds), match the pulse model on every DAC beat | `make test` (`test_track_limits` TrackBesidePulsesEverySlot, TrackRetuneBesideReadout) |
 | Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
-| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | met in the small build (+0.46 ns). Missed in the large build: -0.47 ns, 53 failing endpoints, total -5.05 ns, all in the tone generator's amplitude partial products, the demodulator's mixer partial products and one normalizer product. Static timing of the unplaced netlist, with the netlist built for a 7.0 ns period and the clock in the constraints unchanged | `make synth` |
-| Cells after synthesis | none given | 1,663,874 (large), 807,101 (small) | `make synth` |
-| Formal proofs | every proof decided | 14 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge and the bin assigner's slot ownership proved unboundedly, the sweep sequencer bounded at 100 cycles, and three reachability tasks that reach their goal (*Formal proofs*). The proofs side by side took about 6 minutes beside `make test` in the last full CI run, and 22 minutes 54 seconds in a separate run beside a coverage run, almost all of it the bin assigner's ownership proof | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last full CI run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 162 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
-| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 99.3% of 4,412 lines and 98.8% of 12,981 branches over both builds, with 327 tests passing and the two near-noise measurements failing as expected under Verilator (*Test plan*, section *Line and branch coverage*) | `make coverage` |
-| Cover points of the test plan | every bin at its goal | missed: 113 of 144 bins. The other 31 are listed with their reasons in `dv/cover_waivers.tsv`: 3 cannot be reached under the register map's rules, 15 belong to job types that only the search scoreboard samples (the job cover points are sampled there alone), and 13 were not reached by the suite | `make coverage` |
+| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | met: +0.29 ns (large) and +0.14 ns (small), no failing endpoint. Static timing of the unplaced netlist, with the netlist built for a 7.0 ns period and the clock in the constraints unchanged | `make synth` |
+| Cells after synthesis | none given | 1,795,789 (large), 856,750 (small) | `make synth` |
+| Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | missed: 11 of 26 unit layouts done, all of them met (table below), 9 on the landed RTL and 2 on older RTL. The other 15 were not run | `make pnr-UNIT` |
+| Routed netlist equal to its RTL | every unit | 10 of the 11 layouts proved equal. The small bin assigner's check was undecided after its 3,600 s budget | `make pnr-UNIT` |
+| Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on a netlist of RTL older than the landed one: all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed (two separate runs). The large build and the landed RTL were not run | `make gates BUILD=1` |
+| Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The proofs side by side took about 8 minutes beside `make test` in the last full CI run | `make formal` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last full run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 232 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
+| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 99.2% of 4,449 lines and 98.4% of 14,268 branches over both builds, in the run that leaves out the 22 repeated dip target sweeps (398 tests passing, 8 failing as expected and the 5 tests later fixed failing under Verilator, *Test plan*, section *Line and branch coverage*) | `make coverage` |
+| Cover points of the test plan | every bin at its goal | 145 of 149 bins at their goal and the 4 unreachable ones listed, but the check failed on one listed bin that was hit: reads of `CAND_DROPS` counted as unmapped accesses without an error, because the cover point's address groups did not know the new registers. The groups were corrected after the run, which was not repeated, and a check that every register of the model's map falls in a group other than unmapped passes on both builds | `make coverage` |
 
-`make test` runs 329 pytest items (both builds). In the last full run,
-through `.ci/run` on a fresh clone, 327 passed and the two near-noise
-detection measurements failed as expected. The tests took 17 minutes 40
-seconds with the longest-first order on eight cores, beside the proofs.
-In the run before, in the old order and with 268 items, they took 40
-minutes.
+The unit layouts, one at a time on two to four cores of a loaded machine.
+Slack is in nanoseconds.
+
+| Unit | Build | RTL | Cells | Die (um) | Setup slow | Hold slow | Setup fast | Hold fast | Equal to RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| err_mon | small | landed | 4,040 | 394 x 394 | +2.796 | +0.247 | +3.553 | +0.191 | yes |
+| err_mon | large | landed | 4,052 | 395 x 395 | +2.826 | +0.259 | +3.547 | +0.176 | yes |
+| fb_seq | small | landed | 3,455 and 1 SRAM | 884 x 459 | +2.514 | +0.182 | +3.386 | +0.166 | yes |
+| fb_seq | large | landed | 3,725 and 1 SRAM | 888 x 461 | +1.960 | +0.176 | +3.370 | +0.201 | yes |
+| sweep_seq | small | landed | 19,558 and 2 SRAMs | 1550 x 793 | +2.678 | +0.157 | +3.454 | +0.143 | yes |
+| sweep_seq | large | landed | 27,897 and 2 SRAMs | 1717 x 876 | +2.353 | +0.132 | +3.347 | +0.167 | yes |
+| regs | small | landed | 55,602 | 1409 x 1409 | +1.729 | +0.343 | +3.071 | +0.149 | yes |
+| track | small | landed | 24,775 | 971 x 971 | +2.707 | +0.345 | +3.490 | +0.184 | yes |
+| dip_detect | small | older | 151,486 | 2412 x 2412 | +1.572 | +0.279 | +3.002 | +0.154 | yes |
+| bin_assign | small | older | 78,910 | 1679 x 1679 | +1.751 | +0.286 | +3.311 | +0.162 | undecided |
+| dma | small | landed | 75,872 | 1695 x 1695 | +1.570 | +0.338 | +3.008 | +0.168 | yes |
+
+`make test` runs 433 pytest items (both builds). In the last full run,
+through `.ci/run` on a fresh clone, 420 passed, 8 failed as expected (the
+near-noise and 6 and 10 dB detection measurements and the level beside deep
+dips) and 5 failed: `test_track_limits` TrackCandidateDropped and
+`test_end_limits` AssignCandidatesDropped of both builds still expected the
+detector's old limit of 64 candidates, and `test_unattended`
+NoiseLevelsSpan20dB of the small build missed its level bound. The first
+four were brought to the keep rule (TrackCandidatesPastLimit and
+AssignCandidatesDropped, which pass on both builds in a separate run) and
+the fifth is now an expected failure (*Known issues*).
 
 ## CI time
 
 The requirements aim CI at half an hour once every unit runs at the top
-level. The last full run of `.ci/run` on a fresh clone passed in 37 minutes
-31 seconds on eight cores, so the aim is missed. `make test` and
-`make coverage` each run the whole suite, once under the simulator and once
-under Verilator, and each takes 15 to 20 minutes of the eight cores.
+level. The last full run of `.ci/run`, on a fresh clone of the tree just
+before the last test fixes and the layout wrappers were merged, took
+93 minutes on eight cores that were also running unit layouts on two
+cores, so the aim is missed. `make test` and `make coverage` each run the
+suite, once under the simulator and once under Verilator.
 
 | Target | Measured in that run |
 | --- | --- |
-| `make lint`, `make elab` | about 2 minutes together |
-| `make formal` | about 6 minutes, beside `make test` |
-| `make test` | 17 minutes 40 seconds for 329 items, longest first |
-| `make mutants` | 162 seconds with 8 jobs |
-| `make coverage` | the rest, its tests 16 minutes 13 seconds under Verilator |
-
-The bin assigner's ownership proof varies most: it took 22 minutes on one
-core in a separate run beside a coverage run, which is why the proofs run
-beside the simulations.
+| `make lint`, `make elab` | about 5 minutes together |
+| `make formal` | about 8 minutes, beside `make test` |
+| `make test` | 42 minutes 32 seconds for 433 items, longest first |
+| `make mutants` | 232 seconds with 8 jobs |
+| `make coverage` | 42 minutes 49 seconds for 411 items under Verilator |
 
 ## Known issues
 
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
 
-- Timing is not closed in the large build after three attempts. In
-  `make synth` its worst path is a tone generator amplitude partial product
-  (8 bits of the amplitude times the unit sine, -0.47 ns), and the 53
-  failing endpoints are all such partial products of the tone generator and
-  the demodulator's mixers, and one normalizer product. The small build
-  meets the clock (+0.46 ns). The figures swing by several tenths of a
-  nanosecond between synthesis runs of nearly the same design: the large
-  build gave -0.29 ns with 10 failing endpoints one commit earlier, whose
-  only difference was the error monitor's late-end count. Synthesis's own
-  estimate still misses its 7.0 ns build period by 0.67 ns, on the
-  feedback sequencer's path from the program memory's read data (5.2 ns
-  after the clock) to its wait counter, which has 3.12 ns of slack against
-  the 10.42 ns clock in a synthesis of the sequencer alone. A play now
-  reads its first envelope row in its issue cycle, so the envelope
-  memories' address has a path from the play's control register; it failed
-  by 1.55 ns in a run built for 7.5 ns, and met the clock in the runs at
-  7.0 ns. No layout has been run, so `make pnr`, the equivalence check of a
-  routed netlist and the gate-level test are not set up.
+- `make pnr` does not pass. 11 of the 26 unit layouts were run and met
+  every layout figure. The error monitor, feedback sequencer and sweep
+  sequencer of both builds and the small register file, tracker and DMA
+  engine ran on the landed RTL. The small dip detector and bin assigner ran
+  only on RTL older than the landed one (before the job end, keep rule and
+  multiplier changes). The derivative filter, normalizer, readout engine,
+  demodulator and tone generator of both builds, and the large register
+  file, tracker, dip detector, bin assigner and DMA engine, were not laid
+  out, for lack of time. The small bin assigner's equivalence check
+  was undecided after its budget of 3,600 s, which fails it. No unit needed
+  a reduced slot count yet, and whether the large dip detector does is
+  open.
+- Synthesis meets the clock with little room (+0.29 ns large, +0.14 ns
+  small). In 4 of the 9 large-build runs during the multiplier rework,
+  synthesis counted its own 7.0 ns build period as missed by over 15% and
+  built the whole design for what it could reach, giving -1.8 to -4.1 ns.
+  It names no path that sets this off, and a rerun of the landed design
+  gave identical figures. Its own estimate of the latest path misses the
+  build period by 0.37 ns (large) and 0.64 ns (small), on the DMA ring's
+  path from the issue pointer to `SHOT_DROPS`.
+- The bin assigner's fraction products take their operand from a register
+  that also feeds the candidate pipeline, and its grid product (11 by 5
+  bits) has one stage with one operand straight from the descriptor. They
+  break the multiplier rule of the other units, and the keep rule and the
+  detector's threshold products have not been synthesized on their own.
+- The sine tables' 8 by 8 slope product keeps a single stage, because the
+  full treatment would add two cycles to the tone latency.
+- The large build was not run from X at gate level, because one test of the
+  small build takes most of an hour. The gate-level runs start the clock
+  1 ns after time 0, so that the tie cells drive their constants before the
+  SRAM models check their enables.
+- The two input synchronizers and the hand-off multiplexers between the
+  tracker and the bin assigner are in no unit layout.
 - The block is large (see the cell counts above), mostly the dip detector's
-  history flops, the multipliers and pipeline registers.
-- The detection target is missed on dips 3 dB above the noise (12.8% and
-  20.2% found, 93.6% and 92.7% of candidates false, measured by the dip
-  detector's test `detection_near_noise` under `make test`, which stays in
-  the suite as an expected failure). The best figures, 15.4% and 20.4%
-  found with about 91% false, came before the start window, whose noise
-  candidates now take places under the 64-candidate limit. A dip 1.41
-  times the noise of one point deep, with 2.5 to 8 points per linewidth,
-  gives even a filter matched to its shape a signal-to-noise ratio of only
-  about 1.9 to 3.3 (calculated, not measured), so no threshold finds 98% of
-  the dips with 1% false (see *Dip detector*, section *Dips 3 dB above the
-  noise*).
-- Hysteresis and prominence are still set by the host. Thresholds taken
-  from the measured noise level were tried in the integer model only, not
-  built: on ordinary sweeps they let extra crossings beside deep dips
-  through as false candidates. An unattended search after a cooldown
-  therefore still needs settings chosen for the expected noise.
+  history flops, the multipliers and pipeline registers. The history stays
+  in flops because every point compares all 32 entries of its slot at once,
+  which no RAM macro gives at one point per cycle.
+- The detection target is missed on dips 3 dB above the noise (17.5% and
+  15.5% found, 92% of candidates false, `tests/dip_detect`
+  detection_near_noise, an expected failure). A dip 1.41 times the noise of
+  one point deep gives even a filter matched to its shape a signal-to-noise
+  ratio of only about 1.9 to 3.3 (calculated, not measured), so no
+  threshold finds 98% of such dips with 1% false (*Dip detector*, section
+  *Dips 3 dB above the noise*). With the reset thresholds from the noise,
+  dips 6 and 10 dB above the noise are not found either (expected
+  failures); 20 dB meets both figures.
+- Deep dips raise the reported noise level: 1.20 to 1.39 times the expected
+  level in the quietest search of `test_unattended` NoiseLevelsSpan20dB on
+  the small build, and up to 1.30 times the level of the same noise without
+  dips in `tests/dip_detect` level_beside_dips, against a bound of 1.25.
+  Both stay in the suite as expected failures. The dips' flanks stay below
+  the estimate's drop limit, and a hold-off tried in the model did not help.
+- `THRESH_MODE` resets to the absolute thresholds, whose reset values are
+  zero, so an unattended search must still write `THRESH_MODE` = 1. The
+  multiples' reset values (0.25 and 3.5 times the level) need no setting.
+- In noise mode a slot cannot arm in its first 26 points, so a dip there is
+  found only by the start window, which needs twice the prominence
+  threshold. A shallow dip within about four linewidths of a deep one is
+  measured against the saddle between them, which the integer model showed
+  missing 35 of 128 such dips at 12 to 30 points apart, as the rule
+  defines.
+- The done record counts candidates in 8 bits and saturates at 255, and a
+  comb search can now report more DIP records than that.
 - A dip whose minimum lies in the first `h` points of a slot's data is
   reported only as a start candidate at step `h-1`, with no fraction or
-  width. It is lost if the magnitude does not rise from it by the
-  prominence setting within the next 32 points.
-- Re-search windows count towards the job's limit of 64 candidates, so a
-  sweep that filled the list leaves a window no place.
-- A host commit in the same cycle as a bin assigner's commit has no
-  directed test, because no port shows the cycle of a sweep-side commit
-  ahead of time. A host commit in the cycle of a retune's commit is tested
-  (`test_pulse_limits` CommitMeetsRetune), found by polling from reset with
-  the same stimulus, which is exact only if a sweep-side commit takes two
-  cycles to become active as a host commit does.
+  width.
+- A job ends without its end records (or with the error record only) when
+  its ring or bus cannot take them: at twice its watchdog behind a bus that
+  never answers with `BUS_TIMEOUT` 0 or a ring the host leaves full, at a
+  second host abort, on a bus fault, on an AXI error to an end record, and
+  with status 6 while its end-record ring has size 0. No record of such a
+  job lands after its done. Records of a halted job already on the bus but
+  not acknowledged are dropped.
+- `MIN_SIZE` is twice the build's longest record whatever the job writes,
+  so a readout ring needs 288 bytes in the large build even for two-word
+  shot records.
+- The planted trace packer fault (`tests/dma` planted) reaches the
+  watchdog-at-normal-end case only because it measures the normal end on a
+  first, noise-free search and reuses that count, and it allows the planted
+  fault's own trace packer checker errors.
+- A host commit in the same cycle as a sweep-side commit is tested only at
+  the tone table's own level (`tests/regs` tone_table and its checker),
+  because the top's ports do not show the cycle. A host commit in the cycle
+  of a retune's commit is tested at the top (`test_pulse_limits`
+  CommitMeetsRetune) by polling from reset with the same stimulus.
+- A host load of the readout memories that meets a row read is lost. Only
+  the register file's refusal of loads during a pulse job prevents it.
+  `test_job_end` MemoryLoadDuringPlays drives loads in both cycle parities
+  during plays and acquisitions and every one is refused, but a load in the
+  cycle before a job's dispatch was not reached.
+- The discriminator angle after a retune's own commit is checked in the
+  committed entry only. Shot states are checked after a host commit with
+  the corrected angle (`test_pulse` RetuneAngleRule), not after a retune's
+  own commit.
 - Beside a pulse job that also plays the tracked slot, the testbench takes
   that slot's oscillator phase from the DAC port at each play rather than
   predicting it. The sweep side's words in muted cycles are not visible at
   the ports.
-- TRACK records are written one at a time, each after the one before is in
-  memory, so that a halt stops the records and commits at once. A record
-  whose write the DMA engine had already issued when the halt came still
-  lands without its commit, so the last TRACK record of a halted job can
-  report a retune that was not made, and the host must read the slot's
-  entry back.
 - The search and track jobs of the random pulse-side traffic
   (`test_pulse_limits` RandomTraffic) are checked for their end only,
   because the pulse model feeds their tones to the feedline at one fixed
   frequency.
 - A sweep step's first beat is withheld when quiet time ends in its first
   cycle, because the pulse side gives no notice before a job starts. Only
-  the sweep sequencer's bound checker sees the fault that this fixed, since
-  the ports do not show the extra beat.
-- A job that its watchdog ends at twice the watchdog's length has no end
-  records, and records already on the bus may still be written afterwards.
-- A host load of the readout memories that meets a row read (in the read's
-  cycle or the merge cycle after it) is lost. Only the register file's
-  refusal of loads during a pulse job prevents it, and the memory checker
-  flags it. No top-level test drives the case.
-- One more register stage before the demodulator's mixers (a per-slot copy
-  of the ADC samples, which raised the feedback latency to 15 cycles) made
-  `test_sequence` QuietBesideSearch fail on the small build on the sweep
-  sequencer's quiet-start assertion, and the stage was taken out again. The
-  same assertion later showed the fault of a step's first beat meeting the
-  start of a pulse job, which is fixed (`test_sequence` PulseStartAtStep),
-  but the stage has not been tried again since.
+  the sweep sequencer's bound checker sees the fault that this fixed.
 - The feedback sequencer forms the next program address from the program
   SRAM's output and presents it to the SRAM in the same cycle, so that a
-  taken branch costs no cycle. The path meets the clock in `make synth` of
-  both builds, but it is the latest path of synthesis's own estimate (see
-  the first item).
-- A record longer than its ring minus one word never fits and waits in the
-  ring's buffer until a halt or an init drops it. No end status names this
-  case. A job whose end records meet it ends on its watchdog with status 2
-  and no records. A job with the watchdog off hangs until reset, because a
-  host abort after the normal end is ignored and a ring init is refused
-  while the side is active.
-- CI took 37 minutes 31 seconds on eight cores in its last full run,
-  against the half-hour aim (see *CI time*). The bin assigner's ownership proof took 22 minutes on one
-  core beside a coverage run, against 6 minutes of processor time in the
-  landing before, when the bin assigner's products were not yet split for
-  timing.
-- 31 of the 144 cover point bins are not reached, each listed with its
-  reason in `dv/cover_waivers.tsv`. The job cover points are sampled only
-  by the search scoreboard, so track, readout and sequence jobs and most
-  abnormal ends never reach them, and no point that the scoreboards
-  sampled carried the flags ADC overrange, DAC clip or clamp. A listed bin
-  that a run hits fails the check, so the list must shrink as tests are
-  added.
-- The longest tests, `test_targets` DipTargetsFirstHalf and
-  DipTargetsSecondHalf of the large build, took 684 and 741 seconds in the
-  last full run against a wall-clock limit of 900 seconds, so a slower CI
-  machine can fail them on time alone.
+  taken branch costs no cycle. It was among the latest paths of
+  synthesis's own estimate.
+- The sweep sequencer's point proof is a safety proof at small sizes (2
+  slots, 4 or 64 points, segments of 2 or 16 steps). It does not show that
+  a sweep ends, and it leaves out the frequency words, segment records,
+  reference plans and stream spacing, which the sequencer's checker covers
+  in simulation. Its induction invariants name the sequencer's internal
+  state, so a change to that state needs the harness updated.
+- CI missed its half-hour aim: the last full run took 93 minutes (see
+  *CI time*), mostly `make test` and `make coverage`, which each run the
+  suite. The new tests of the job ends, the unattended search and the cover
+  points added about 100 items.
+- The job monitor of the testbench matches a job end to a pushed
+  descriptor by side and tag. A flushed job followed by a job of the same
+  side and tag would be matched to the flushed descriptor, and a
+  descriptor word written with partial strobes is taken whole, because the
+  APB listener sees no strobes.
+- 5 of the 149 cover point bins cannot be reached under the register map
+  and the interface specification, and are listed with their reasons in
+  `dv/cover_waivers.tsv`. The DAC clip point flag is reached on the large
+  build only (`test_cover` DacClipEveryLevel), because with two lanes a
+  beat the testbench's tone tracker cannot follow a DAC saturated that far.
+- The coverage run leaves out 22 repeated dip target sweeps as adding no
+  line or branch. In a subset run, two of them reached 2 lines and 4
+  branches that 17 of the kept tests did not, so that is not proven against
+  the whole suite.
 - Each mutant row runs one pytest item, so a fault is tried on one build
   only. The dip detector's rows m005 and m008 survive on the small build
   and are killed on the large one.
 - `make mutants` reads the unchanged tree's outcome per simulation, not per
   pytest item. An item that failed in Python after its simulations passed
-  would count as passing. None of the items the table names checks
-  anything after its simulation.
-- Row m019's line (`addr_mapped = 1'b1;`) stands twice in
-  `rtl/regs/lr_regs.sv`, so the row applies only at its recorded line. An
-  edit above it makes the row fail as a line not found, and the line number
-  must then be followed by hand.
-- The DMA unit tests' cycle watchdogs are set from the cycles the unchanged
-  design takes (ten to fifty times as many). A design change that
-  makes the engine much slower trips them.
+  would count as passing.
+- Some mutant rows name a line whose text stands more than once in its file
+  (m019, m021, m022), so a row applies only at its recorded line, and an
+  edit above it must be followed by hand.
 - Mutant m004 (the reference delay chain built wider) and m029 (the readout
   memory's bank register loaded in idle cycles) are waived as equivalent by
-  reasoning: m004's eqy proof passed on the shorter chain and its run on
-  the 12-stage chain did not finish, and m029 has no proof. m012 is accepted
-  on a Yosys induction proof rather than eqy.
+  reasoning. The recorded proofs of m003, m012, m017 and m026 were made on
+  earlier trees and were not run again on this one (m012's after the ring
+  changes was). m012 is accepted on a Yosys induction proof rather than eqy.
+- The DMA unit tests' cycle watchdogs are set from the cycles the unchanged
+  design takes (ten to fifty times as many). A design change that makes
+  the engine much slower trips them.
 - m022 (the segment record unit no longer flushed) is killed by
   `test_corners` HaltWithSegmentRecordWaiting through the sequencer
   checker's idle rule after a halt. The halt comes before the record's first
