@@ -205,7 +205,10 @@ def _run_verilator(job):
         if coverage:
             Path(coverage).mkdir(parents=True, exist_ok=True)
             name = hashlib.sha256(str(job.build_dir).encode()).hexdigest()[:16]
-            run.append(f"+verilator+coverage+file+{Path(coverage).resolve() / name}.dat")
+            data = Path(coverage).resolve() / f"{name}.dat"
+            run.append(f"+verilator+coverage+file+{data}")
+            # The coverage subset is chosen per pytest item
+            (job.build_dir / "coverage_data.txt").write_text(f"{data}\n")
         run += job.plusargs
         log.write("$ " + " ".join(run) + "\n")
         log.flush()
@@ -325,6 +328,7 @@ def run(
 
     outcome = build_dir / "outcome.txt"
     outcome.unlink(missing_ok=True)
+    (build_dir / "pytest_item.txt").write_text(_node_name() + "\n")
     start = time.monotonic()
     try:
         try:
