@@ -314,7 +314,8 @@ the tone table.
 A descriptor is refused with a descriptor error, and nothing is measured,
 when ``P`` is 0 or above 1,024, the dwell is 0, above 4,096 or not a
 multiple of ``LANES``, the repeats exceed 4, or the mask holds no slot below
-``NUM_SLOTS``. A comb is also refused when ``P`` is below 64, the dwell is
+``NUM_SLOTS``. A search that matches against the design list (word 7 bit 7)
+is refused while its shadowed ``TOLERANCE`` is zero. A comb is also refused when ``P`` is below 64, the dwell is
 not a power of two, or ``P * step`` is not a multiple of
 2\ :sup:`32` / dwell (each neighbouring tone then falls on a null of the
 integrate-and-dump window). A track job is refused when ``P`` exceeds 512.
@@ -1395,8 +1396,14 @@ Error record body, counters of points saturating at 65,535:
 
 Done record body: bits 3:0 status (0 ok, 1 host abort, 2 watchdog,
 3 descriptor error, 4 AXI error, 5 bus fault, 6 ring not set up, 7 program
-error), 15:8 candidates reported,
-31:16 points processed, 63:32 cycles from start to end.
+error), 15:4 zero, 31:16 points processed, 63:32 cycles from start to end.
+The header's information field holds the number of candidates reported,
+which is the number of DIP records of the job. A slot arms at one point and
+crosses at a later one, so its data of ``n`` points gives at most
+``floor(n / 2)`` crossings and one start candidate. A job therefore reports
+at most 8,736 candidates in the large build (16 slots of 1,024 points and
+16 re-search windows of 64 points) and fewer in the small build, and the
+16-bit field never saturates.
 
 Each ring has base, size, head and tail registers. Sizes are in bytes and a
 multiple of 8, and the base is 8-byte aligned. The block owns the head and

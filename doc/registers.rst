@@ -343,7 +343,7 @@ cycle, or during the job, affects only later jobs.
    * - 0x12C
      - ``MIN_SPACING``
      - RW
-     - 0
+     - 0x01000000
      - [31:0] minimum tone spacing, frequency word, unsigned
    * - 0x130
      - ``RETUNE_THRESHOLD``
@@ -363,7 +363,7 @@ cycle, or during the job, affects only later jobs.
    * - 0x140
      - ``THRESH_MODE``
      - RW
-     - 0
+     - 1
      - [0] 1 takes the detector thresholds from each slot's noise level,
        0 from ``HYSTERESIS`` and ``PROMINENCE``
    * - 0x144
@@ -380,15 +380,32 @@ cycle, or during the job, affects only later jobs.
 The filter resets to the 5-tap Savitzky-Golay first derivative
 (``c1`` = 0.1, ``c2`` = 0.2). A write to ``SG_TAPS`` below 2 stores 2 and one
 above 7 stores 7. The clamp resets to a threshold of one unit, which only
-guards against a zero reference. The absolute detector thresholds and the assignment
-thresholds reset to zero, so they must be set to the scale of the
-measurement before a search that relies on them. The noise multiples reset
-to 0.25 and 3.5 times the slot's noise level, which suit an unattended search
-at any noise level (see *Dip detector*, section *Thresholds*), so a host
-that writes only ``THRESH_MODE`` = 1 needs no threshold of its own.
-``THRESH_MODE`` resets to the absolute thresholds, which keeps the
-behaviour of hosts that set ``HYSTERESIS`` and ``PROMINENCE``. Unused bits
-of the three registers read as zero. Offset 0x14C is unmapped.
+guards against a zero reference.
+
+The reset values make a search that the host starts without writing any of
+these registers a correct unattended search of a feedline with no design
+list:
+
+- ``THRESH_MODE`` resets to 1, so the detector takes its thresholds from
+  each slot's measured noise level. The noise multiples reset to 0.25 and
+  3.5 times that level, which suit an unattended search at any noise level
+  (see *Dip detector*, section *Thresholds*).
+- ``MIN_SPACING`` resets to 2\ :sup:`24`, 1/256 of the sample rate
+  (1.5 MHz in the large build and 0.75 MHz in the small one). This is
+  narrower than the spacing of the resonators of one feedline, and it keeps
+  two candidates near the bottom of one dip from taking two slots, which a
+  spacing of zero would allow.
+- ``TOLERANCE`` resets to zero. No one value suits the fabrication spread
+  of every chip, so a search that matches against the design list is
+  refused with a descriptor error while its ``TOLERANCE`` is zero (see
+  *Interface specification*, section *Descriptor*). A search without the
+  design list does not read it.
+- ``HYSTERESIS`` and ``PROMINENCE`` reset to zero and are read only when
+  ``THRESH_MODE`` is 0. A host that selects the absolute thresholds must set
+  them to the scale of the measurement first.
+
+Unused bits of ``THRESH_MODE``, ``HYST_MULT`` and ``PROM_MULT`` read as
+zero. Offset 0x14C is unmapped.
 
 ``RINGDOWN`` sets how long before the end of a free interval, and for how
 long at the start of every pulse job, the pulse side is not quiet (see
