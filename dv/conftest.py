@@ -1,4 +1,5 @@
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -13,6 +14,9 @@ DURATIONS = Path(__file__).resolve().parent / "durations.txt"
 UNKNOWN_SECONDS = 60.0
 # A test marked long that is missing from the table still starts early
 UNKNOWN_LONG_SECONDS = 300.0
+REGRESS_LIST = Path(__file__).resolve().parent / "regress.txt"
+MUTANTS = Path(__file__).resolve().parent / "mutants" / "mutants.tsv"
+PLANTED = "tests/dma/test_planted.py::"
 
 
 def durations_table():
@@ -27,6 +31,11 @@ def pytest_addoption(parser):
         metavar="PATH",
         help="merge the wall time of every test of this run into the durations table at PATH",
     )
+    parser.addoption(
+        "--item-list",
+        metavar="PATH",
+        help="run only the pytest items listed in PATH, one node id a line",
+    )
 
 
 def pytest_collect_file(file_path, parent):
@@ -35,6 +44,72 @@ def pytest_collect_file(file_path, parent):
         folder = str(file_path.parent)
         if folder not in sys.path:
             sys.path.insert(0, folder)
+
+
+# PER-LANDING SET
+
+def read_lines(path):
+    lines = []
+    for line in Path(path).read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            lines.append(line)
+    return lines
+
+
+def mutant_items():
+    items = set()
+    if MUTANTS.exists():
+        for line in MUTANTS.read_text().splitlines():
+            fields = line.split("\t")
+            if line.startswith("#") or len(fields) < 7 or fields[0] == "id":
+                continue
+            items.add(fields[6].strip().removeprefix("dv/"))
+    return items
+
+
+class LandingSet:
+    """Marks the items of the regress list and applies --item-list."""
+
+    def __init__(self, config):
+        self.config = config
+        self.patterns = {}
+        for line in read_lines(REGRESS_LIST):
+            self.patterns[line] = re.compile(".*".join(map(re.escape, line.split("*"))))
+        path = config.getoption("item_list")
+        self.selected = read_lines(path) if path else None
+
+    @pytest.hookimpl(tryfirst=True)
+    def pytest_collection_modifyitems(self, config, items):
+        # Runs before -m deselects, so the marker counts there
+        errors = []
+        matched = {line: 0 for line in self.patterns}
+        kept = mutant_items()
+        for item in items:
+            for line, pattern in self.patterns.items():
+                if pattern.fullmatch(item.nodeid):
+                    matched[line] += 1
+                    item.add_marker("regress")
+                    if item.nodeid in kept or item.nodeid.startswith(PLANTED):
+                        errors.append(f"{item.nodeid} runs a mutant or a planted fault and must stay in make test")
+
+        # A stale pattern is found only when every test file was collected
+        if config.args_source == pytest.Config.ArgsSource.TESTPATHS:
+            errors += [f"{REGRESS_LIST.name}: '{line}' matches no item" for line, count in matched.items() if not count]
+
+        if self.selected is not None:
+            known = {item.nodeid: item for item in items}
+            for nodeid in self.selected:
+                if nodeid not in known:
+                    errors.append(f"--item-list: {nodeid} was not collected")
+                elif known[nodeid].get_closest_marker("regress"):
+                    errors.append(f"--item-list: {nodeid} is in the regress list")
+            chosen = set(self.selected)
+            config.hook.pytest_deselected(items=[item for item in items if item.nodeid not in chosen])
+            items[:] = [item for item in items if item.nodeid in chosen]
+
+        if errors:
+            raise pytest.UsageError("\n".join(errors))
 
 
 # TEST ORDER
@@ -124,6 +199,7 @@ class DurationWriter:
 
 
 def pytest_configure(config):
+    config.pluginmanager.register(LandingSet(config), "landing-set")
     path = config.getoption("write_durations")
     if path and not hasattr(config, "workerinput"):
         config.pluginmanager.register(DurationWriter(path), "duration-writer")
