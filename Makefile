@@ -23,7 +23,7 @@ include tools/flow.mk
 
 PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 
-.PHONY: all lint elab test coverage formal $(addprefix formal-,$(PROOFS)) mutants mutant-proofs clean
+.PHONY: all lint elab test regress coverage formal $(addprefix formal-,$(PROOFS)) mutants mutant-proofs clean
 
 all: lint elab test
 
@@ -56,19 +56,34 @@ lint-wrappers-%: $(RTL_LIST) $(CHECKER_LIST) $(MACRO_LIST) $(WAIVERS) $(WRAPPER_
 elab: $(foreach build,$(BUILDS),elab-$(build))
 
 # TESTS
+# make test runs the per-landing set, which leaves out the items that the
+# patterns of dv/regress.txt mark regress. make regress runs every item under
+# the simulator and then the coverage of every item under Verilator.
+LANDING := -m "not regress"
+
 test:
-	cd dv && $(PYTHON) -m pytest -n $(JOBS) $(PYTEST_ARGS)
+	cd dv && $(PYTHON) -m pytest -n $(JOBS) $(LANDING) $(PYTEST_ARGS)
+
+regress:
+	status=0; \
+	$(MAKE) --no-print-directory test LANDING= || status=1; \
+	$(MAKE) --no-print-directory coverage COVERAGE_TESTS= || status=1; \
+	exit $$status
 
 # COVERAGE
 # Line and branch coverage of the design (checkers and SRAM models left out)
-# over the whole test suite in Verilator. Exclusions are marked in the RTL
-# with verilator coverage_off and a written reason. The cover points that the
-# tests write to coverage.yml are merged and every bin checked against its goal.
+# under Verilator. Exclusions are marked in the RTL with verilator
+# coverage_off and a written reason. The cover points that the tests write to
+# coverage.yml are merged and every bin checked against its goal, and every
+# bin of COVER_REACHED must be hit. CI runs the items of COVERAGE_SUBSET,
+# chosen by scripts/coverage_subset.py from the data of a full run, and make
+# regress runs every item. The run's log and durations are kept for the script.
 COVERAGE_DIR := $(abspath $(BUILD_DIR))/coverage
 COVERAGE_MIN := 90
 COVER_WAIVERS := dv/cover_waivers.tsv
-# The repeated dip target sweeps are left out (Test plan, Line and branch coverage)
-COVERAGE_TESTS := -m "not statistical"
+COVERAGE_SUBSET := scripts/coverage_subset.txt
+COVER_REACHED := scripts/coverage_reached.tsv
+COVERAGE_TESTS := --item-list=$(abspath $(COVERAGE_SUBSET))
 LCOV := lcov --branch-coverage --quiet --ignore-errors unused
 
 # Every test that needs a model waits for its one shared build, so the build
@@ -78,7 +93,8 @@ coverage:
 	mkdir -p $(COVERAGE_DIR)
 	status=0; \
 	(cd dv && SIM=verilator HDL_COVERAGE=$(COVERAGE_DIR)/data TEST_BUILD_ROOT=$(COVERAGE_DIR)/runs BUILD_JOBS=$(JOBS) \
-	  $(PYTHON) -m pytest -n $(JOBS) $(COVERAGE_TESTS) $(PYTEST_ARGS)) || status=1; \
+	  $(PYTHON) -m pytest -n $(JOBS) $(COVERAGE_TESTS) --write-durations=$(COVERAGE_DIR)/durations.txt $(PYTEST_ARGS)) \
+	  2>&1 | tee $(COVERAGE_DIR)/pytest.log || status=1; \
 	verilator_coverage --write-info $(COVERAGE_DIR)/all.info $(COVERAGE_DIR)/data/*.dat; \
 	$(LCOV) --extract $(COVERAGE_DIR)/all.info '$(abspath rtl)/*' -o $(COVERAGE_DIR)/design.info; \
 	$(LCOV) --remove $(COVERAGE_DIR)/design.info '*/rtl/checkers/*' '*/rtl/common/macros/*' \
@@ -87,7 +103,7 @@ coverage:
 	awk -v least=$(COVERAGE_MIN) '{ sub("%", "", $$2); if ($$2 + 0 < least) low = 1 } \
 	  END { if (NR < 2 || low) { print "coverage below " least "%"; exit 1 } }' $(COVERAGE_DIR)/summary.txt || status=1; \
 	$(PYTHON) dv/common/cover_points.py $(COVERAGE_DIR)/runs $(COVERAGE_DIR)/cover_points.yml \
-	  $(if $(wildcard $(COVER_WAIVERS)),--waivers $(COVER_WAIVERS)) || status=1; \
+	  $(if $(wildcard $(COVER_WAIVERS)),--waivers $(COVER_WAIVERS)) --reached $(COVER_REACHED) || status=1; \
 	exit $$status
 
 # FORMAL
