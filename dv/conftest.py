@@ -59,12 +59,11 @@ def read_lines(path):
 
 def mutant_items():
     items = set()
-    if MUTANTS.exists():
-        for line in MUTANTS.read_text().splitlines():
-            fields = line.split("\t")
-            if line.startswith("#") or len(fields) < 7 or fields[0] == "id":
-                continue
-            items.add(fields[6].strip().removeprefix("dv/"))
+    for line in MUTANTS.read_text().splitlines():
+        fields = line.split("\t")
+        if line.startswith("#") or len(fields) < 7 or fields[0] == "id":
+            continue
+        items.add(fields[6].strip().removeprefix("dv/"))
     return items
 
 
@@ -72,7 +71,6 @@ class LandingSet:
     """Marks the items of the regress list and applies --item-list."""
 
     def __init__(self, config):
-        self.config = config
         self.patterns = {}
         for line in read_lines(REGRESS_LIST):
             self.patterns[line] = re.compile(".*".join(map(re.escape, line.split("*"))))
