@@ -14,6 +14,8 @@ ROOT = Path(__file__).resolve().parents[1]
 SUBSET = ROOT / "scripts" / "coverage_subset.txt"
 REACHED = ROOT / "scripts" / "coverage_reached.tsv"
 REGRESS_LIST = ROOT / "dv" / "regress.txt"
+# Planted-fault runs simulate a faulty copy of the design, so their data counts for nothing here
+PLANTED = "tests/dma/test_planted.py::"
 # Left out of the figures, as in the coverage target of the Makefile
 LEFT_OUT = ("rtl/checkers/", "rtl/common/macros/")
 LEAST = 0.9
@@ -88,6 +90,8 @@ def read_run(folder, tree):
     for marker in sorted(folder.rglob("pytest_item.txt")):
         run = marker.parent
         nodeid = marker.read_text().strip()
+        if nodeid.startswith(PLANTED):
+            continue
         item = items.setdefault(nodeid, Item(nodeid))
         outcome = run / "outcome.txt"
         item.outcomes.append(outcome.read_text().strip() if outcome.exists() else "none")
@@ -244,8 +248,8 @@ def choose(candidates, universe, full, goals, reached, builds, margin):
             if score > best_score:
                 best, best_score = item, score
         if best is None:
-            raise SystemExit(f"the per-landing set reaches {len(lines)} of {line_goal:.0f} lines and "
-                             f"{len(branches)} of {branch_goal:.0f} branches sought, and misses the bins "
+            raise SystemExit(f"the per-landing set reaches {len(lines)} lines and {len(branches)} branches "
+                             f"({line_goal:.0f} and {branch_goal:.0f} sought), and misses the bins "
                              + ", ".join(f"{name} {bin_name}" for name, bin_name in sorted(missing)))
         chosen.append(best.nodeid)
         models |= best.models
@@ -296,6 +300,10 @@ def main():
         item for nodeid, item in sorted(items.items())
         if nodeid not in failed and not any(pattern.fullmatch(nodeid) for pattern in patterns)
     ]
+    for key in sorted(reached):
+        if not any(item.bins[key] for item in candidates):
+            holders = [nodeid for nodeid, item in sorted(items.items()) if item.bins[key]]
+            print(f"{key[0]} {key[1]} is reached only by {' '.join(holders)}")
     chosen = choose(candidates, universe, full, goals, reached, builds, args.margin)
 
     subset = collections.Counter()
