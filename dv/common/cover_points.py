@@ -7,6 +7,13 @@ from cocotb_coverage.coverage import merge_coverage
 
 # Cover point groups of the test plan, each must be present in the merged data
 GROUPS = ["top.job", "top.apb", "top.axi", "top.segment", "top.point.flag", "top.event"]
+# Planted-fault runs simulate a faulty copy of the design, so their bins do not count
+PLANTED = "tests/dma/test_planted.py::"
+
+
+def planted(path):
+    item = path.parent / "pytest_item.txt"
+    return item.exists() and item.read_text().startswith(PLANTED)
 
 
 def read_waivers(path):
@@ -37,7 +44,7 @@ def main():
     parser.add_argument("--reached", type=Path, help="tab-separated cover point and bin of each bin that must be at its goal")
     args = parser.parse_args()
 
-    files = sorted(str(path) for path in args.folder.rglob("coverage.yml"))
+    files = sorted(str(path) for path in args.folder.rglob("coverage.yml") if not planted(path))
     if not files:
         print(f"cover points: no coverage.yml under {args.folder}")
         return 1
