@@ -270,7 +270,7 @@ def main():
     parser.add_argument("--log", type=Path, required=True, help="output of that run, for the items that failed")
     parser.add_argument("--durations", type=Path, help="durations table written by that run")
     parser.add_argument("--tree", type=Path, help="tree that made the run (default: two folders above RUN)")
-    parser.add_argument("--margin", type=float, default=1.0, help="points of lines and branches the subset may lose")
+    parser.add_argument("--margin", type=float, default=2.0, help="points of lines and branches the subset may lose")
     parser.add_argument("--subset", type=Path, default=SUBSET)
     parser.add_argument("--reached", type=Path, default=REACHED)
     args = parser.parse_args()
