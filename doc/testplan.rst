@@ -661,23 +661,93 @@ The search and window scoreboards sample the segment words and the flags
 of every trace point they compare, raw or normalized. Events are sampled by
 the tests that make them.
 
+Per-landing set and full regression
+-----------------------------------
+
+CI runs the per-landing set with ``make test``. It holds, on both builds:
+
+- the directed items of every unit and top-level test file, and the model
+  self-tests,
+- one sweep of each target measurement (``test_targets`` DipTargetsSweep1,
+  NormalizationTarget and MaximumDwellFullScale),
+- the dip detector's measurements once each: the near-noise detection, the
+  detection row at 20 dB with the reset settings, the noise threshold span
+  and the level beside deep dips,
+- every planted fault of ``tests/dma/test_planted.py`` and every item that a
+  row of ``dv/mutants/mutants.tsv`` names,
+- the random traffic of ``test_random`` on seed 11 (RandomSeedA and
+  RandomSeedB).
+
+``make formal`` runs beside it. The items left out are repeats of a
+measurement already in the set. They carry the pytest marker ``regress``,
+which ``dv/conftest.py`` sets from the patterns of ``dv/regress.txt`` (a node
+id from ``dv/`` per line, ``*`` standing for any text), so that the list
+lives in one place and not in the test files. The list holds 30 items:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Items
+     - Why they are repeats
+   * - ``test_targets`` DipTargetsSweep2 to DipTargetsSweep12, 22 items
+     - The search of DipTargetsSweep1 on other seeded resonators
+   * - ``test_dip_detect`` detection_row at 6 and 10 dB, 4 items
+     - The detection measurement at the reset settings, which the 20 dB
+       row makes. Both are expected failures
+   * - ``test_random`` on seed 23, 4 items
+     - The random traffic of seed 11 on another seed
+
+A full collection (no paths given to pytest) fails when a pattern matches
+no item, so the list cannot go stale, and when it would mark an item that a
+mutant row names or that runs a planted fault, because ``make mutants``
+reads those items' outcomes from ``make test``.
+
+``make regress`` runs outside CI. It runs every item of both builds under
+the simulator, repeats included, and then the coverage run of every item
+under Verilator with the checks of ``make coverage`` (section *Line and
+branch coverage*).
+
 Line and branch coverage
 ------------------------
 
-``make coverage`` runs the suite under Verilator with line coverage, all but
-the items marked ``statistical``, and merges the data of every test with
-lcov. The checkers and the SRAM models are left out. The target is 90% of
-the lines and of the branches. Code is excluded only where it cannot run by
+Line and branch coverage is measured under Verilator and merged with lcov.
+The checkers and the SRAM models are left out. The target is 90% of the
+lines and of the branches. Code is excluded only where it cannot run by
 design, between ``// verilator coverage_off`` and
-``// verilator coverage_on`` with the reason written above it. The exclusions are the
-elaboration-only functions of ``lr_pkg`` and of the RAM wrappers, and the
-default arm of the DMA read engine's state machine, whose four states fill
-its register.
+``// verilator coverage_on`` with the reason written above it. The
+exclusions are the elaboration-only functions of ``lr_pkg`` and of the RAM
+wrappers, and the default arm of the DMA read engine's state machine, whose
+four states fill its register.
+
+In CI, ``make coverage`` runs a subset of the per-landing set, the items
+listed in ``scripts/coverage_subset.txt``. ``make regress`` runs the same
+target over every item. ``scripts/coverage_subset.py`` chooses the subset
+from the data of a full run, which keeps the pytest item of every
+simulation (``pytest_item.txt``), its Verilator coverage file and its
+``coverage.yml``. The script counts lines and branches as
+``verilator_coverage --write-info`` and lcov do, and adds items greedily by
+new lines, branches and cover point bins per second of Verilator run time,
+a model's build counted once. It stops when the subset is within two
+points of the full run's lines and branches (and never under 90%) and
+reaches every bin that the full run reached, then drops every item that the
+others make redundant. Items marked ``regress`` are never chosen, nor are
+items that failed, or whose simulation failed while the log does not show
+them as expected failures. The script writes the subset and the bins
+that the full run reached, ``scripts/coverage_reached.tsv``, and both files
+name the run they came from. They are chosen again when the tests change
+much, because the tests keep changing while the subset stays as written.
+
+Lines and branches are counted as lcov counts them. A line is hit when
+any point on it is hit. A line with more than one point counts every point
+as a branch, and Verilator keeps the points of each model apart, so the
+branches of a run depend on the models that it builds. A subset that builds
+fewer models has fewer branches than the full run.
 
 Each distinct model is built once and shared by the tests that use it. The
 tests of a model all wait for its build, so the build is given every job
 slot of the run. The tests start longest first as in ``make test``, by
-``dv/durations-verilator.txt`` where it exists.
+``dv/durations-verilator.txt``, which holds the Verilator times of the full
+run.
 
 The same target merges the ``coverage.yml`` files of every test with
 cocotb-coverage's own merge and checks each bin of every cover point and
@@ -685,7 +755,12 @@ cross of section *Cover points* against its goal, cocotb-coverage's
 ``at_least``, which is one hit for all of them. A bin under its goal fails
 the target unless it is listed with its reason in ``dv/cover_waivers.tsv``
 (cover point, bin and reason, separated by tabs), and a listed bin that is
-hit fails the target too, so that the list stays current.
+hit fails the target too, so that the list stays current. Every bin of
+``scripts/coverage_reached.tsv`` must be in the data and at its goal, so a
+cover point that no test of the subset samples fails the target. The runs
+of ``tests/dma/test_planted.py`` simulate a copy of the design with a
+planted fault, so their bins are not counted, and the subset script leaves
+them out too.
 
 Up to the last full CI run only the search scoreboard sampled the job
 points, and that run reached 113 of the 144 bins then defined. With the job
@@ -745,26 +820,21 @@ branches over both builds, with every test of the suite then, 327 tests
 passing and the two near-noise measurements failing as expected under
 Verilator. Its tests took 16 minutes 13 seconds on eight cores.
 
-Since then ``make coverage`` leaves out the items marked ``statistical``:
-``test_targets`` DipTargetsSweep2 to DipTargetsSweep12 on both builds, 22
-items. They repeat the search of DipTargetsSweep1, which stays, on other
-seeded resonators. A full run of the reduced set has not been made yet. In
-runs of the small build under Verilator, 17 tests of the reduced set
-(``test_search`` SingleToneRawSearch and SingleToneDividedSearch,
-``test_random`` RandomSeedA on both seeds, ``test_corners``
-NearZeroReference, ClippedSegmentJoinsNeighbours, CloseResonances,
-Watchdog, AxiReferenceReadSlverr and TraceRingFullSingleTone,
-``test_assign`` AssignAllFound, ``test_sequence`` ReadoutShots,
-``test_readout`` LoopbackDiscrimination, ``test_track`` HoldAndRetune,
-``test_targets`` DipTargetsSweep1 and NormalizationTarget, and the dip
-detector's ``test_dip_detect``) reached 91.4% of the small build's 4,402
-lines and 94.1% of its 3,767 branches. The reduced set holds these tests,
-so over both builds it reaches at least these 4,022 lines, 91.1% of the
-4,412 that the last full run counted. DipTargetsSweep2 and
-DipTargetsSweep7 reached 2 lines and 4 branches beyond those 17 tests, in
-the DMA engine and the feedback sequencer. Whether the rest of the reduced
-set reaches them, and its branch figure over both builds, are left to the
-next full ``make coverage`` run.
+The committed subset comes from a full coverage run of every item at
+commit 560dd31 (433 items, repeats included) on the shared machine with
+seven workers, chosen while that run was still going: 126 items had
+finished, the longest first. Over them the script counted 98.3% of 4,439
+lines, 96.8% of 11,071 branches and 103 bins at their goal. The subset
+holds 38 items, 6,759 seconds of Verilator run time in that run, and
+reaches 97.5% of the lines, 94.8% of the branches and the 103 bins. lcov
+over the coverage files of the same 38 items gives the same two figures,
+and ``dv/common/cover_points.py`` over their ``coverage.yml`` files finds
+every listed bin hit, but 41 other bins under their goal. Those are bins
+that none of the 126 finished items reached, so the subset must be chosen
+again from the finished run before ``make coverage`` can pass. In the same
+run ``test_track`` LostAndWide and ``test_targets`` MaximumDwellFullScale,
+each of one build, reached the runner's wall-clock limit (section *CI
+time*).
 
 The table below is from the full run before the last one, one commit
 before the error monitor's late-end count was changed, with the same totals
@@ -820,12 +890,25 @@ one.
 CI time
 -------
 
-CI runs ``make -k lint elab``, then ``make -k test mutants coverage`` with
-``make -k formal`` beside it. The requirements aim it at half an hour on
-eight cores. The runner stops a simulation at a wall-clock limit of 900
-seconds (times ``TIMEOUT_SCALE``), so a test that comes near the limit can
-fail CI on a slower or busier machine alone. Every pytest item is kept to
-a few minutes of wall time, far under the limit.
+CI runs ``make -k -j$JOBS lint elab``, then ``make -k test``, ``make -k
+mutants`` and ``make -k coverage`` one after the other, with ``make -k
+formal`` beside them. The requirements aim it at half an hour on eight
+cores, and it must finish within 100 minutes on two. Only the per-landing
+set runs, and ``make coverage`` only its subset (sections *Per-landing set
+and full regression* and *Line and branch coverage*), because ``make
+test`` of every item took 42 minutes on eight cores in the last full CI
+run and the full coverage run as long again. The estimates of each target
+are in the README, section *CI time*.
+
+The runner stops a simulation at a wall-clock limit of 900 seconds (times
+``TIMEOUT_SCALE``), so a test that comes near the limit can fail CI on a
+slower or busier machine alone. Every pytest item is kept to a few minutes
+of wall time under the simulator. Under Verilator with coverage counters on
+the shared machine, at a load average of about 28 on eight cores and seven
+workers, ``test_track`` LostAndWide of the large build and ``test_targets``
+MaximumDwellFullScale of the small build reached the limit in the full
+coverage run, and ``test_unattended`` DeepBesideShallow of the large build
+took 841 seconds.
 
 In the last full CI run the dip target sweeps of the large build ran as
 two halves of six sweeps and took 684 and 741 seconds. They now run one
@@ -854,8 +937,7 @@ seconds of processor time each by the same count, took 1.8 times that in
 wall time. At that ratio a large-build sweep takes about 2 minutes in CI,
 an estimate that the next full run will check.
 
-``make coverage`` leaves out 22 of the sweeps (section *Line and branch
-coverage*). ``test_cover`` adds 13 items. Its longest, SearchOver512Points,
+``test_cover`` adds 13 items. Its longest, SearchOver512Points,
 took 212 to 323 seconds of wall time in three runs in the same conditions,
 and 54 (small build) and 63 seconds (large build) of processor time.
 

@@ -100,52 +100,75 @@ listed in `tools/README.rst`.
 
 ## Building and testing
 
-The test commands, which CI runs through `.ci/run`:
+CI runs `.ci/run`, which installs the system and Python packages it uses
+and then runs, with `JOBS` set to the number of cores unless given:
 
 ```
-make -k lint elab
+make -k -j$JOBS lint elab
 make -k formal > build/formal-ci.log 2>&1 &
-make -k test mutants coverage
+make -k test
+make -k mutants
+make -k coverage
 wait
 ```
 
-The proofs run beside the simulations because the bin assigner's ownership
-proof alone takes most of the time of `make test` on one core.
+The proofs run beside the simulations because the longest proof takes one
+core for most of the time of `make test`. The script fails if any target
+fails, prints the time of each target, and ends with the line
+`N passed, N failed` of `make test`.
 
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
 synthesis reads the design with no latch, loop, undriven or multiply driven
-net, `make test` runs the unit and top-level tests under pytest,
-`make formal` runs the proofs. `make mutants` applies each deliberate
-test bug of `dv/mutants/mutants.tsv` to its own copy of the tree and runs
-only the pytest item named in its row. It runs after `make test` in the
-same call, for example `make -k test mutants coverage`, because it takes the unchanged tree's outcome of each item from the
-simulations that `make test` left in `build/`. Where none is found, it runs
-the item again on an unchanged copy. A mutant is killed only by a failing
-simulation, the testbenches' cycle watchdogs included. A build error or the
-runner's wall-clock limit fails the target. A surviving mutant is accepted
-when its equivalence proof is recorded as passed in
-`formal/mutants/proofs.tsv`, or when it is one of the two waived in
-`dv/mutants/waivers.tsv`. The target takes the recorded proof results,
+net, `make test` runs the per-landing set of unit and top-level tests under
+pytest, and `make formal` runs the proofs. The per-landing set leaves out
+the repeats of a measurement that is already in it, which the patterns of
+`dv/regress.txt` mark `regress` (*Test plan*, section *Per-landing set and
+full regression*). `make regress` runs every item of both builds under the
+simulator and then the coverage run of every item under Verilator. It is
+not part of CI.
+
+`make mutants` applies each deliberate test bug of `dv/mutants/mutants.tsv`
+to its own copy of the tree and runs only the pytest item named in its row.
+It runs after `make test`, because it takes the unchanged tree's outcome of
+each item from the simulations that `make test` left in `build/`. Where
+none is found, it runs the item again on an unchanged copy. A mutant is
+killed only by a failing simulation, the testbenches' cycle watchdogs
+included. A build error or the runner's wall-clock limit fails the target.
+A surviving mutant is accepted when its equivalence proof is recorded as
+passed in `formal/mutants/proofs.tsv`, or when it is one of the two waived
+in `dv/mutants/waivers.tsv`. The target takes the recorded proof results,
 because one proof runs for over an hour, and `make mutant-proofs` runs
 every recorded proof again. The rows of a unit whose own test fails are
 printed as skipped and do not fail the target, since `make test` fails
-already. `make coverage` runs the whole suite again under Verilator for
-line and branch coverage and checks the cover points (*Test plan*, section
-*Line and branch coverage*). Python packages are listed in
-`dv/requirements.txt`. Another target is
+already.
+
+`make coverage` runs the items of `scripts/coverage_subset.txt` under
+Verilator for line and branch coverage, and checks the cover points against
+their goals and against the bins of `scripts/coverage_reached.tsv`
+(*Test plan*, section *Line and branch coverage*). Both files are written
+by `scripts/coverage_subset.py` from the data of a full coverage run. To
+choose them again after `make regress`:
+
+```
+python3 scripts/coverage_subset.py build/coverage --log build/coverage/pytest.log \
+  --durations build/coverage/durations.txt
+cp build/coverage/durations.txt dv/durations-verilator.txt
+```
+
+Python packages are listed in `dv/requirements.txt`. Another target is
 `make synth`.
 
 Every target takes `JOBS` (the number of cores by default). The tests run
 on that many pytest-xdist workers, longest first, in the order of the
 expected durations in `dv/durations.txt`. A run under `SIM=verilator`
-takes `dv/durations-verilator.txt` instead where it exists. Each worker
-gets one long and one short test at the start and one test at a time after
-that, because a long test queued behind another on a busy worker would set
-the wall time. The table only orders the run. Tests missing from it count
-as 60 seconds, and
-`make test PYTEST_ARGS=--write-durations=durations.txt` merges the times of
-a run into it. The formal proofs run side by side and share the `JOBS`
-slots through make's job server.
+takes `dv/durations-verilator.txt` instead. Each worker gets one long and
+one short test at the start and one test at a time after that, because a
+long test queued behind another on a busy worker would set the wall time.
+The tables only order the run. Tests missing from them count as 60
+seconds, and `make test PYTEST_ARGS=--write-durations=durations.txt` merges
+the times of a run into `dv/durations.txt`. `make coverage` writes the
+times of its own run to `build/coverage/durations.txt`. The formal proofs
+run side by side and share the `JOBS` slots through make's job server.
 
 ## Measured results
 
@@ -206,19 +229,53 @@ the fifth is now an expected failure (*Known issues*).
 ## CI time
 
 The requirements aim CI at half an hour once every unit runs at the top
-level. The last full run of `.ci/run`, on a fresh clone of the tree just
-before the last test fixes and the layout wrappers were merged, took
-93 minutes on eight cores that were also running unit layouts on two
-cores, so the aim is missed. `make test` and `make coverage` each run the
-suite, once under the simulator and once under Verilator.
+level. `.ci/run` must finish within 30 minutes on eight cores and within
+100 minutes on two (`JOBS=2`), because a run not done in 120 minutes does
+not land. The last full run of `.ci/run`, before the per-landing set and
+the coverage subset, took 93 minutes on eight cores that were also running
+unit layouts, with `make test` and `make coverage` each running the whole
+suite.
 
-| Target | Measured in that run |
-| --- | --- |
-| `make lint`, `make elab` | about 5 minutes together |
-| `make formal` | about 8 minutes, beside `make test` |
-| `make test` | 42 minutes 32 seconds for 433 items, longest first |
-| `make mutants` | 232 seconds with 8 jobs |
-| `make coverage` | 42 minutes 49 seconds for 411 items under Verilator |
+The per-landing CI has not been run as a whole yet. The table gives the
+last full run beside estimates for the per-landing CI, which are list
+schedules, longest first, of the expected times of each item. For
+`make test` these are `dv/durations.txt`, where items missing from the
+table count as 60 seconds. The same schedule of all 433 items gives 43
+minutes on eight workers against the 42 minutes 32 seconds measured, so
+the table holds for a machine as busy as that one. For `make coverage` they
+are the Verilator run times of the full coverage run, and for `make
+mutants` the row times of `dv/mutants/seconds.tsv`.
+
+| Target | Last full run, 8 cores | Per-landing CI, 8 cores | Per-landing CI, 2 cores |
+| --- | --- | --- | --- |
+| `make -j lint elab` | about 5 minutes | measured 1 minute 41 seconds with 6 jobs (81 s of processor time) | about 2 minutes, set by the longest chain of one build's wrappers (estimate) |
+| `make test` | 42 minutes 32 seconds, 433 items | 35 minutes, 403 items (estimate) | 142 minutes (estimate) |
+| `make mutants` | 232 seconds | about 4 minutes (estimate) | about 13 minutes (estimate) |
+| `make coverage` | 42 minutes 49 seconds, 411 items | about 19 minutes, 38 items: 4 minutes of model builds and 15 of runs (estimate) | about 66 minutes: 10 of model builds and 56 of runs (estimate) |
+| `make formal` | about 8 minutes, beside `make test` | beside `make test` | beside `make test`, taking one of the two cores for about 30 to 40 minutes (estimate from *Formal proofs*, section *Results*) |
+
+By these estimates the per-landing CI takes about an hour on eight cores
+and close to four hours on two, so the budget is missed on both machines
+until the costliest simulations get cheaper. `make test` alone needs 4.7
+hours of simulation on a machine as busy as the one of the last full run,
+and the coverage subset 1.9 hours of Verilator runs.
+
+The coverage subset was chosen from a full coverage run that had not
+finished: 126 of the 433 items, the longest first, with the cheaper items
+that finish last not yet among the candidates. It reaches the 103 bins
+that those items reached, while the check of goals and waivers in
+`make coverage` also wants the bins that only the unfinished items reach.
+It must be chosen again from the finished run (see *Building and testing*)
+before `make coverage` can pass, which will also make it cheaper.
+
+The coverage models are built once per distinct Verilator command, with
+`OPT_FAST=-O1`. The large build's top took 29 seconds of processor time to
+verilate and 706 seconds to compile with two jobs (21 minutes of wall time
+on the shared machine). With `-O0` it compiled in 324 seconds, but
+`test_cover` SearchOver512Points of the large build then took 227 seconds
+of processor time instead of 102, run side by side on the same machine. A
+subset with more than about three such items of the large build runs
+longer with `-O0`, so `-O1` stays.
 
 ## Known issues
 
