@@ -4,7 +4,8 @@ module lr_bin_assign_fv
 #(
     parameter int unsigned NUM_SLOTS = 4,
     parameter int unsigned DEPTH = 4,
-    parameter int unsigned GOAL = 0  // 1: show that one job commits two slots
+    parameter int unsigned GOAL = 0,  // 1: show that one job commits two slots
+    parameter bit INVARIANTS = 1'b1  // the induction invariants, off for a search
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -192,6 +193,125 @@ module lr_bin_assign_fv
         assert (!tone_table.commit || job_mask[tone_table.commit_slot[SLOT_INDEX_W-1:0]]);
         assert (!(u_dut.walking && u_dut.item_assigns &&
                   u_dut.slot_used[u_dut.slot_next[SLOT_INDEX_W-1:0]]));
+      end
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // How the walk, the commit sequence and its pipeline stand to the slots
+  // committed so far. With them the properties hold by induction of depth 1.
+  localparam int unsigned STAGES = 5;  // feed to commit port, less one
+  localparam logic [3:0] S_IDLE = 4'd0, S_COLLECT = 4'd1, S_MATCH = 4'd2, S_PLAN = 4'd3,
+      S_WALK = 4'd4, S_SEND = 4'd5, S_COMMIT = 4'd6, S_FINISH = 4'd7;
+
+  logic [3:0] unit_state;
+  logic [SLOT_W:0] commit_walk;
+  logic [NUM_SLOTS-1:0] used;
+  logic [NUM_SLOTS-1:0] left;
+  logic [STAGES-1:0] stage_valid;
+  logic [SLOT_W-1:0] stage_slot[STAGES];
+  logic [SLOT_W-1:0] port_slot;
+  logic port_commit;
+  logic halted;
+
+  assign unit_state = 4'(u_dut.state);
+  assign commit_walk = u_dut.commit_slot;
+  assign used = u_dut.slot_used;
+  assign left = u_dut.slots_left;
+  assign stage_valid = u_dut.u_commit.valid;
+  assign port_slot = tone_table.commit_slot;
+  assign port_commit = tone_table.commit;
+  assign halted = u_dut.halted;
+
+  always_comb begin
+    for (int stage = 0; stage < STAGES; stage++) begin
+      stage_slot[stage] = u_dut.u_commit.slot[stage];
+    end
+  end
+
+  if (GOAL == 0 && INVARIANTS) begin : g_invariants
+    always_comb begin
+      if (rst_n && !first_cycle) begin
+        // idle unit between jobs
+        if (!active || assign_done) begin
+          assert (unit_state == S_IDLE && !halted);
+        end
+        assert (guard == '0 || active);
+        assert (guard == '0 || halted || unit_state == S_IDLE);
+        assert (guard <= 5'(END_GUARD));
+
+        // pipeline busy only in the commit sequence
+        if (unit_state != S_COMMIT) begin
+          assert (stage_valid == '0 && !port_commit);
+        end
+
+        // a halted commit sequence ends inside the guard time
+        if (halted) begin
+          assert (unit_state == S_COMMIT || unit_state == S_FINISH);
+          assert (guard != '0);
+        end
+        if (halted && unit_state == S_COMMIT) begin
+          assert (guard >= 5'd2);
+          assert (!port_commit || guard >= 5'd3);
+          if (commit_walk < (SLOT_W + 1)'(NUM_SLOTS)) begin
+            assert (5'(guard) >= 5'(NUM_SLOTS) - 5'(commit_walk) + 5'(STAGES + 3));
+          end
+          for (int stage = 0; stage < STAGES; stage++) begin
+            if (stage_valid[stage]) begin
+              assert (guard >= 5'(STAGES + 3 - stage));
+            end
+          end
+        end
+
+        // before the walk: nothing used or committed
+        if (unit_state == S_COLLECT || unit_state == S_MATCH || unit_state == S_PLAN) begin
+          assert (used == '0 && committed == '0);
+        end
+        if (unit_state == S_MATCH || unit_state == S_PLAN) begin
+          assert ((left & ~held_mask) == '0);
+        end
+
+        // the walk: used slots taken off the free ones, all inside the mask
+        if (unit_state == S_WALK || unit_state == S_SEND) begin
+          assert ((used & left) == '0);
+          assert (((used | left) & ~held_mask) == '0);
+          assert (committed == '0);
+        end
+
+        // the commit sequence walks the used slots upwards
+        if (unit_state == S_COMMIT) begin
+          assert ((used & ~held_mask) == '0);
+          assert (commit_walk <= (SLOT_W + 1)'(NUM_SLOTS));
+          for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+            if (committed[slot]) begin
+              assert ((SLOT_W + 1)'(slot) < commit_walk);
+            end
+          end
+          for (int stage = 0; stage < STAGES; stage++) begin
+            if (stage_valid[stage]) begin
+              assert ({1'b0, stage_slot[stage]} < commit_walk);
+              assert (used[stage_slot[stage][SLOT_INDEX_W-1:0]]);
+              assert (!committed[stage_slot[stage][SLOT_INDEX_W-1:0]]);
+              for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+                if (committed[slot]) begin
+                  assert (stage_slot[stage] > SLOT_W'(slot));
+                end
+              end
+              for (int older = stage + 1; older < STAGES; older++) begin
+                if (stage_valid[older]) begin
+                  assert (stage_slot[stage] > stage_slot[older]);
+                end
+              end
+              if (port_commit) begin
+                assert (stage_slot[stage] > port_slot);
+              end
+            end
+          end
+          if (port_commit) begin
+            assert ({1'b0, port_slot} < commit_walk);
+            assert (used[port_slot[SLOT_INDEX_W-1:0]]);
+          end
+        end
       end
     end
   end
