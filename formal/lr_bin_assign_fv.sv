@@ -200,7 +200,7 @@ module lr_bin_assign_fv
   // INDUCTION INVARIANTS
   // How the walk, the commit sequence and its pipeline stand to the slots
   // committed so far. With them the properties hold by induction of depth 1.
-  localparam int unsigned STAGES = 5;  // feed to commit port, less one
+  localparam int unsigned STAGES = 5;  // valid stages of the commit pipeline
   localparam logic [3:0] S_IDLE = 4'd0, S_COLLECT = 4'd1, S_MATCH = 4'd2, S_PLAN = 4'd3,
       S_WALK = 4'd4, S_SEND = 4'd5, S_COMMIT = 4'd6, S_FINISH = 4'd7;
 
@@ -254,7 +254,7 @@ module lr_bin_assign_fv
           assert (guard >= 5'd2);
           assert (!port_commit || guard >= 5'd3);
           if (commit_walk < (SLOT_W + 1)'(NUM_SLOTS)) begin
-            assert (5'(guard) >= 5'(NUM_SLOTS) - 5'(commit_walk) + 5'(STAGES + 3));
+            assert (guard >= 5'(NUM_SLOTS) - 5'(commit_walk) + 5'(STAGES + 3));
           end
           for (int stage = 0; stage < STAGES; stage++) begin
             if (stage_valid[stage]) begin
