@@ -28,12 +28,15 @@ Results
 -------
 
 The times are wall clock on the development machine with other jobs
-running, so they vary by a factor of about two. The whole target took 3 to 3.5
-minutes before the bin assigner's proof was added, and 16 minutes with it
-when run with ``JOBS=2`` while other jobs shared the machine. The sweep
-sequencer's tasks, measured one at a time on one core, the lower times with
-few other jobs and the higher ones with a load of about 27 on the eight
-cores, add 12 to 25 minutes of one core to it.
+running, so they vary by a factor of about two or more. The bin assigner's
+tasks were measured alone and in the run below, the others one at a time
+in earlier runs.
+
+The whole target, run with ``JOBS=2`` on two cores while the machine
+carried a load of about 28 on its eight cores, took 31 minutes of wall
+clock and 16 minutes of processor time. The sweep sequencer's window and
+reachability tasks took most of it. Its tasks run side by side under the
+job server, so a task's wall clock there includes its wait for a slot.
 
 .. list-table::
    :header-rows: 1
@@ -87,17 +90,17 @@ cores, add 12 to 25 minutes of one core to it.
      - proved
      - 90 to 110 s
    * - ``lr_bin_assign`` (``prove``)
-     - ``lr_bin_assign``, 4 slots, list of 4
-     - ``abc pdr``
+     - ``lr_bin_assign``, 8 slots, list of 8
+     - ``smtbmc yices``, induction
      - unbounded
      - proved
-     - 4.5 to 7.5 min
+     - 14 to 39 s
    * - ``lr_bin_assign`` (``reach_two``)
      - same
-     - ``abc bmc3``
-     - 60 cycles
+     - ``smtbmc yices``
+     - 40 cycles
      - goal reached at cycle 28
-     - 15 to 21 s
+     - 57 to 89 s
    * - ``lr_sweep_seq`` (``track``)
      - ``lr_sweep_seq``, 2 slots, 2 lanes, track job of two windows of
        two segments of two points
@@ -362,9 +365,9 @@ returns a trace to the goal within the bound:
 Bin assigner
 ------------
 
-The harness runs ``lr_bin_assign`` with 4 slots and a list of 4 entries.
-Every input is free in every cycle except for these rules, which the block
-itself keeps:
+The harness runs ``lr_bin_assign`` with 8 slots, as in the small build, and
+a list of 8 entries. Every input is free in every cycle except for these
+rules, which the block itself keeps:
 
 - a job starts only when none is active, and it ends with ``assign_done``
   or ``END_GUARD`` (16) cycles after a halt, as the error monitor's drain
@@ -379,6 +382,33 @@ in one job, that every commit goes to a masked slot below ``NUM_SLOTS``,
 and that the record walk never assigns a slot whose used bit is set. The
 task ``reach_two`` expects the engine to find a job that commits two slots,
 which shows that the commit path lies inside the proof.
+
+The engine is induction (``smtbmc yices``, depth 1). As in the sweep proof,
+the harness states how the unit stands to the slots committed so far, as
+assertions that are proved with the properties:
+
+- between jobs, and in the cycle of ``assign_done``, the unit is idle and
+  not halted, and outside the commit sequence its commit pipeline is empty,
+- before the walk no slot is used or committed, and in the walk the used
+  slots are off the free slots and, like them, inside the job's mask,
+- in the commit sequence every committed slot and every slot in the
+  pipeline lies below the sequence's position, and the pipeline holds used,
+  uncommitted slots that fall from its input to the commit port,
+- after a halt in the commit sequence, the guard time left covers the rest
+  of the sequence and the pipeline, so the unit is idle when the job ends.
+
+The abc ``pdr`` engine closed the bare properties at 4 slots, but took 6
+to 22 minutes on one core, and in one run beside the other proofs it had
+not finished after 10 minutes of processor time (33 minutes of wall clock).
+It has to find these invariants itself through the candidate path, whose
+multipliers and sorted list lie in the cone of the walk's decisions.
+
+The last invariant sets the size. A halted commit sequence takes up to
+``NUM_SLOTS`` + 7 cycles to drain, which fits the guard of 16 cycles at 8
+slots but not at 16, where the induction fails on a halt at slot 5. The
+non-default task ``search`` runs the same harness without the invariants
+(``INVARIANTS=0``) as a bounded search of 60 cycles. It is used to check
+the harness on planted faults.
 
 Checking the harnesses
 ----------------------
@@ -416,7 +446,16 @@ task fail:
   - a re-search window not clipped to the recorded span. The proof of
     ``single_windows`` fails, and the search finds the window measuring a
     step past its clipped end at cycle 242,
-- bin assigner: a slot handed out without being taken off the free slots.
+- bin assigner, with the rows of ``formal/faults/faults.tsv``, which
+  ``formal/faults/run.py`` applies to a copy of ``rtl/`` before it runs the
+  ``prove`` task and the ``search`` task of that copy:
+
+  - f001, a slot handed out without being taken off the free slots. The
+    proof ends undecided after 20 s and the search finds the walk assigning
+    a used slot at cycle 14 after 60 s,
+  - f002, the finish state going back to the walk, so the commit sequence
+    runs again. The proof ends undecided after 18 s and the search finds a
+    slot committed twice in one job at cycle 33 after 223 s.
 
 Surviving mutants
 -----------------
@@ -466,6 +505,10 @@ What is not proved
 - The bin assigner proof leaves out the values of the records, the
   windows and the committed entries. The unit testbench checks them
   against the model.
+- The bin assigner proof runs at 8 slots. At 16 slots a halt in the commit
+  sequence can leave it running past the harness's ``END_GUARD``, so the
+  proof does not say whether the error monitor's end paths of the large
+  build always leave the sequence time to finish before the next job starts.
 - The sweep proof is proved at the sizes of its tasks only: 2 slots, the
   descriptors of the table above, segments of 2 steps (16 in the comb
   task), and windows of up to ``64 * SEGMENT_STEPS`` points on the grid of
