@@ -109,8 +109,8 @@ make -k test mutants coverage
 wait
 ```
 
-The proofs run beside the simulations because the bin assigner's ownership
-proof alone takes most of the time of `make test` on one core.
+The proofs run beside the simulations. They take about 16 minutes of
+processor time, most of it in the sweep sequencer's tasks.
 
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
 synthesis reads the design with no latch, loop, undriven or multiply driven
@@ -170,7 +170,7 @@ named with it. The targets are the requirements' figures.
 | Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | missed: 11 of 26 unit layouts done, all of them met (table below), 9 on the landed RTL and 2 on older RTL. The other 15 were not run | `make pnr-UNIT` |
 | Routed netlist equal to its RTL | every unit | 10 of the 11 layouts proved equal. The small bin assigner's check was undecided after its 3,600 s budget | `make pnr-UNIT` |
 | Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on a netlist of RTL older than the landed one: all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed (two separate runs). The large build and the landed RTL were not run | `make gates BUILD=1` |
-| Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The proofs side by side took about 8 minutes beside `make test` in the last full CI run | `make formal` |
+| Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The proofs side by side took about 8 minutes beside `make test` in the last full CI run. With the bin assigner's proof by induction at 8 slots, the target took 31 minutes of wall clock and 16 of processor time with `JOBS=2` on two cores of the machine under a load of about 28 | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last full run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 232 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 99.2% of 4,449 lines and 98.4% of 14,268 branches over both builds, in the run that leaves out the 22 repeated dip target sweeps (398 tests passing, 8 failing as expected and the 5 tests later fixed failing under Verilator, *Test plan*, section *Line and branch coverage*) | `make coverage` |
 | Cover points of the test plan | every bin at its goal | 145 of 149 bins at their goal and the 4 unreachable ones listed, but the check failed on one listed bin that was hit: reads of `CAND_DROPS` counted as unmapped accesses without an error, because the cover point's address groups did not know the new registers. The groups were corrected after the run, which was not repeated, and a check that every register of the model's map falls in a group other than unmapped passes on both builds | `make coverage` |
