@@ -902,6 +902,14 @@ full CI run that followed the last merges gave the same result for every
 row in 162 seconds with 8 jobs, taking the unchanged tree's outcomes from
 its own ``make test``.
 
+Row m020 now names ``test_corners[1-PulseJobRefused]``, which fails on it
+at once because the refused readout job ends without its error and done
+records, where ``OverrangeMidDwell`` took 183 s. Its time above is from a
+later run of every row but the dip detector's, with one job while the
+machine carried a load of about 28, after ``make test`` had run their items
+as part of the per-landing set. It took 758 s, every row took its
+unchanged outcome from ``make test``, and every row gave the result above.
+
 .. list-table::
    :header-rows: 1
 
@@ -1028,9 +1036,9 @@ its own ``make test``.
    * - m020
      - err_mon
      - done beat test inverted (``lr_err_side.sv``)
-     - ``top/test_corners.py::test_corners[0-OverrangeMidDwell]``
+     - ``top/test_corners.py::test_corners[1-PulseJobRefused]``
      - killed
-     - 183 s
+     - 31 s
    * - m021
      - err_mon
      - halted flag cleared on a cause (``lr_err_side.sv``)
