@@ -106,6 +106,12 @@ formal:
 $(addprefix formal-,$(PROOFS)): formal-%:
 	@cd formal && sby -f --prefix ../$(BUILD_DIR)/formal/$* $*.sby > ../$(BUILD_DIR)/formal/$*.log 2>&1
 
+# Planted faults of formal/faults/faults.tsv, each on its own copy of rtl/.
+# Every proof must fail and every search find a trace.
+.PHONY: formal-faults
+formal-faults:
+	$(PYTHON) formal/faults/run.py
+
 # Mutants run after make test, whose outcomes in build/ stand for the
 # unchanged tree. CI takes the recorded result of each survivor's
 # equivalence proof, and mutant-proofs runs every recorded proof again.

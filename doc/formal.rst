@@ -447,8 +447,8 @@ task fail:
     ``single_windows`` fails, and the search finds the window measuring a
     step past its clipped end at cycle 242,
 - bin assigner, with the rows of ``formal/faults/faults.tsv``, which
-  ``formal/faults/run.py`` applies to a copy of ``rtl/`` before it runs the
-  ``prove`` task and the ``search`` task of that copy:
+  ``make formal-faults`` applies, each to its own copy of ``rtl/``, before
+  it runs the row's ``prove`` and ``search`` tasks on that copy:
 
   - f001, a slot handed out without being taken off the free slots. The
     proof ends undecided after 20 s and the search finds the walk assigning
