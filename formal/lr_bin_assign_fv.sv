@@ -189,7 +189,7 @@ module lr_bin_assign_fv
     always_comb begin
       if (rst_n && !first_cycle) begin
         assert (!(tone_table.commit && committed[tone_table.commit_slot[SLOT_INDEX_W-1:0]]));
-        assert (!tone_table.commit || tone_table.commit_slot < SLOT_W'(NUM_SLOTS));
+        assert (!tone_table.commit || {1'b0, tone_table.commit_slot} < (SLOT_W + 1)'(NUM_SLOTS));
         assert (!tone_table.commit || job_mask[tone_table.commit_slot[SLOT_INDEX_W-1:0]]);
         assert (!(u_dut.walking && u_dut.item_assigns &&
                   u_dut.slot_used[u_dut.slot_next[SLOT_INDEX_W-1:0]]));
