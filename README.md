@@ -277,6 +277,12 @@ reason.
   dips in `tests/dip_detect` level_beside_dips, against a bound of 1.25.
   Both stay in the suite as expected failures. The dips' flanks stay below
   the estimate's drop limit, and a hold-off tried in the model did not help.
+- The bin assigner's slot ownership proof runs at 8 slots. At 16 slots a
+  commit sequence halted near its start runs up to 23 cycles, longer than
+  the 16 cycles the proof's harness allows between a halt and the job's
+  end, so it is not proved for the large build that no commit of a halted
+  job lands after the next job starts (*Formal proofs*, section *Bin
+  assigner*).
 - `THRESH_MODE` resets to the absolute thresholds, whose reset values are
   zero, so an unattended search must still write `THRESH_MODE` = 1. The
   multiples' reset values (0.25 and 3.5 times the level) need no setting.
