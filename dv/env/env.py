@@ -1,6 +1,6 @@
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, ReadWrite, RisingEdge
 from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
 
 from model import build_for
@@ -104,7 +104,7 @@ class LurioTest(uvm_test):
         dut.pstrb.value = 0
         dut.pprot.value = 0
         dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(self.start_clock())
         cocotb.start_soon(self.loop.run())
         await RisingEdge(dut.clk)
         await self.reset()
@@ -114,6 +114,13 @@ class LurioTest(uvm_test):
             self.check_tracker()
             coverage.export("coverage.yml")
             self.drop_objection()
+
+    async def start_clock(self):
+        # The clock toggles inside the simulator, which saves four Python callbacks a
+        # cycle. It starts high once the first writes are applied, as a Python clock
+        # does, so that the first edge already sees rst_n low.
+        await ReadWrite()
+        Clock(self.dut.clk, CLOCK_NS, unit="ns", impl="gpi").start()
 
     async def body(self):
         raise NotImplementedError

@@ -17,8 +17,25 @@ def pack_lanes(values):
 
 
 def unpack_lanes(word, lanes):
-    values = np.array([(word >> (16 * lane)) & MASK16 for lane in range(lanes)], dtype=np.int64)
-    return np.where(values >= 1 << 15, values - (1 << 16), values)
+    return np.array(split_lanes(word, lanes), dtype=np.int64)
+
+
+def split_lanes(word, lanes):
+    return [(((word >> (16 * lane)) & MASK16) ^ 0x8000) - 0x8000 for lane in range(lanes)]
+
+
+def as_list(values):
+    return values if isinstance(values, list) else values.tolist()
+
+
+def unsigned_reader(handle):
+    """Reads a port as an unsigned integer, with ValueError on X or Z bits.
+
+    The loop reads the DAC port every cycle, and the simulator's bit string costs far less
+    than a LogicArray.
+    """
+    read = handle._handle.get_signal_val_binstr
+    return lambda: int(read(), 2)
 
 
 class SampleLoop:
@@ -90,7 +107,7 @@ class SampleLoop:
         adc_i, adc_q, over = self.feedline.adc_beat(tones, self.lanes)
         if cycle in self.forced_over:
             mask = self.forced_over[cycle]
-            over |= np.array([(mask >> lane) & 1 for lane in range(self.lanes)], dtype=bool)
+            over = [bool(flag) or bool((mask >> lane) & 1) for lane, flag in enumerate(over)]
         valid = cycle not in self.gaps
         lock = cycle not in self.lock_low
         return adc_i, adc_q, over, valid, lock
@@ -113,33 +130,56 @@ class SampleLoop:
             self.dac_clip_cycles.append(cycle)
         if self.cycle_base is None:
             self.cycle_base = cycle
-        self.log_i.append(adc_i.tolist())
-        self.log_q.append(adc_q.tolist())
-        self.log_over.append(bool(over.any()))
+        self.log_i.append(as_list(adc_i))
+        self.log_q.append(as_list(adc_q))
+        self.log_over.append(bool(any(over)))
         self.log_valid.append(valid)
         self.log_lock.append(lock)
         self.log_clip.append(clip)
 
     async def run(self):
         dut = self.dut
+        lanes = self.lanes
         self.drive_idle()
+        adc_i_port, adc_q_port, adc_over_port = dut.adc_i, dut.adc_q, dut.adc_over
+        adc_valid_port, lo_lock_port = dut.adc_valid, dut.lo_lock
+        read_reset = unsigned_reader(dut.rst_n)
+        read_dac_i = unsigned_reader(dut.dac_i)
+        read_dac_q = unsigned_reader(dut.dac_q)
+        rising = RisingEdge(dut.clk)
+        read_only = ReadOnly()
+
+        # A port is written only when its value changes, which saves the scheduler's
+        # work and, in quiet cycles, the write callback. Nothing else drives these ports.
+        last_i = last_q = last_over = 0
+        last_valid = last_lock = 1
         while True:
-            await RisingEdge(dut.clk)
+            await rising
             self.cycle += 1
             cycle = self.cycle
             beat = self.next_adc(cycle)
             adc_i, adc_q, over, valid, lock = beat
-            dut.adc_i.value = pack_lanes(adc_i)
-            dut.adc_q.value = pack_lanes(adc_q)
-            dut.adc_over.value = int(sum(int(flag) << lane for lane, flag in enumerate(over)))
-            dut.adc_valid.value = int(valid)
-            dut.lo_lock.value = int(lock)
+            word_i = pack_lanes(adc_i)
+            if word_i != last_i:
+                adc_i_port.value = last_i = word_i
+            word_q = pack_lanes(adc_q)
+            if word_q != last_q:
+                adc_q_port.value = last_q = word_q
+            over_mask = sum(1 << lane for lane, flag in enumerate(over) if flag)
+            if over_mask != last_over:
+                adc_over_port.value = last_over = over_mask
+            valid = int(valid)
+            if valid != last_valid:
+                adc_valid_port.value = last_valid = valid
+            lock = int(lock)
+            if lock != last_lock:
+                lo_lock_port.value = last_lock = lock
 
-            await ReadOnly()
+            await read_only
             try:
-                in_reset = not int(dut.rst_n.value)
-                dac_i = unpack_lanes(dut.dac_i.value.to_unsigned(), self.lanes)
-                dac_q = unpack_lanes(dut.dac_q.value.to_unsigned(), self.lanes)
+                in_reset = not read_reset()
+                dac_i = np.array(split_lanes(read_dac_i(), lanes), dtype=np.int64)
+                dac_q = np.array(split_lanes(read_dac_q(), lanes), dtype=np.int64)
             except ValueError:
                 self.unknown_dac += 1
                 in_reset = True

@@ -2,13 +2,17 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from model.nco import PHASE_MASK, SAMPLE_MAX, SAMPLE_MIN, phasor_int, tone_sum, unit_phasor
+from model.nco import PHASE_MASK, PHASOR_INDEX_MASK, PHASOR_SHIFT, SAMPLE_MAX, SAMPLE_MIN, phasor_int, phasor_table, tone_sum, unit_phasor
 
 # Largest number of silent cycles searched for the cycle in which a slot took its new word
 SEARCH_LIMIT = 200_000
 
 # Up to this many sounding slots a beat is predicted with plain integers, which is faster
 SCALAR_SLOTS = 4
+
+
+def as_list(values):
+    return values.tolist() if isinstance(values, np.ndarray) else list(values)
 
 
 @dataclass
@@ -47,6 +51,8 @@ class ToneTracker:
         self.events = []
         self.offsets = []  # phase offsets that explained the first beat after silence equally well
         self.offset_event = None
+        self._sounding = None
+        self._beat_contributions = None
 
     # PREDICTION
     def phases(self, base, word):
@@ -83,6 +89,8 @@ class ToneTracker:
 
     def contributions(self):
         """Per-slot complex lane values in DAC counts before the final rounding."""
+        if self._beat_contributions is not None:
+            return self._beat_contributions
         result = []
         for slot in np.nonzero(self.amp)[0]:
             slot_base = int(self.base[slot])
@@ -98,8 +106,8 @@ class ToneTracker:
     # ONE BEAT
     def observe(self, cycle, dac_i, dac_q, advance=True):
         """Match one DAC beat. Returns the DAC clip flag of the beat."""
-        out_i, out_q, clip = self.predict(self.base, self.word, self.amp, self.atten)
-        if not (np.array_equal(out_i, dac_i) and np.array_equal(out_q, dac_q)):
+        clip = self._observe_current(dac_i, dac_q)
+        if clip is None:
             clip = self._try_offsets(dac_i, dac_q)
             if clip is None:
                 clip = self._relock(cycle, dac_i, dac_q)
@@ -109,6 +117,53 @@ class ToneTracker:
 
     def advance(self):
         self.base = (self.base + self.lanes * self.word) & PHASE_MASK
+        self._beat_contributions = None
+
+    def _sounding_slots(self):
+        """Per sounding slot: slot, word, lane phase offsets, integer and float scale."""
+        if self._sounding is None:
+            self._sounding = []
+            for slot in np.nonzero(self.amp)[0].tolist():
+                word = int(self.word[slot])
+                offsets = [(lane * (word & PHASE_MASK)) & PHASE_MASK for lane in range(self.lanes)]
+                scale = int(self.amp[slot]) << (3 - int(self.atten[slot]))
+                self._sounding.append((slot, word, offsets, scale, scale / 2**18))
+        return self._sounding
+
+    def _observe_current(self, dac_i, dac_q):
+        """The beat of the current settings, as predict and contributions give it, in one pass.
+
+        Returns the clip flag and keeps the contributions when the beat matches, else None.
+        """
+        self._beat_contributions = None
+        table = phasor_table()
+        bases = self.base.tolist()
+        lanes = self.lanes
+        totals_i = [0] * lanes
+        totals_q = [0] * lanes
+        contributions = []
+        for slot, word, offsets, scale, float_scale in self._sounding_slots():
+            base = bases[slot]
+            values = []
+            for lane in range(lanes):
+                cosine, sine = table[((base + offsets[lane]) >> PHASOR_SHIFT) & PHASOR_INDEX_MASK]
+                totals_i[lane] += scale * cosine
+                totals_q[lane] += scale * sine
+                values.append(complex(float_scale * cosine, float_scale * sine))
+            contributions.append((word, values))
+        out_i = [(value + (1 << 17)) >> 18 for value in totals_i]
+        out_q = [(value + (1 << 17)) >> 18 for value in totals_q]
+        clip = False
+        for value in out_i + out_q:
+            if value > SAMPLE_MAX or value < SAMPLE_MIN:
+                clip = True
+        if clip:
+            out_i = [min(max(value, SAMPLE_MIN), SAMPLE_MAX) for value in out_i]
+            out_q = [min(max(value, SAMPLE_MIN), SAMPLE_MAX) for value in out_q]
+        if out_i != as_list(dac_i) or out_q != as_list(dac_q):
+            return None
+        self._beat_contributions = contributions
+        return clip
 
     def _try_offsets(self, dac_i, dac_q):
         """Another phase hypothesis from the last search, applied back to its event."""
@@ -119,6 +174,7 @@ class ToneTracker:
                 for event in self.events[self.offset_event :]:
                     event.base = (event.base + offset) & PHASE_MASK
                 self.base = base
+                self._beat_contributions = None
                 others = [other for position, other in enumerate(self.offsets) if position != index]
                 self.offsets = [(other - offset) & PHASE_MASK for other in others] + [(-offset) & PHASE_MASK]
                 return clip
@@ -221,6 +277,8 @@ class ToneTracker:
         self.amp = amp.copy()
         self.atten = atten.copy()
         self.label = label
+        self._sounding = None
+        self._beat_contributions = None
         event = Event(cycle, self.base.copy(), self.word.copy(), self.amp.copy(), self.atten.copy(), label)
         self.events.append(event)
         for listener in self.listeners:

@@ -79,16 +79,18 @@ class Feedline:
     def adc_beat(self, tones, lanes):
         """ADC lanes from the per-slot tones of the DAC beat that reaches the ADC now.
 
-        tones is a list of (word, complex lane values in DAC counts). Returns I, Q and the
-        overrange flag per lane.
+        tones is a list of (word, complex lane values in DAC counts). Returns lists of I, Q
+        and the overrange flag per lane.
         """
         total = [0j] * lanes
+        cache = self._cache
         for word, values in tones:
-            response = self.response_for_word(word)
-            for lane in range(lanes):
-                total[lane] += response * values[lane]
+            response = cache.get(word)
+            if response is None:
+                response = self.response_for_word(word)
+            total = [value + response * tone for value, tone in zip(total, values)]
         if self.noise_rms > 0:
-            noise = self.rng.standard_normal(2 * lanes) * self.noise_rms
+            noise = (self.rng.standard_normal(2 * lanes) * self.noise_rms).tolist()
             total = [value + complex(noise[2 * lane], noise[2 * lane + 1]) for lane, value in enumerate(total)]
         return quantize(total)
 
@@ -98,13 +100,27 @@ def quantize(values):
     out_i = []
     out_q = []
     over = []
+    floor = math.floor
     for value in values:
-        real = math.floor(value.real + 0.5)
-        imag = math.floor(value.imag + 0.5)
-        over.append(real > SAMPLE_MAX or real < SAMPLE_MIN or imag > SAMPLE_MAX or imag < SAMPLE_MIN)
-        out_i.append(min(max(real, SAMPLE_MIN), SAMPLE_MAX))
-        out_q.append(min(max(imag, SAMPLE_MIN), SAMPLE_MAX))
-    return np.array(out_i, dtype=np.int64), np.array(out_q, dtype=np.int64), np.array(over, dtype=bool)
+        real = floor(value.real + 0.5)
+        imag = floor(value.imag + 0.5)
+        outside = False
+        if real > SAMPLE_MAX:
+            real = SAMPLE_MAX
+            outside = True
+        elif real < SAMPLE_MIN:
+            real = SAMPLE_MIN
+            outside = True
+        if imag > SAMPLE_MAX:
+            imag = SAMPLE_MAX
+            outside = True
+        elif imag < SAMPLE_MIN:
+            imag = SAMPLE_MIN
+            outside = True
+        out_i.append(real)
+        out_q.append(imag)
+        over.append(outside)
+    return out_i, out_q, over
 
 
 def random_resonators(rng, count, low, high, min_spacing, q_range=(5_000, 50_000), depth_db=(6.0, 20.0)):

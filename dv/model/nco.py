@@ -27,7 +27,7 @@ def _quarter_sine_int(x):
     return SINE_LIST[index] + ((((x >> 14) & 0xFF) - 128) * SLOPE_LIST[index] >> 8)
 
 
-def phasor_int(phase):
+def phasor_formula(phase):
     """Scalar (cos, sin) of one 32-bit phase, the same as unit_phasor."""
     quadrant = (phase >> 30) & 3
     low = phase & 0x3FFFFFFF
@@ -40,6 +40,27 @@ def phasor_int(phase):
     if quadrant == 2:
         return -mirrored, -direct
     return direct, -mirrored
+
+
+# A phasor depends on the top 18 bits of the phase only, so the testbench
+# looks it up in a table of 2**18 entries, built on first use.
+PHASOR_SHIFT = 14
+PHASOR_INDEX_MASK = (1 << (PHASE_BITS - PHASOR_SHIFT)) - 1
+_phasors = []
+
+
+def phasor_table():
+    """(cos, sin) for every value of phase >> PHASOR_SHIFT."""
+    if not _phasors:
+        phases = np.arange(PHASOR_INDEX_MASK + 1, dtype=np.int64) << PHASOR_SHIFT
+        cosine, sine = unit_phasor(phases)
+        _phasors.extend(zip(cosine.tolist(), sine.tolist()))
+    return _phasors
+
+
+def phasor_int(phase):
+    """Scalar (cos, sin) of one 32-bit phase, the same as unit_phasor."""
+    return phasor_table()[(phase >> PHASOR_SHIFT) & PHASOR_INDEX_MASK]
 
 
 def quarter_sine(x):

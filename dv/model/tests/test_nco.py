@@ -2,7 +2,7 @@ import math
 
 import numpy as np
 
-from model.nco import SINE_TABLE, SLOPE_TABLE, tone_sum, unit_phasor
+from model.nco import PHASOR_SHIFT, SINE_TABLE, SLOPE_TABLE, phasor_formula, phasor_int, phasor_table, tone_sum, unit_phasor
 
 
 def test_tables_follow_their_formulas():
@@ -36,3 +36,13 @@ def test_tone_sum_rounds_once_and_saturates():
     assert out_i[0, 0] == 32767 and clip[0]
     half, _, _ = tone_sum(phases, np.array([[16384]]), np.array([[1]]))
     assert half[0, 0] == (16384 * int(cosine) * 4 + (1 << 17)) >> 18
+
+
+def test_phasor_table_matches_the_scalar_formula():
+    table = phasor_table()
+    assert len(table) == 1 << 18
+    for index, pair in enumerate(table):
+        assert pair == phasor_formula(index << PHASOR_SHIFT), f"entry {index}"
+    rng = np.random.default_rng(3)
+    for phase in rng.integers(0, 1 << 32, 20_000).tolist() + [-1, -(1 << 40) + 12345, (1 << 40) + 0x3FFF]:
+        assert phasor_int(phase) == phasor_formula(phase), f"phase {phase:#x}"
