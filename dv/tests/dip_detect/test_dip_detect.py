@@ -5,7 +5,7 @@ import cocotb
 import numpy as np
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge
 from scipy.optimize import brentq
 from scipy.signal import find_peaks, peak_prominences, savgol_filter
 from scipy.special import i0e, i1e
@@ -228,12 +228,43 @@ class JobResult:
         self.late_outputs = 0
 
 
+def port_reader(handle):
+    """Reads a port as an unsigned integer, with ValueError on X or Z bits as int() of its value.
+
+    The job loop reads a dozen ports every cycle, and the simulator's bit string costs far
+    less than a Logic or LogicArray.
+    """
+    read = handle._handle.get_signal_val_binstr
+    return lambda: int(read(), 2)
+
+
 class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
         self.num_slots = int(dut.NUM_SLOTS.value)
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        ports = [
+            "in_ready",
+            "deriv_valid",
+            "deriv_ready",
+            "deriv_data",
+            "cand_valid",
+            "cand_ready",
+            "cand_data",
+            "rec_valid",
+            "rec_ready",
+            "rec_data",
+            "chain_done",
+        ]
+        self.read = {name: port_reader(getattr(dut, name)) for name in ports}
+        cocotb.start_soon(self.start_clock())
+
+    async def start_clock(self):
+        # The clock toggles inside the simulator, which saves four Python callbacks a
+        # cycle. It starts high once the first writes are applied, as a Python clock
+        # does, so that the first edge already sees them.
+        await ReadWrite()
+        Clock(self.dut.clk, 10, unit="ns", impl="gpi").start()
 
     async def reset(self):
         dut = self.dut
@@ -296,6 +327,9 @@ class Bench:
     ):
         """Stream the points through one job and collect every output."""
         dut = self.dut
+        read = self.read
+        if count_stalls and "advance" not in read:
+            read["advance"] = port_reader(dut.u_detect.advance)
         self.configure(settings)
         result = JobResult()
         words = [
@@ -326,22 +360,23 @@ class Bench:
         halted_at = None
         sweep_end_taken = False
         cycle = 0
+        job_halt, windows_on, in_data, in_valid, rec_ready = dut.job_halt, dut.windows_on, dut.in_data, dut.in_valid, dut.rec_ready
         while True:
             cycle += 1
             if cycle > limit:
                 raise AssertionError(f"job did not finish within {limit} cycles ({index} of {len(points)} points in)")
             if halt_after is not None and halted_at is None and index >= halt_after:
                 halted_at = cycle
-                dut.job_halt.value = 1
+                job_halt.value = 1
             elif sweep_end_taken and halted_at is None:
                 halted_at = cycle
-                dut.job_halt.value = 1
+                job_halt.value = 1
             elif halted_at is not None:
-                dut.job_halt.value = 0
+                job_halt.value = 0
             # Windows follow the end of the sweep, with windows_on high until the job ends
             held = windows_from is not None and index >= windows_from and result.done_count == 0
             if windows_from is not None and index >= windows_from and result.done_count > 0:
-                dut.windows_on.value = 1
+                windows_on.value = 1
             if (
                 halted_at is None
                 and not presenting
@@ -350,29 +385,29 @@ class Bench:
                 and self.rng.random() >= gap_chance
             ):
                 presenting = True
-                dut.in_data.value = words[index]
-            dut.in_valid.value = int(presenting and halted_at is None)
-            dut.rec_ready.value = int(cycle > ready_hold and self.rng.random() < ready_chance)
+                in_data.value = words[index]
+            in_valid.value = int(presenting and halted_at is None)
+            rec_ready.value = int(cycle > ready_hold and self.rng.random() < ready_chance)
 
             await ReadOnly()
-            if count_stalls and not dut.u_detect.advance.value:
+            if count_stalls and not read["advance"]():
                 result.stalls += 1
             if halted_at is not None and cycle - halted_at > 16:
-                moving = (dut.deriv_valid.value and dut.deriv_ready.value) or (dut.cand_valid.value and dut.cand_ready.value)
-                if moving or (dut.rec_valid.value and dut.rec_ready.value):
+                moving = (read["deriv_valid"]() and read["deriv_ready"]()) or (read["cand_valid"]() and read["cand_ready"]())
+                if moving or (read["rec_valid"]() and read["rec_ready"]()):
                     result.late_outputs += 1
-            if presenting and halted_at is None and dut.in_ready.value:
+            if presenting and halted_at is None and read["in_ready"]():
                 index += 1
                 presenting = False
-            if dut.deriv_valid.value and dut.deriv_ready.value:
-                result.derivs.append(DERIV_POINT.unpack(int(dut.deriv_data.value)))
+            if read["deriv_valid"]() and read["deriv_ready"]():
+                result.derivs.append(DERIV_POINT.unpack(read["deriv_data"]()))
                 sweep_end_taken = halt_at_sweep_end and bool(result.derivs[-1]["sweep_last"])
-            if dut.cand_valid.value and dut.cand_ready.value:
-                result.cands.append(CAND.unpack(int(dut.cand_data.value)))
-            if dut.rec_valid.value and dut.rec_ready.value:
-                beat = int(dut.rec_data.value)
+            if read["cand_valid"]() and read["cand_ready"]():
+                result.cands.append(CAND.unpack(read["cand_data"]()))
+            if read["rec_valid"]() and read["rec_ready"]():
+                beat = read["rec_data"]()
                 result.beats.append((beat >> 1, beat & 1))
-            if dut.chain_done.value:
+            if read["chain_done"]():
                 result.done_count += 1
                 if after_done is None and result.done_count == ends:
                     after_done = cycle
