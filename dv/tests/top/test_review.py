@@ -68,7 +68,7 @@ class DacClipInSettle(LurioTest):
         quiet_feedline(self)
         await self.host.setup_rings()
         descriptor = comb(build, 31, 2, points=64, dwell=16)
-        descriptor.settle = 400
+        descriptor.settle = 100
         descriptor.start = hz_to_word(build, 1e6)
         # Two slots in phase reach 32,775, just above full scale. Both tones start in
         # phase and differ by exactly 2^32 / dwell, so they meet in phase once per dwell
