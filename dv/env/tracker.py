@@ -1,3 +1,4 @@
+from bisect import bisect_right
 from dataclasses import dataclass
 
 import numpy as np
@@ -290,7 +291,13 @@ class ToneTracker:
         cycles = np.arange(first, last, dtype=np.int64)
         bases = np.zeros(cycles.size, dtype=np.int64)
         words = np.zeros(cycles.size, dtype=np.int64)
-        for event in self.events:
+        # Events come in cycle order, so the last one at or before first and those
+        # inside the span set every beat.
+        starts = [event.cycle for event in self.events]
+        earliest = max(bisect_right(starts, first) - 1, 0)
+        for event in self.events[earliest:]:
+            if event.cycle >= last:
+                break
             mask = cycles >= event.cycle
             bases[mask] = (event.base[slot] + (cycles[mask] - event.cycle) * self.lanes * event.word[slot]) & PHASE_MASK
             words[mask] = event.word[slot]
