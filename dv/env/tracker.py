@@ -168,18 +168,26 @@ class ToneTracker:
 
     def _try_offsets(self, dac_i, dac_q):
         """Another phase hypothesis from the last search, applied back to its event."""
-        for index, offset in enumerate(self.offsets):
-            base = (self.base + offset) & PHASE_MASK
-            out_i, out_q, clip = self.predict(base, self.word, self.amp, self.atten)
-            if np.array_equal(out_i, dac_i) and np.array_equal(out_q, dac_q):
-                for event in self.events[self.offset_event :]:
-                    event.base = (event.base + offset) & PHASE_MASK
-                self.base = base
-                self._beat_contributions = None
-                others = [other for position, other in enumerate(self.offsets) if position != index]
-                self.offsets = [(other - offset) & PHASE_MASK for other in others] + [(-offset) & PHASE_MASK]
-                return clip
-        return None
+        if not self.offsets:
+            return None
+        count = len(self.offsets)
+        bases = (self.base[None, :] + np.array(self.offsets)) & PHASE_MASK
+        lanes = np.arange(self.lanes, dtype=np.int64)
+        phases = (bases[:, :, None] + lanes[None, None, :] * (self.word[None, :, None] & PHASE_MASK)) & PHASE_MASK
+        shape = (count, self.slots)
+        out_i, out_q, clips = tone_sum(phases, np.broadcast_to(self.amp, shape), np.broadcast_to(self.atten, shape))
+        hits = np.nonzero((out_i == dac_i).all(axis=1) & (out_q == dac_q).all(axis=1))[0]
+        if not hits.size:
+            return None
+        index = int(hits[0])
+        offset = self.offsets[index]
+        for event in self.events[self.offset_event :]:
+            event.base = (event.base + offset) & PHASE_MASK
+        self.base = bases[index].copy()
+        self._beat_contributions = None
+        others = [other for position, other in enumerate(self.offsets) if position != index]
+        self.offsets = [(other - offset) & PHASE_MASK for other in others] + [(-offset) & PHASE_MASK]
+        return bool(clips[index])
 
     def _candidates(self):
         silent = (self.word.copy(), np.zeros_like(self.amp), self.atten.copy(), "silence")
