@@ -112,9 +112,9 @@ make -k coverage
 wait
 ```
 
-The proofs run beside the simulations because the longest proof takes one
-core for most of the time of `make test`. The script fails if any target
-fails, prints the time of each target, and ends with the line
+The proofs run beside the simulations. They take about 16 minutes of
+processor time, most of it in the sweep sequencer's tasks. The script fails
+if any target fails, prints the time of each target, and ends with the line
 `N passed, N failed` of `make test`.
 
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
@@ -193,7 +193,7 @@ named with it. The targets are the requirements' figures.
 | Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | missed: 11 of 26 unit layouts done, all of them met (table below), 9 on the landed RTL and 2 on older RTL. The other 15 were not run | `make pnr-UNIT` |
 | Routed netlist equal to its RTL | every unit | 10 of the 11 layouts proved equal. The small bin assigner's check was undecided after its 3,600 s budget | `make pnr-UNIT` |
 | Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on a netlist of RTL older than the landed one: all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed (two separate runs). The large build and the landed RTL were not run | `make gates BUILD=1` |
-| Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The proofs side by side took about 8 minutes beside `make test` in the last full CI run | `make formal` |
+| Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The proofs side by side took about 8 minutes beside `make test` in the last full CI run. With the bin assigner's proof by induction at 8 slots, the target took 31 minutes of wall clock and 16 of processor time with `JOBS=2` on two cores of the machine under a load of about 28 | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last full run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 232 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 99.2% of 4,449 lines and 98.4% of 14,268 branches over both builds, in the run that leaves out the 22 repeated dip target sweeps (398 tests passing, 8 failing as expected and the 5 tests later fixed failing under Verilator, *Test plan*, section *Line and branch coverage*) | `make coverage` |
 | Cover points of the test plan | every bin at its goal | 145 of 149 bins at their goal and the 4 unreachable ones listed, but the check failed on one listed bin that was hit: reads of `CAND_DROPS` counted as unmapped accesses without an error, because the cover point's address groups did not know the new registers. The groups were corrected after the run, which was not repeated, and a check that every register of the model's map falls in a group other than unmapped passes on both builds | `make coverage` |
@@ -240,23 +240,23 @@ The per-landing CI has not been run as a whole yet. The table gives the
 last full run beside estimates for the per-landing CI, which are list
 schedules, longest first, of the expected times of each item. For
 `make test` these are `dv/durations.txt`, where items missing from the
-table count as 60 seconds. The same schedule of all 433 items gives 43
-minutes on eight workers against the 42 minutes 32 seconds measured, so
-the table holds for a machine as busy as that one. For `make coverage` they
-are the Verilator run times of the full coverage run, and for `make
-mutants` the row times of `dv/mutants/seconds.tsv`.
+table count as 60 seconds. The same schedule of all 434 items gives 42
+minutes on eight workers against the 42 minutes 32 seconds measured for
+433, so the table holds for a machine as busy as that one. For
+`make coverage` they are the Verilator run times of the full coverage run,
+and for `make mutants` the row times of `dv/mutants/seconds.tsv`.
 
 | Target | Last full run, 8 cores | Per-landing CI, 8 cores | Per-landing CI, 2 cores |
 | --- | --- | --- | --- |
 | `make -j lint elab` | about 5 minutes | measured 1 minute 41 seconds with 6 jobs (81 s of processor time) | about 2 minutes, set by the longest chain of one build's wrappers (estimate) |
-| `make test` | 42 minutes 32 seconds, 433 items | 35 minutes, 403 items (estimate) | 142 minutes (estimate) |
+| `make test` | 42 minutes 32 seconds, 433 items | 35 minutes, 404 items (estimate) | 138 minutes (estimate) |
 | `make mutants` | 232 seconds | about 4 minutes (estimate) | about 13 minutes (estimate) |
 | `make coverage` | 42 minutes 49 seconds, 411 items | about 19 minutes, 38 items: 4 minutes of model builds and 15 of runs (estimate) | about 66 minutes: 10 of model builds and 56 of runs (estimate) |
-| `make formal` | about 8 minutes, beside `make test` | beside `make test` | beside `make test`, taking one of the two cores for about 30 to 40 minutes (estimate from *Formal proofs*, section *Results*) |
+| `make formal` | about 8 minutes, beside `make test` | beside `make test` | beside `make test`, 16 minutes of processor time (31 minutes of wall clock with `JOBS=2` on the shared machine, *Measured results*) |
 
 By these estimates the per-landing CI takes about an hour on eight cores
-and close to four hours on two, so the budget is missed on both machines
-until the costliest simulations get cheaper. `make test` alone needs 4.7
+and about three and a half hours on two, so the budget is missed on both machines
+until the costliest simulations get cheaper. `make test` alone needs 4.6
 hours of simulation on a machine as busy as the one of the last full run,
 and the coverage subset 1.9 hours of Verilator runs.
 
@@ -334,6 +334,12 @@ reason.
   dips in `tests/dip_detect` level_beside_dips, against a bound of 1.25.
   Both stay in the suite as expected failures. The dips' flanks stay below
   the estimate's drop limit, and a hold-off tried in the model did not help.
+- The bin assigner's slot ownership proof runs at 8 slots. At 16 slots a
+  commit sequence halted near its start runs up to 23 cycles, longer than
+  the 16 cycles the proof's harness allows between a halt and the job's
+  end, so it is not proved for the large build that no commit of a halted
+  job lands after the next job starts (*Formal proofs*, section *Bin
+  assigner*).
 - `THRESH_MODE` resets to the absolute thresholds, whose reset values are
   zero, so an unattended search must still write `THRESH_MODE` = 1. The
   multiples' reset values (0.25 and 3.5 times the level) need no setting.
