@@ -3,13 +3,14 @@ import math
 import numpy as np
 from cocotb.triggers import ClockCycles
 
+from env.apb import raw_access
 from env.env import LurioTest
-from env.pulse import PulseJob, PulseTracker, load_envelope, load_weights
+from env.pulse import PulseJob, PulseTracker
 from model import registers as regs
 from model.descriptor import JOB_READOUT, JOB_SEQUENCE
 from model.feedline import Resonator
 from model.pulse_side import discriminator_setting
-from model.readout import TYPE_SHOT, PulseDescriptor, ShotRecord, ToneEntry, play_amplitude, readout_drop
+from model.readout import MEM_ENVELOPE, MEM_WEIGHT, TYPE_SHOT, PulseDescriptor, ShotRecord, ToneEntry, play_amplitude, readout_drop
 from model.records import TYPE_DONE, TYPE_ERROR
 
 AMPLITUDE = 2000
@@ -21,6 +22,41 @@ MATCHED_DELAY = 9 + LOOP_DELAY  # acquisition delay that integrates the returnin
 
 def hz_to_word(build, hz):
     return int(round(hz / build.sample_rate * 2**32)) & 0xFFFFFFFF
+
+
+async def load_slot_table(test, select, rows, slots):
+    """Rows of the envelope or weight memory from row 0, in the pairs of the given slots only.
+
+    The accesses are driven by hand at two cycles each, with MEM_ADDR written only where the
+    words are not consecutive. Other slots stay unknown to the model, so a play or window on
+    one of them fails on its unknown row.
+    """
+    half = test.build.num_slots // 2
+    pairs = sorted({slot // 2 for slot in slots})
+    table = test.pulse.weights if select == MEM_WEIGHT else test.pulse.envelope
+    apb = test.apb
+    await apb.quiet()
+    refused = 0
+
+    async def access(address, data):
+        nonlocal refused
+        _, error, _ = await raw_access(test.dut, True, address, data)
+        apb._note(True, address, data, bool(error))
+        refused += error
+
+    await access(regs.MEM_SELECT, select)
+    following = None
+    for row, values in enumerate(rows):
+        for pair in pairs:
+            address = row * half + pair
+            if address != following:
+                await access(regs.MEM_ADDR, address)
+            await access(regs.MEM_DATA, (values[2 * pair] & 0xFFFF) | ((values[2 * pair + 1] & 0xFFFF) << 16))
+            following = address + 1
+            for slot in (2 * pair, 2 * pair + 1):
+                value = values[slot] & 0xFFFF
+                table[row][slot] = value - 0x10000 if select == MEM_WEIGHT and value & 0x8000 else value
+    test.scoreboard.check(refused == 0, f"{refused} memory loads refused")
 
 
 def flat_top(length, rise=8, peak=0xFFFF):
@@ -100,10 +136,10 @@ class PulseTest(LurioTest):
         return entries
 
     async def load_tables(self, envelope_rows, weight_rows):
-        """The same column on every slot from row 0. Rows not loaded stay unknown to the model."""
+        """The same column on the test's slots from row 0. Rows and slots not loaded stay unknown to the model."""
         slots = self.build.num_slots
-        await load_envelope(self, [[value] * slots for value in envelope_rows])
-        await load_weights(self, [[value] * slots for value in weight_rows])
+        await load_slot_table(self, MEM_ENVELOPE, [[value] * slots for value in envelope_rows], self.slots())
+        await load_slot_table(self, MEM_WEIGHT, [[value] * slots for value in weight_rows], self.slots())
 
     def random_states(self, count):
         table = self.rng.integers(0, 2, size=(4096, count))

@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles
 from pyuvm import test
 
 from env.apb import raw_access
-from env.pulse import load_envelope, load_program, load_weights, read_active, set_entries, stage_entry, timed_write
+from env.pulse import load_program, read_active, set_entries, stage_entry, timed_write
 from model import registers as regs
 from model.descriptor import JOB_TRACK, Descriptor
 from model.records import CAUSE_DESCRIPTOR, CAUSE_WATCHDOG, STATUS_DESCRIPTOR, STATUS_WATCHDOG, TYPE_DONE, TYPE_ERROR
@@ -15,6 +15,8 @@ from model.readout import (
     CAUSE_ILLEGAL,
     CAUSE_OVERLAP,
     FEEDBACK_LIMIT,
+    MEM_ENVELOPE,
+    MEM_WEIGHT,
     TONE_LATENCY,
     STATUS_PROGRAM,
     TYPE_SHOT,
@@ -36,6 +38,7 @@ from tests.top.pulse_common import (
     PulseTest,
     flat_top,
     hz_to_word,
+    load_slot_table,
     readout_descriptor,
     sequence_descriptor,
 )
@@ -704,8 +707,8 @@ class RandomPrograms(ReadoutBase):
         slots = self.build.num_slots
         envelope = [[int(value) for value in rng.integers(0, 0x10000, size=slots)] for _ in range(self.rows)]
         weights = [[int(value) for value in rng.integers(-0x8000, 0x8000, size=slots)] for _ in range(self.rows)]
-        await load_envelope(self, envelope)
-        await load_weights(self, weights)
+        await load_slot_table(self, MEM_ENVELOPE, envelope, self.slots())
+        await load_slot_table(self, MEM_WEIGHT, weights, self.slots())
         probes = self.place_resonators(self.slots())
         self.entries = self.entries_for(probes, [0xFFFF] * 32, [WEIGHT] * 32)
         await set_entries(self, self.entries)
