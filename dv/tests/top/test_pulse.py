@@ -408,7 +408,7 @@ class TrackBesideSequence(ReadoutBase):
             play(1 << pulse_slot, 0, LENGTH),
             acquire(1 << pulse_slot, 0, LENGTH, MATCHED_DELAY - 1),
             wait(1, WAIT_RESULT),
-            wait(3000, free=True),
+            wait(1000, free=True),
             next_(),
             end(),
         ]
@@ -488,7 +488,7 @@ class TrackBesideReadout(ReadoutBase):
         pulse_slot, track_slot = self.slots()
         await self.prepare()
         self.pulse.sweep_word = self.entries[track_slot].freq
-        descriptor = readout_descriptor(self.build, 47, [pulse_slot], length=LENGTH, shots=8, period=900, integrals=True, free_gaps=True)
+        descriptor = readout_descriptor(self.build, 47, [pulse_slot], length=LENGTH, shots=8, period=400, integrals=True, free_gaps=True)
         job = await self.run_job(descriptor, ringdown=64, name="readout with free gaps")
         track = Descriptor(job_type=JOB_TRACK, tag=48, slot_mask=1 << track_slot, points=16, step=hz_to_word(self.build, 200e3), settle=24, dwell=16, trace=False)
         await self.host.push(track)
