@@ -27,42 +27,91 @@ module lr_readout_mem
   logic [ENV_ADDR_W-1:0] load_row;
   logic [    PAIR_W-1:0] load_pair;
   logic                  load_in_range;
+  logic                  load_accept;
 
   assign load_pair     = load_addr[PAIR_W-1:0];
   assign load_row      = load_addr[PAIR_W+:ENV_ADDR_W];
   assign load_in_range = (load_addr >> (PAIR_W + ENV_ADDR_W)) == '0;
+  assign load_accept   = load && load_in_range;
 
   // READ-MODIFY-WRITE
-  // The macros are written a whole row at a time, so a host word is merged
-  // into the row read in the cycle before. Host writes come at most every
-  // second cycle, so a merge never meets the next load. A read for a play or
-  // an acquisition wins over a pending merge, which the register file
-  // prevents by refusing loads while a pulse job is active.
+  // The macros are written a whole row at a time, so a host word waits in
+  // the loader until its row has been fetched and written back merged. A row
+  // read for a play or an acquisition always takes the port, because its
+  // latency is fixed, and the loader then fetches or writes in the next
+  // cycles without a read. Host writes come at most every second cycle and
+  // the register file refuses them while a pulse job is active, so one
+  // waiting word is enough.
+  logic                  waiting;
+  logic                  fetched;  // macro output holds the waiting row
+  logic                  fetch;
   logic                  merge;
-  logic [ENV_ADDR_W-1:0] merge_row;
-  logic [    PAIR_W-1:0] merge_pair;
-  logic [ PAIR_BITS-1:0] merge_data;
+  logic [ENV_ADDR_W-1:0] waiting_row;
+  logic [    PAIR_W-1:0] waiting_pair;
+  logic [ PAIR_BITS-1:0] waiting_data;
+  logic [     ROW_W-1:0] row_data;
   logic [     ROW_W-1:0] merged;
+
+  assign merge = waiting && fetched && !read;
+  assign fetch = !read && !merge && (waiting || load_accept);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      merge <= 1'b0;
+      waiting <= 1'b0;
+      fetched <= 1'b0;
     end else begin
-      merge <= load && load_in_range && !read;
+      fetched <= fetch && !(waiting && load_accept);
+      if (load_accept) begin
+        waiting <= 1'b1;
+      end else if (merge) begin
+        waiting <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
-      merge_row  <= load_row;
-      merge_pair <= load_pair;
-      merge_data <= load_data;
+    if (load_accept) begin
+      waiting_row  <= load_row;
+      waiting_pair <= load_pair;
+      waiting_data <= load_data;
     end
   end
 
   always_comb begin
-    merged = read_data;
-    merged[merge_pair*PAIR_BITS+:PAIR_BITS] = merge_data;
+    merged = row_data;
+    merged[waiting_pair*PAIR_BITS+:PAIR_BITS] = waiting_data;
+  end
+
+  // FORWARDING
+  // A read of a row whose host word has not been written yet takes the word
+  // from the loader, the newest one if a word arrives in the read's own
+  // cycle. The pair select is registered, so only a 2:1 mux follows the
+  // macros.
+  logic                 hit_waiting;
+  logic                 hit_load;
+  logic [   PAIR_W-1:0] hit_pair;
+  logic [PAIR_BITS-1:0] hit_data;
+  logic [    PAIRS-1:0] forward_pairs;
+  logic [PAIR_BITS-1:0] forward_data;
+
+  assign hit_waiting = waiting && (read_row == waiting_row);
+  assign hit_load    = load_accept && (read_row == load_row);
+  assign hit_pair    = hit_load ? load_pair : waiting_pair;
+  assign hit_data    = hit_load ? load_data : waiting_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_pairs <= '0;
+    end else begin
+      forward_pairs <= '0;
+      if (read && (hit_waiting || hit_load)) begin
+        forward_pairs[hit_pair] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    forward_data <= hit_data;
   end
 
   // STORAGE
@@ -88,10 +137,10 @@ module lr_readout_mem
     end else if (merge) begin
       ram_select = 1'b1;
       ram_write  = 1'b1;
-      ram_addr   = merge_row;
-    end else if (load && load_in_range) begin
+      ram_addr   = waiting_row;
+    end else if (fetch) begin
       ram_select = 1'b1;
-      ram_addr   = load_row;
+      ram_addr   = waiting ? waiting_row : load_row;
     end
   end
 
@@ -119,6 +168,15 @@ module lr_readout_mem
     );
   end
 
-  assign read_data = bank_data[read_bank];
+  assign row_data = bank_data[read_bank];
+
+  always_comb begin
+    read_data = row_data;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      if (forward_pairs[pair]) begin
+        read_data[pair*PAIR_BITS+:PAIR_BITS] = forward_data;
+      end
+    end
+  end
 
 endmodule
