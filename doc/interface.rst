@@ -1850,6 +1850,14 @@ Requests that meet
    * - ``MEM_DATA`` write to the envelope, weight or program memory while a
        pulse job is active, or in the cycle one is dispatched
      - ``pslverr``, nothing is written and ``MEM_ADDR`` is unchanged
+   * - ``MEM_DATA`` write to the envelope or weight memory and a read of
+       the row by a play or an acquisition
+     - The word lands in its row before any later read of that row, in
+       whichever cycle the write was accepted. A write that completes in
+       cycle ``t`` is seen by every play row on the DAC port from ``t + 13``
+       on and by every window beat from ``t + 3`` on, which are the rows read
+       from ``t + 1`` on. The order is fixed and does not depend on the cycle
+       of the pulse job's dispatch
    * - ``MEM_DATA`` write to the design list while a sweep job is active,
        or in the cycle one is dispatched
      - ``pslverr``, nothing is written and ``MEM_ADDR`` is unchanged

@@ -46,24 +46,42 @@ bank to 64-bit wide single-port macros of 256 words (16 macros per memory in
 the large build, 8 in the small one). No new macro model was needed.
 
 The host writes 32 bits (two slots) at a time, but the wrapper writes whole
-rows. The loader therefore reads the row in the cycle of the host write and
-writes the merged row in the next cycle. APB writes come at most every second
-cycle, so the merge never meets the next load. A play or acquisition read
-takes the port from the loader, in the cycle of the host write as well as in
-the merge cycle, and the host word is then lost. That cannot happen in
-practice, because the register file refuses memory loads while a pulse job
-is active. Note that a play reads its first row in its issue cycle, before
-``play_active`` rises, so the memory's own checker (``lr_readout_mem_checker``)
-flags a read in either cycle of a load, whatever the state of the play.
+rows, so the loader merges each host word into its row. It reads the row in
+the cycle in which the word arrives and writes the merged row in the next
+cycle. APB writes come at most every second cycle, so the merge never meets
+the next word.
+
+A row read for a play or an acquisition always takes the port, because its
+latency is fixed. A host word that meets one waits in the loader, in
+registers for its row, pair and data, and the loader fetches the row and
+writes it back merged in the next two cycles without a read. If a read takes
+the write cycle, the row is fetched again. A play leaves at least four cycles
+without an envelope read between its last row and the next play's first, and
+an acquisition more than that, so a waiting word is written at the latest
+after the last row read of the play or acquisition that it met.
+
+While a word waits, a read of its row takes the word from the loader, and so
+does a read in the cycle in which the word arrives. The read registers which
+pair to replace, so that only a 2:1 mux per bit follows the bank select on
+the macro output. The host word is therefore seen by every read from the
+cycle in which it reaches the memory on, whatever the cycle of a pulse job's
+dispatch, and the engine's latencies are unchanged.
+
+The loader holds one waiting word. That is enough, because a word can only
+wait behind a play or an acquisition, and the register file refuses memory
+loads while a pulse job is active. The memory's own checker
+(``lr_readout_mem_checker``) flags a word that arrives while another still
+waits.
 
 Plays
 -----
 
 A play reads one envelope row per cycle from its issue cycle on, with the
 first row taken straight from the command. The row data arrive one cycle
-later and go straight into the operand registers of each slot's multiplier
-(``lr_mul``), because the macro's access time (up to 5.3 ns at the slow
-corner) leaves no room for logic behind it. The other operand register
+later and go through the bank select and the loader's forwarding mux
+straight into the operand registers of each slot's multiplier (``lr_mul``),
+because the macro's access time (up to 5.3 ns at the slow corner) leaves no
+room for more logic behind it. The other operand register
 takes the amplitude that the slot's entry copy takes in the same cycle. The
 partial products of ``A * E`` are registered in the next cycle, and their sum
 with the rounding bias in the cycle after, and only the slot mask follows
@@ -243,6 +261,10 @@ again since. The register at the macro output is the same in both forms.
      - 4.43 ns (small), 4.41 ns (large)
      - ``make synth``
 
+The loader's forwarding mux (a 2:1 mux per bit with a registered select)
+now follows the bank select on both paths. These paths have not been timed
+again since it was added.
+
 Assertions
 ----------
 
@@ -278,8 +300,15 @@ Assertions
    * - ``no_load_during_pulses``, ``reads_only_when_active``
      - host loads never meet a play or an acquisition, and rows are read
        only by an active play or acquisition or in a play's issue cycle
-   * - ``load_read_alone``, ``merge_write_alone``
-     - no row read in the cycle of a host load or of its merge
+   * - ``load_written``, ``merge_of_fetched_row``
+     - an accepted host word is written to its row by the second of two
+       cycles without a row read, merged into the row's data as fetched
+       (``lr_readout_mem_checker``)
+   * - ``no_stale_read``
+     - a read of a row whose word waits, or arrives in the read's cycle,
+       returns that word (``lr_readout_mem_checker``)
+   * - ``one_word_waiting``
+     - a host word never arrives while an earlier one waits
        (``lr_readout_mem_checker``)
    * - ``record_held``, ``shot_record_type``
      - record beats are held until taken and start with a shot header
@@ -331,6 +360,23 @@ values and states, the shot records and the feedback timing.
   shot record and no end record. Every shot record is counted in
   ``SHOT_DROPS``, the job ends on its watchdog with status 2, and a job after
   the ring is set up again ends normally.
+
+The memory has a unit test of its own, ``dv/tests/readout_mem``, on both
+builds' slot counts. It checks every row read against a model of the host
+loads in which a read sees every load of its own or an earlier cycle, with
+the memory's checker bound:
+
+- ``load_around_first_read``: a host load in every cycle from six before to
+  nine after the first read of an eight-row burst, into the burst's first
+  row, a later row of it or a row read only by the next burst, after a
+  stream of loads every second cycle. Bursts cross a bank border and the
+  wrap of the row address.
+- ``load_in_read_stream``: single loads at random cycles of 200-row bursts,
+  each read again by a second burst four cycles later.
+
+Against the memory before the loader held waiting words, with its checker
+left out, the first case loses the load at offsets -1 to 7 (27 of its 48
+scenarios) and the second in all six bursts, on both slot counts.
 
 The sweep side's DAC tracker follows only planned sweep tones, so these tests
 skip its check and compare every beat of their plays with their own model.
