@@ -60,6 +60,8 @@ module lr_readout_mem
       waiting <= 1'b0;
       fetched <= 1'b0;
     end else begin
+      // A word that arrives while another waits replaces it, so a fetch of
+      // the older row must not be merged with it.
       fetched <= fetch && !(waiting && load_accept);
       if (load_accept) begin
         waiting <= 1'b1;
