@@ -262,8 +262,29 @@ again since. The register at the macro output is the same in both forms.
      - ``make synth``
 
 The loader's forwarding mux (a 2:1 mux per bit with a registered select)
-now follows the bank select on both paths. These paths have not been timed
-again since it was added.
+now follows the bank select on both paths. We timed them again in the unit
+synthesis step of ``make pnr-readout`` with the same reports added, static
+timing of the unplaced netlist against the 10.42 ns clock, and in the large
+build also the version without the mux in the same way:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Path
+     - Without the mux
+     - With the mux
+   * - Envelope macro to a play multiplier's operand register
+     - 4.58 ns (large)
+     - 4.18 ns (large), 4.24 ns (small)
+   * - Weight macro to ``lr_acq_if`` weight register
+     - 4.45 ns (large)
+     - 4.23 ns (large), 4.17 ns (small)
+
+The row compare that sets the mux select is the latest path of the unit's
+own layout estimate in the large build, which still meets the 7.0 ns build
+period with 0.34 ns to spare (0.32 ns without the mux). ``make synth`` has
+not been run on this version.
 
 Assertions
 ----------
