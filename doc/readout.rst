@@ -398,6 +398,11 @@ the memory's checker bound:
 Against the memory before the loader held waiting words, with its checker
 left out, the first case loses the load at offsets -1 to 7 (27 of its 48
 scenarios) and the second in all six bursts, on both slot counts.
+``test_planted.py`` applies the deliberate test bugs of ``planted.tsv`` to
+copies of the tree and requires both the model and the checker to report
+each of them on both slot counts: a word dropped when a read meets its
+arrival (p101) or its merge (p102), which is what the loader did before, and
+no forwarding (p103).
 
 The sweep side's DAC tracker follows only planned sweep tones, so these tests
 skip its check and compare every beat of their plays with their own model.
