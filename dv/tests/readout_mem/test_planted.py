@@ -8,7 +8,8 @@ from common.runner import ROOT, SimulationFailure, run, simulator
 
 TABLE = Path(__file__).with_name("planted.tsv")
 COLUMNS = ["id", "file", "old", "new"]
-CHECKER_ERROR = re.compile(r"^(%?Error|ERROR)\b.*lr_readout_mem_checker\.sv")
+# Verilator puts the time before its report
+CHECKER_ERROR = re.compile(r"(%Error|^ERROR)\b.*lr_readout_mem_checker\.sv")
 MODEL_ERROR = "wrong rows read"
 
 
@@ -64,6 +65,6 @@ def test_planted(num_slots, row):
     assert caught.value.outcome == "fail", f"{row['id']} ended as {caught.value.outcome}, not as a failed test"
     log = (build_dir / "sim.log").read_text(errors="replace")
     assert MODEL_ERROR in log, f"{row['id']}: the model did not see a wrong row"
-    assert any(CHECKER_ERROR.match(line.strip()) for line in log.splitlines()), (
+    assert any(CHECKER_ERROR.search(line.strip()) for line in log.splitlines()), (
         f"{row['id']}: the memory's checker did not report the fault"
     )
