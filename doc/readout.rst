@@ -394,10 +394,13 @@ the memory's checker bound:
   wrap of the row address.
 - ``load_in_read_stream``: single loads at random cycles of 200-row bursts,
   each read again by a second burst four cycles later.
+- ``random_loads_and_reads``: 4,000 cycles of random reads of six rows at
+  densities from none to every cycle, with a load in half of the cycles in
+  which the loader can take one.
 
 Against the memory before the loader held waiting words, with its checker
 left out, the first case loses the load at offsets -1 to 7 (27 of its 48
-scenarios) and the second in all six bursts, on both slot counts.
+scenarios), and the other two cases fail as well, on both slot counts.
 ``test_planted.py`` applies the deliberate test bugs of ``planted.tsv`` to
 copies of the tree and requires both the model and the checker to report
 each of them on both slot counts: a word dropped when a read meets its

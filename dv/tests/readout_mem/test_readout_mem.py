@@ -200,6 +200,45 @@ async def load_in_read_stream(dut):
     bench.assert_clean()
 
 
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def random_loads_and_reads(dut):
+    """Random row reads on a few rows, and a load whenever the loader can take one."""
+    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + 2)
+    bench = Bench(dut)
+    await bench.start()
+    rows = [255, 256, 511, 1023, 0, 40]
+    await preload(bench, rows, rng)
+    bench.scenario = "random"
+    start = bench.cycle
+    cycles = 4000
+    reading = [False] * cycles
+    density = 0.0
+    for index in range(cycles):
+        if index % 200 == 0:
+            density = rng.choice([0.0, 0.3, 0.6, 0.9, 1.0])
+        reading[index] = rng.random() < density
+
+    # A word is written by the second of two cycles without a read, from
+    # its own cycle on, and the next word may come in the cycle after.
+    free_from = 0
+    loads = 0
+    for index in range(cycles):
+        if reading[index]:
+            bench.plan_read(start + index, rng.choice(rows))
+        if index >= free_from and rng.random() < 0.5:
+            bench.plan_load(start + index, rng.choice(rows), rng.randrange(bench.pairs), rng.getrandbits(32))
+            loads += 1
+            written = index + 1
+            while written < cycles and (reading[written - 1] or reading[written]):
+                written += 1
+            free_from = written + 1
+    for index, row in enumerate(rows):
+        bench.plan_read(start + cycles + 4 + index, row)
+    await bench.run(start + cycles + 4 + len(rows) + 2)
+    dut._log.info("%d loads, %d reads checked", loads, bench.checked)
+    bench.assert_clean()
+
+
 # RUNNER
 
 def _sources():
