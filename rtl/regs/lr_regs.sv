@@ -83,6 +83,8 @@ module lr_regs
   localparam logic [COEF_W-1:0] SG_C2_RESET = 16'd6554;  // 0.2 in Q1.15
   localparam logic [15:0] BUS_TIMEOUT_RESET = 16'h1000;
   localparam logic [15:0] RINGDOWN_RESET = 16'd256;
+  localparam logic THRESH_MODE_RESET = 1'b1;  // thresholds from the noise level
+  localparam logic [FREQ_W-1:0] MIN_SPACING_RESET = 32'h0100_0000;  // 1/256 of the sample rate
 
   // ACCESS PHASES
   logic setup_phase;
@@ -276,6 +278,8 @@ module lr_regs
       cfg.ringdown     <= RINGDOWN_RESET;
       cfg.hyst_mult    <= HYST_MULT_RESET;
       cfg.prom_mult    <= PROM_MULT_RESET;
+      cfg.thresh_mode  <= THRESH_MODE_RESET;
+      cfg.min_spacing  <= MIN_SPACING_RESET;
     end else if (write_access && page_cfg) begin
       case (cfg_index)
         6'd0: cfg.delay <= cfg_new[23:0];
