@@ -8,14 +8,17 @@ module lr_job_queue_checker
     input logic                      dispatch,
     input logic                      head_pulse_side,
     input desc_t                     head,
+    input cfg_t                      cfg,
     input logic                      sweep_start,
     input logic                      sweep_active,
     input logic                      sweep_done,
     input desc_t                     sweep_desc,
+    input cfg_t                      sweep_cfg,
     input logic                      pulse_start,
     input logic                      pulse_active,
     input logic                      pulse_done,
-    input desc_t                     pulse_desc
+    input desc_t                     pulse_desc,
+    input cfg_t                      pulse_cfg
 );
 
   // Checks start after the first reset, because a clock edge may come before
@@ -113,6 +116,35 @@ module lr_job_queue_checker
   ))
   else $error("pulse descriptor changed during the job");
 
+  // CONFIGURATION SHADOW
+  // Taken in the dispatch cycle, so a write in that cycle or later only
+  // reaches later jobs
+  sweep_cfg_from_dispatch :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) dispatch && !head_pulse_side |=>
+      sweep_cfg == $past(
+      cfg
+  ))
+  else $error("sweep configuration shadow is not the dispatch cycle's");
+
+  pulse_cfg_from_dispatch :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) dispatch && head_pulse_side |=>
+      pulse_cfg == $past(
+      cfg
+  ))
+  else $error("pulse configuration shadow is not the dispatch cycle's");
+
+  sweep_cfg_held :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sweep_active && !sweep_start |-> $stable(
+      sweep_cfg
+  ))
+  else $error("sweep configuration shadow changed during the job");
+
+  pulse_cfg_held :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pulse_active && !pulse_start |-> $stable(
+      pulse_cfg
+  ))
+  else $error("pulse configuration shadow changed during the job");
+
 endmodule
 
 bind lr_job_queue lr_job_queue_checker u_lr_job_queue_checker (
@@ -122,12 +154,15 @@ bind lr_job_queue lr_job_queue_checker u_lr_job_queue_checker (
     .dispatch       (dispatch),
     .head_pulse_side(head_pulse_side),
     .head           (head),
+    .cfg            (cfg),
     .sweep_start    (sweep_job.start),
     .sweep_active   (sweep_job.active),
     .sweep_done     (sweep_job.done),
     .sweep_desc     (sweep_job.desc),
+    .sweep_cfg      (sweep_job.cfg),
     .pulse_start    (pulse_job.start),
     .pulse_active   (pulse_job.active),
     .pulse_done     (pulse_job.done),
-    .pulse_desc     (pulse_job.desc)
+    .pulse_desc     (pulse_job.desc),
+    .pulse_cfg      (pulse_job.cfg)
 );

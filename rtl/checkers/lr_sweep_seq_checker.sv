@@ -47,7 +47,12 @@ module lr_sweep_seq_checker
     input logic                                  window_ready,
     input window_t                               window_data,
     input logic                                  windows_on,
-    input logic                                  job_active
+    input logic                                  job_active,
+    input logic                                  search,
+    input logic                                  design_list,
+    input logic       [   FREQ_W-1:0]            tolerance,
+    input logic                                  setup_done,
+    input logic                                  desc_error
 );
 
   // Checks start after the first reset, because a clock edge may come before
@@ -644,6 +649,44 @@ module lr_sweep_seq_checker
       halt
   )) release_push |-> (release_count < 3'd4));
 
+  // DESCRIPTOR
+  // A search against the design list is refused while the job's shadowed
+  // TOLERANCE is zero. The setup decides about 30 cycles after the start.
+  localparam int unsigned SETUP_LIMIT = 64;
+  localparam int unsigned SETUP_WAIT_W = $clog2(SETUP_LIMIT + 1);
+
+  logic                    design_refusal;
+  logic                    refusal_due;
+  logic [SETUP_WAIT_W-1:0] refusal_wait;
+
+  assign design_refusal = search && design_list && (tolerance == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt || desc_error || !job_active) begin
+      refusal_due  <= 1'b0;
+      refusal_wait <= '0;
+    end else if (start) begin
+      refusal_due  <= design_refusal;
+      refusal_wait <= '0;
+    end else if (refusal_due && (refusal_wait != '1)) begin
+      refusal_wait <= refusal_wait + 1'b1;
+    end
+  end
+
+  a_design_list_refused :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) setup_done |-> !design_refusal);
+
+  a_design_list_error :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) refusal_due |-> (refusal_wait < SETUP_WAIT_W'(SETUP_LIMIT)));
+
   // HALT
   a_halt_flush :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
@@ -699,5 +742,10 @@ bind lr_sweep_seq lr_sweep_seq_checker #(
     .window_ready  (window.ready),
     .window_data   (window.data),
     .windows_on    (window.windows_on),
-    .job_active    (job.active)
+    .job_active    (job.active),
+    .search        (job.desc.kind == JOB_SEARCH),
+    .design_list   (job.desc.use_design_list),
+    .tolerance     (job.cfg.tolerance),
+    .setup_done    (setup_done),
+    .desc_error    (desc_error)
 );

@@ -64,6 +64,8 @@ module lr_sweep_seq
       .step         (job.desc.step),
       .settle       (job.desc.settle),
       .dwell        (job.desc.dwell),
+      .design_list  (job.desc.use_design_list),
+      .tolerance    (job.cfg.tolerance),
       .done         (setup_done),
       .error        (desc_error),
       .slots        (slots),

@@ -18,6 +18,8 @@ module lr_sweep_setup
     input logic [FREQ_W-1:0] step,
     input logic [SETTLE_W-1:0] settle,
     input logic [DWELL_W-1:0] dwell,
+    input logic design_list,  // match against the design list
+    input logic [FREQ_W-1:0] tolerance,  // the job's shadowed TOLERANCE
     output logic done,  // constants valid, job accepted
     output logic error,  // descriptor refused
     output logic [NUM_SLOTS-1:0] slots,
@@ -85,6 +87,7 @@ module lr_sweep_setup
   logic mask_bad;
   logic comb_bad;
   logic kind_bad;
+  logic design_bad;
   logic refuse;
   logic [3:0] tail_steps;
   logic [FREQ_W-1:0] step_shift;  // step times 2 to the bit of P in use
@@ -113,8 +116,9 @@ module lr_sweep_setup
       ((span & grid_mask) != '0));
   assign kind_bad = (kind != JOB_SEARCH) && (kind != JOB_TRACK);
   assign track_bad = track && (points > POINTS_W'(MAX_TRACK_POINTS));
+  assign design_bad = (kind == JOB_SEARCH) && design_list && (tolerance == '0);
   assign refuse = points_bad || dwell_bad || repeats_bad || mask_bad || comb_bad || kind_bad ||
-      track_bad;
+      track_bad || design_bad;
 
   // SEQUENCE
   always_ff @(posedge clk) begin
