@@ -155,6 +155,8 @@
 #define LR_MULT_ONE              0x100u
 #define LR_HYST_MULT_RESET       0x0040u
 #define LR_PROM_MULT_RESET       0x0380u
+#define LR_THRESH_MODE_RESET     LR_THRESH_NOISE
+#define LR_MIN_SPACING_RESET     0x01000000u
 
 /* RINGS */
 #define LR_RING_TRACE            0u
@@ -243,9 +245,9 @@
 #define LR_WAIT_FREE             (1ull << 34)
 #define LR_ACQ_RECORD            (1ull << 26)
 
-/* Done record word 1 */
+/* Done record: candidates in the header, the rest in word 1 */
+#define LR_DONE_CANDIDATES(h)    LR_REC_INFO(h)
 #define LR_DONE_STATUS(w)        ((uint32_t)((w) & 0xFu))
-#define LR_DONE_CANDIDATES(w)    ((uint32_t)(((w) >> 8) & 0xFFu))
 #define LR_DONE_POINTS(w)        ((uint32_t)(((w) >> 16) & 0xFFFFu))
 #define LR_DONE_CYCLES(w)        ((uint32_t)((w) >> 32))
 

@@ -14,7 +14,9 @@ module lr_err_side_checker
     input logic      [31:0] watchdog,
     input logic             rec_valid,
     input logic             rec_ready,
-    input rec_beat_t        rec_data
+    input rec_beat_t        rec_data,
+    input logic             cand_accepted,
+    input logic      [15:0] cand_count
 );
 
   // Checks start after the first reset, because a clock edge may come before
@@ -83,6 +85,12 @@ module lr_err_side_checker
       age <= {watchdog, 1'b0} + 34'd1)
   else $error("job outlived twice its watchdog");
 
+  // The specification bounds a job's DIP records well below the 16-bit
+  // field of the done record, so the count never saturates
+  cand_count_in_field :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cand_accepted |-> cand_count != '1)
+  else $error("candidate count of the done record saturated");
+
   // RECORD STREAM
   record_valid_held :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) rec_valid && !rec_ready |=>
@@ -102,17 +110,19 @@ module lr_err_side_checker
 endmodule
 
 bind lr_err_side lr_err_side_checker u_lr_err_side_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .start    (start),
-    .active   (active),
-    .abort    (abort),
-    .halt     (halt),
-    .done     (done),
-    .bus_fault(bus_fault_level),
-    .overdue  (overdue),
-    .watchdog (watchdog),
-    .rec_valid(rec_valid),
-    .rec_ready(rec_ready),
-    .rec_data (rec_data)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (start),
+    .active       (active),
+    .abort        (abort),
+    .halt         (halt),
+    .done         (done),
+    .bus_fault    (bus_fault_level),
+    .overdue      (overdue),
+    .watchdog     (watchdog),
+    .rec_valid    (rec_valid),
+    .rec_ready    (rec_ready),
+    .rec_data     (rec_data),
+    .cand_accepted(cand_accepted),
+    .cand_count   (count_cands)
 );

@@ -48,7 +48,7 @@ module lr_err_side
   localparam int unsigned GUARD_CYCLES = 16;
   localparam int unsigned GUARD_W = $clog2(GUARD_CYCLES + 1);
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned CAND_COUNT_W = 8;
+  localparam int unsigned CAND_COUNT_W = 16;  // the done header's information field
   localparam int unsigned END_BEATS = REC_ERROR_WORDS + REC_DONE_WORDS;
   localparam logic [2:0] LAST_ERROR_BEAT = 3'(REC_ERROR_WORDS - 1);
   localparam logic [2:0] LAST_DONE_BEAT = 3'(END_BEATS - 1);
@@ -409,6 +409,7 @@ module lr_err_side
     done_header.kind    = REC_DONE;
     done_header.length  = 8'(REC_DONE_WORDS);
     done_header.tag     = tag;
+    done_header.info    = count_cands;
   end
 
   always_comb begin
@@ -433,7 +434,7 @@ module lr_err_side
         };
       end
       3'd4: beat_word = done_header;
-      default: beat_word = {end_cycles, count_points, count_cands, 4'b0, status};
+      default: beat_word = {end_cycles, count_points, 12'b0, status};
     endcase
   end
 

@@ -1,0 +1,279 @@
+import random
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
+
+from common.runner import run, simulator
+
+REC_ERROR = 0x05
+REC_DONE = 0x06
+ERROR_WORDS = 4
+DONE_WORDS = 2
+STATUS_OK = 0
+STATUS_HOST_ABORT = 1
+COUNT_MAX = 0xFFFF
+RECORD_TIMEOUT = 2000  # cycles from the end of the traffic to done
+CLOCK_NS = 10
+
+# Interface specification, section Records and rings: a slot's data of n
+# points gives at most floor(n / 2) crossings and one start candidate. A
+# search has one slot's data of up to 1,024 points per slot and one re-search
+# window of 64 points per design index, a track job up to three windows of
+# P, 2P and 2P points per slot with P at most 512.
+MAX_POINTS = 1024
+MAX_TRACK_POINTS = 512
+RESEARCH_POINTS = 64
+
+
+def window_candidates(points):
+    return points // 2 + 1
+
+
+def search_bound(slots):
+    return slots * (window_candidates(MAX_POINTS) + window_candidates(RESEARCH_POINTS))
+
+
+def track_bound(slots):
+    return slots * (window_candidates(MAX_TRACK_POINTS) + 2 * window_candidates(2 * MAX_TRACK_POINTS))
+
+
+def header_fields(word):
+    return {
+        "kind": word & 0xFF,
+        "length": (word >> 8) & 0xFF,
+        "tag": (word >> 16) & 0xFF,
+        "aux": (word >> 24) & 0xFF,
+        "seq": (word >> 32) & 0xFFFF,
+        "info": (word >> 48) & 0xFFFF,
+    }
+
+
+class Side:
+    """Signal names and the record beats of one side."""
+
+    def __init__(self, dut, name):
+        self.dut = dut
+        self.name = name
+        self.beats = []
+        self.first_valid = None
+
+    def signal(self, suffix):
+        return getattr(self.dut, f"{self.name}_{suffix}")
+
+
+async def collect_records(side, stop):
+    """Take the side's record beats with a random ready until stop is set.
+
+    Valid and data are read and ready is set between clock edges, so a beat
+    read with ready set is taken at the next edge.
+    """
+    while not stop["done"]:
+        await FallingEdge(side.dut.clk)
+        ready = int(random.random() < 0.6)
+        side.signal("rec_ready").value = ready
+        if int(side.signal("rec_valid").value):
+            if side.first_valid is None:
+                side.first_valid = clock_edges()
+            if ready:
+                side.beats.append((int(side.signal("rec_data").value), int(side.signal("rec_last").value)))
+
+
+def clock_edges():
+    """Rising clock edges so far, read between edges."""
+    return int(get_sim_time("ns")) // CLOCK_NS
+
+
+def check_records(side, tag, status, candidates, points, start_cycle):
+    beats = side.beats
+    what = f"{side.name} job with tag {tag:#04x}"
+    assert len(beats) == ERROR_WORDS + DONE_WORDS, f"{what}: {len(beats)} record beats"
+    lasts = [last for _, last in beats]
+    assert lasts == [0, 0, 0, 1, 0, 1], f"{what}: last flags {lasts}"
+
+    error_header = header_fields(beats[0][0])
+    assert (error_header["kind"], error_header["length"], error_header["tag"]) == (REC_ERROR, ERROR_WORDS, tag), \
+        f"{what}: error header {error_header}"
+    assert error_header["info"] == 0, f"{what}: error header information field {error_header['info']}"
+
+    done_header = header_fields(beats[4][0])
+    assert (done_header["kind"], done_header["length"], done_header["tag"]) == (REC_DONE, DONE_WORDS, tag), \
+        f"{what}: done header {done_header}"
+    assert done_header["aux"] == 0 and done_header["seq"] == 0, f"{what}: done header {done_header}"
+    assert done_header["info"] == candidates, \
+        f"{what}: done header counts {done_header['info']} candidates, {candidates} were taken"
+
+    body = beats[5][0]
+    assert body & 0xF == status, f"{what}: status {body & 0xF}, expected {status}"
+    assert (body >> 4) & 0xFFF == 0, f"{what}: done record bits 15:4 are {(body >> 4) & 0xFFF:#x}"
+    assert (body >> 16) & 0xFFFF == min(points, COUNT_MAX), \
+        f"{what}: done record counts {(body >> 16) & 0xFFFF} points, {points} were taken"
+    # Cycles from the start cycle to the cycle before the error header is
+    # first presented, each cycle numbered by the clock edge that ends it
+    expected_cycles = side.first_valid - start_cycle
+    assert body >> 32 == expected_cycles, f"{what}: {body >> 32} cycles, expected {expected_cycles}"
+
+
+async def reset(dut):
+    for name in ("sweep_start", "sweep_active", "sweep_abort", "sweep_tag", "pulse_start", "pulse_active",
+                 "pulse_tag", "point_valid", "point_ready", "cand_valid", "cand_ready", "sweep_chain_done",
+                 "pulse_chain_done", "pulse_result", "sweep_rec_ready", "pulse_rec_ready"):
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 4)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 2)
+
+
+async def sweep_job(dut, candidates, abort=False, pulse_results=None):
+    """One sweep job that takes the given number of candidates and ends normally or by a host abort.
+
+    With pulse_results, a pulse job runs beside it and counts that many results.
+    """
+    sweep = Side(dut, "sweep")
+    pulse = Side(dut, "pulse")
+    tag = random.randrange(256)
+    pulse_tag = random.randrange(256)
+    stop = {"done": False}
+
+    await FallingEdge(dut.clk)
+    dut.sweep_start.value = 1
+    dut.sweep_active.value = 1
+    dut.sweep_tag.value = tag
+    if pulse_results is not None:
+        dut.pulse_start.value = 1
+        dut.pulse_active.value = 1
+        dut.pulse_tag.value = pulse_tag
+    await FallingEdge(dut.clk)
+    start_cycle = clock_edges()  # the clock edge that takes the start
+    dut.sweep_start.value = 0
+    dut.pulse_start.value = 0
+
+    # Random traffic in runs of a few cycles with the same inputs, so that
+    # the test need not wake up every cycle. Transfers are counted here from
+    # what is driven.
+    taken = 0
+    points = 0
+    results = 0
+    while taken < candidates or (pulse_results is not None and results < pulse_results):
+        length = random.choice((1, 1, 2, 3, random.randrange(4, 64)))
+        valid = int(taken < candidates and random.random() < 0.7)
+        ready = int(random.random() < 0.8)
+        if valid and ready:
+            length = min(length, candidates - taken)
+        point_valid = int(random.random() < 0.5)
+        point_ready = int(random.random() < 0.7)
+        result = int(pulse_results is not None and results < pulse_results and random.random() < 0.5)
+        if result:
+            length = min(length, pulse_results - results)
+        dut.cand_valid.value = valid
+        dut.cand_ready.value = ready
+        dut.point_valid.value = point_valid
+        dut.point_ready.value = point_ready
+        dut.pulse_result.value = result
+        taken += length * (valid & ready)
+        points += length * (point_valid & point_ready)
+        results += length * result
+        await ClockCycles(dut.clk, length, rising=False)
+    dut.cand_valid.value = 0
+    dut.point_valid.value = 0
+    dut.pulse_result.value = 0
+    await ClockCycles(dut.clk, random.randrange(1, 5), rising=False)
+
+    # No record comes before the end of the chain or the abort
+    collectors = [cocotb.start_soon(collect_records(sweep, stop))]
+    if pulse_results is not None:
+        collectors.append(cocotb.start_soon(collect_records(pulse, stop)))
+    if abort:
+        dut.sweep_abort.value = 1
+        await FallingEdge(dut.clk)
+        dut.sweep_abort.value = 0
+    else:
+        dut.sweep_chain_done.value = 1
+        await FallingEdge(dut.clk)
+        dut.sweep_chain_done.value = 0
+    if pulse_results is not None:
+        dut.pulse_chain_done.value = 1
+        await FallingEdge(dut.clk)
+        dut.pulse_chain_done.value = 0
+
+    # Each side's dispatcher drops active in the cycle after done
+    sides = [("sweep", dut.sweep_done, dut.sweep_active)]
+    if pulse_results is not None:
+        sides.append(("pulse", dut.pulse_done, dut.pulse_active))
+    open_sides = {name for name, _, _ in sides}
+    ended = []
+    for _ in range(RECORD_TIMEOUT):
+        await RisingEdge(dut.clk)
+        for name, _, active in sides:
+            if name in ended:
+                active.value = 0
+                open_sides.discard(name)
+        if not open_sides:
+            break
+        await ReadOnly()
+        ended = [name for name, done, _ in sides if name in open_sides and int(done.value)]
+    assert not open_sides, f"no done within {RECORD_TIMEOUT} cycles on {sorted(open_sides)}"
+    stop["done"] = True
+    for collector in collectors:
+        await collector
+
+    check_records(sweep, tag, STATUS_HOST_ABORT if abort else STATUS_OK, taken, points, start_cycle)
+    if pulse_results is not None:
+        check_records(pulse, pulse_tag, STATUS_OK, 0, results, start_cycle)
+    return taken
+
+
+@cocotb.test()
+async def done_record_counts_every_candidate(dut):
+    slots = int(dut.NUM_SLOTS.value)
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    await reset(dut)
+
+    bound = max(search_bound(slots), track_bound(slots))
+    assert bound <= COUNT_MAX, f"bound {bound} does not fit the 16-bit field"
+    counts = [0, 255, 256, random.randrange(257, 1024), search_bound(slots), bound]
+    for candidates in counts:
+        await sweep_job(dut, candidates)
+
+    # A host abort keeps the count, and a pulse job beside the sweep reports no candidates
+    await sweep_job(dut, random.randrange(256, 2048), abort=True)
+    await sweep_job(dut, random.randrange(256, 2048), pulse_results=random.randrange(1, 300))
+
+
+# RUNNER
+
+ROOT = Path(__file__).resolve().parents[3]
+RTL = ROOT / "rtl"
+
+
+def _sources():
+    files = [RTL / "pkg" / "lr_pkg.sv"]
+    files += [RTL / "if" / name for name in (
+        "lr_job_if.sv", "lr_verdict_if.sv", "lr_err_event_if.sv", "lr_stream_if.sv")]
+    files += [RTL / line.strip() for line in (RTL / "err" / "files.f").read_text().splitlines() if line.strip()]
+    files += [RTL / "checkers" / name for name in ("lr_err_side_checker.sv", "lr_err_mon_checker.sv")]
+    files.append(Path(__file__).parent / "tb_lr_err_mon.sv")
+    return [str(path) for path in files]
+
+
+@pytest.mark.parametrize("num_slots", [16, 8])
+def test_err_mon(num_slots):
+    sim = simulator()
+    # The job interface has a member named abort, which Verilator flags as a
+    # C++ word even with lint warnings off.
+    extra = ["-Wno-SYMRSVDWORD"] if sim == "verilator" else []
+    run(
+        toplevel="tb_lr_err_mon",
+        sources=_sources(),
+        test_module="test_err_mon",
+        test_dir=Path(__file__).parent,
+        build_dir=ROOT / "build" / "err_mon" / f"slots{num_slots}_{sim}",
+        parameters={"NUM_SLOTS": num_slots},
+        extra_args=extra,
+        timeout=600,
+    )
