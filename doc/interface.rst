@@ -1400,10 +1400,16 @@ error), 15:4 zero, 31:16 points processed, 63:32 cycles from start to end.
 The header's information field holds the number of candidates reported,
 which is the number of DIP records of the job. A slot arms at one point and
 crosses at a later one, so its data of ``n`` points gives at most
-``floor(n / 2)`` crossings and one start candidate. A job therefore reports
-at most 8,736 candidates in the large build (16 slots of 1,024 points and
-16 re-search windows of 64 points) and fewer in the small build, and the
-16-bit field never saturates.
+``floor(n / 2)`` crossings and one start candidate. In a stitched comb the
+stitch pass keeps only the windows that the next sub-band drops, so the
+kept crossings of the ``K`` sub-bands are those of one slot's data of
+``K P`` points. A search therefore reports at most 8,736 candidates in the
+large build (16 slots of 1,024 points and 16 re-search windows of 64
+points) and 4,368 in the small build. A track job measures at most three
+windows for each slot, of ``P``, ``2P`` and ``2P`` points with ``P`` at
+most 512 (see *Tracking decisions*), so it reports at most 20,528
+candidates in the large build and 10,264 in the small build. The 16-bit
+field never saturates.
 
 Each ring has base, size, head and tail registers. Sizes are in bytes and a
 multiple of 8, and the base is 8-byte aligned. The block owns the head and
