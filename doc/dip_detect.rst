@@ -243,10 +243,10 @@ prominence threshold ``P`` of a point are formed.
    * - ``cfg.thresh_mode``
      - ``H``
      - ``P``
-   * - 0, absolute (reset)
+   * - 0, absolute
      - ``cfg.hysteresis``
      - ``cfg.prominence``
-   * - 1, noise
+   * - 1, noise (reset)
      - ``sat32(floor(L * cfg.hyst_mult / 256))``
      - ``sat32(floor(L * cfg.prom_mult / 256))``
 

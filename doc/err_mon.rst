@@ -85,8 +85,9 @@ then is ``done`` pulsed for one cycle, with ``status`` valid in the same
 cycle. The dispatcher drops ``active`` in the next cycle.
 
 The records have the layout given in *Interface specification*, section
-*Records and rings*. The monitor leaves the sequence number, the auxiliary
-and the information fields of both headers at zero.
+*Records and rings*. The done header's information field carries the
+candidate count. The monitor leaves the sequence number and the auxiliary
+field of both headers, and the error header's information field, at zero.
 
 Abnormal end
 ------------
@@ -238,8 +239,10 @@ Counters
 
 The counters and flags of a job are cleared at its start and collect from
 the cycle after the start until the cycle before the end records are
-written. Every 16-bit counter saturates at 65,535 and the candidate count at
-255.
+written. Every counter is 16 bits wide and saturates at 65,535. A job has
+at most 20,528 DIP records (*Interface specification*, section *Records and
+rings*), so the candidate count never gets there, and the side's checker
+asserts that it does not.
 
 .. list-table::
    :header-rows: 1
@@ -257,8 +260,8 @@ written. Every 16-bit counter saturates at 65,535 and the candidate count at
      - Cycles with ``err_events.cand_overflow`` high
    * - points (done record)
      - Accepted ``norm_points`` transfers
-   * - candidates (done record)
-     - Accepted ``cands`` transfers
+   * - candidates (done header)
+     - Accepted ``cands`` transfers, one for each DIP record
    * - cycles (done record)
      - Cycles from the start cycle to the cycle before the error record's
        header is first presented
@@ -268,6 +271,24 @@ seen in the same window. The host abort and descriptor error bits are only
 set while the job is still running, like the causes themselves. The AXI
 address and response are those of the first AXI error of the job. FIFO
 overflow and candidate overflow are recorded but do not stop the job.
+
+Verification
+------------
+
+The monitor is tested at the top level in every test that ends a job. A job
+with more than 255 DIP records takes too long there, so the candidate count
+has its own unit testbench (``dv/tests/err_mon``). It drives ``lr_err_mon``
+through a flat-port wrapper, for ``NUM_SLOTS`` of 16 and 8, under both
+simulators of the flow. Sweep jobs take 0, 255, 256 and a few hundred
+candidates, and as many as the search and job bounds of the build allow
+(8,736 and 20,528 at 16 slots, 4,368 and 10,264 at 8). The candidate and
+point streams have random valid and ready, and the record stream a random
+ready.
+
+Each done record is compared with counts that the test keeps of what it
+drove: the header's information field, bits 15:4 zero, the points, the
+status and the cycles as defined above. One job ends by a host abort, and
+one runs beside a pulse job, whose done record must report no candidates.
 
 Limits
 ------

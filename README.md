@@ -277,17 +277,12 @@ reason.
   dips in `tests/dip_detect` level_beside_dips, against a bound of 1.25.
   Both stay in the suite as expected failures. The dips' flanks stay below
   the estimate's drop limit, and a hold-off tried in the model did not help.
-- `THRESH_MODE` resets to the absolute thresholds, whose reset values are
-  zero, so an unattended search must still write `THRESH_MODE` = 1. The
-  multiples' reset values (0.25 and 3.5 times the level) need no setting.
 - In noise mode a slot cannot arm in its first 26 points, so a dip there is
   found only by the start window, which needs twice the prominence
   threshold. A shallow dip within about four linewidths of a deep one is
   measured against the saddle between them, which the integer model showed
   missing 35 of 128 such dips at 12 to 30 points apart, as the rule
   defines.
-- The done record counts candidates in 8 bits and saturates at 255, and a
-  comb search can now report more DIP records than that.
 - A dip whose minimum lies in the first `h` points of a slot's data is
   reported only as a start candidate at step `h-1`, with no fraction or
   width.
