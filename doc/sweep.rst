@@ -108,6 +108,16 @@ these holds:
 - A search comb has ``P`` below 64, a dwell that is not a power of two, or
   ``(P * step) mod 2^32`` that is not a multiple of ``2^32 / dwell``.
 - A track job has ``P`` above 512.
+- A search matches against the design list (``desc.use_design_list``)
+  while the job's shadowed ``TOLERANCE`` (``cfg.tolerance``) is zero. The
+  shadow is the register's value in the dispatch cycle, so a write in that
+  cycle or later does not change the outcome.
+
+The register file's unit testbench (``dv/tests/regs``, ``test_regs_setup``)
+feeds the setup from the register file's job port. It checks the last rule
+for search and track jobs, with and without the design list, with the
+shadow zero or not and a ``TOLERANCE`` write from three cycles before to
+three cycles after the dispatch decision.
 
 After ``desc_error`` the sequencer stays idle until the error monitor halts
 the job.
