@@ -280,10 +280,9 @@ with more than 255 DIP records takes too long there, so the candidate count
 has its own unit testbench (``dv/tests/err_mon``). It drives ``lr_err_mon``
 through a flat-port wrapper, for ``NUM_SLOTS`` of 16 and 8, under both
 simulators of the flow. Sweep jobs take 0, 255, 256 and a few hundred
-candidates, and as many as the search and job bounds of the build allow
-(8,736 and 20,528 at 16 slots, 4,368 and 10,264 at 8). The candidate and
-point streams have random valid and ready, and the record stream a random
-ready.
+candidates, and as many as a job of the build can have (20,528 at 16 slots
+and 10,264 at 8). The candidate and point streams have random valid and
+ready, and the record stream a random ready.
 
 Each done record is compared with counts that the test keeps of what it
 drove: the header's information field, bits 15:4 zero, the points, the

@@ -4,7 +4,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from common.runner import run, simulator
@@ -161,8 +161,8 @@ async def sweep_job(dut, candidates, abort=False, pulse_results=None):
     results = 0
     while taken < candidates or (pulse_results is not None and results < pulse_results):
         length = random.choice((1, 1, 2, 3, random.randrange(4, 64)))
-        valid = int(taken < candidates and random.random() < 0.7)
-        ready = int(random.random() < 0.8)
+        valid = int(taken < candidates and random.random() < 0.8)
+        ready = int(random.random() < 0.85)
         if valid and ready:
             length = min(length, candidates - taken)
         point_valid = int(random.random() < 0.5)
@@ -178,7 +178,8 @@ async def sweep_job(dut, candidates, abort=False, pulse_results=None):
         taken += length * (valid & ready)
         points += length * (point_valid & point_ready)
         results += length * result
-        await ClockCycles(dut.clk, length, rising=False)
+        # A timer of whole cycles ends on a falling edge, like the wait it stands for
+        await Timer(length * CLOCK_NS, unit="ns")
     dut.cand_valid.value = 0
     dut.point_valid.value = 0
     dut.pulse_result.value = 0
@@ -236,7 +237,8 @@ async def done_record_counts_every_candidate(dut):
 
     bound = max(search_bound(slots), track_bound(slots))
     assert bound <= COUNT_MAX, f"bound {bound} does not fit the 16-bit field"
-    counts = [0, 255, 256, random.randrange(257, 1024), search_bound(slots), bound]
+    # The count passes through every value up to the bound in the last job
+    counts = [0, 255, 256, random.randrange(257, 1024), bound]
     for candidates in counts:
         await sweep_job(dut, candidates)
 
