@@ -1406,8 +1406,8 @@ kept crossings of the ``K`` sub-bands are those of one slot's data of
 ``K P`` points. A search therefore reports at most 8,736 candidates in the
 large build (16 slots of 1,024 points and 16 re-search windows of 64
 points) and 4,368 in the small build. A track job measures at most three
-windows for each slot, of ``P``, ``2P`` and ``2P`` points with ``P`` at
-most 512 (see *Tracking decisions*), so it reports at most 20,528
+windows for each slot, of at most ``P``, ``2P`` and ``2P`` points with
+``P`` at most 512 (see *Tracking decisions*), so it reports at most 20,528
 candidates in the large build and 10,264 in the small build. The 16-bit
 field never saturates.
 
