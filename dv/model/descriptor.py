@@ -89,8 +89,8 @@ class Descriptor:
     def segments(self):
         return [(first, min(first + SEGMENT_STEPS, self.points)) for first in range(0, self.points, SEGMENT_STEPS)]
 
-    def error(self, build: Build):
-        """Reason for a descriptor error, or None when the job runs."""
+    def error(self, build: Build, tolerance=0):
+        """Reason for a descriptor error, or None when the job runs. tolerance is the job's shadowed TOLERANCE."""
         if self.job_type in (JOB_READOUT, JOB_SEQUENCE):
             from .readout import PulseDescriptor
 
@@ -105,6 +105,8 @@ class Descriptor:
             return "mask"
         if self.job_type == JOB_TRACK and self.points > MAX_TRACK_POINTS:
             return "track points"
+        if self.job_type == JOB_SEARCH and self.match_design and not tolerance & 0xFFFFFFFF:
+            return "tolerance"
         if self.job_type == JOB_SEARCH and self.comb:
             if self.points < MIN_COMB_POINTS:
                 return "comb points"

@@ -123,7 +123,8 @@ class Record:
         body = self.body[0]
         return {
             "status": body & 0xF,
-            "candidates": (body >> 8) & 0xFF,
+            "candidates": self.header.info,
+            "zero": (body >> 4) & 0xFFF,
             "points": (body >> 16) & 0xFFFF,
             "cycles": (body >> 32) & 0xFFFFFFFF,
         }

@@ -73,6 +73,7 @@ THRESH_NOISE = 1
 MULT_ONE = 0x100
 HYST_MULT_RESET = 0x0040
 PROM_MULT_RESET = 0x0380
+MIN_SPACING_RESET = 1 << 24  # 1/256 of the sample rate
 
 # CMD BITS
 CMD_SWEEP_ABORT = 1 << 0
@@ -137,12 +138,12 @@ def register_map(build: Build):
         Register("HYSTERESIS", HYSTERESIS, "RW"),
         Register("PROMINENCE", PROMINENCE, "RW"),
         Register("TOLERANCE", TOLERANCE, "RW"),
-        Register("MIN_SPACING", MIN_SPACING, "RW"),
+        Register("MIN_SPACING", MIN_SPACING, "RW", MIN_SPACING_RESET),
         Register("RETUNE_THRESHOLD", RETUNE_THRESHOLD, "RW"),
         Register("CAPTURE_RANGE", CAPTURE_RANGE, "RW"),
         Register("BUS_TIMEOUT", BUS_TIMEOUT, "RW", 0x1000, 0xFFFF),
         Register("RINGDOWN", RINGDOWN, "RW", 0x100, 0xFFFF),
-        Register("THRESH_MODE", THRESH_MODE, "RW", THRESH_ABSOLUTE, 0x1),
+        Register("THRESH_MODE", THRESH_MODE, "RW", THRESH_NOISE, 0x1),
         Register("HYST_MULT", HYST_MULT, "RW", HYST_MULT_RESET, 0xFFFF),
         Register("PROM_MULT", PROM_MULT, "RW", PROM_MULT_RESET, 0xFFFF),
     ]

@@ -4,12 +4,13 @@ import numpy as np
 from scipy.signal import savgol_coeffs
 
 from model import LARGE, SMALL
-from model.descriptor import Descriptor
+from model import registers as regs
+from model.descriptor import JOB_TRACK, Descriptor
 from model.dips import peak_positions, reference_dips
 from model.dsp import derivative, normalize, ramp_angle, savgol_q15
 from model.feedline import Feedline, Resonator
 from model.point import Point, block_float
-from model.records import TYPE_DONE, TYPE_PAD, TYPE_TRACE, Header, read_ring
+from model.records import TYPE_DONE, TYPE_PAD, TYPE_TRACE, Header, Record, read_ring
 
 
 def test_descriptor_rules():
@@ -25,6 +26,34 @@ def test_descriptor_rules():
     assert Descriptor(comb=True, slot_mask=3, points=64, dwell=16, step=3).error(LARGE) == "comb spacing"
     assert Descriptor(comb=True, slot_mask=3, points=32, dwell=16, step=1 << 23).error(LARGE) == "comb points"
     assert Descriptor(comb=True, slot_mask=3, points=64, dwell=24, step=1 << 22).error(LARGE) == "comb dwell"
+
+
+def test_design_list_search_needs_a_tolerance():
+    listed = Descriptor(expected=2, match_design=True)
+    assert listed.error(LARGE) == "tolerance"
+    assert listed.error(SMALL, tolerance=0) == "tolerance"
+    assert listed.error(LARGE, tolerance=1) is None
+    assert listed.error(LARGE, tolerance=1 << 32) == "tolerance"
+    assert Descriptor(expected=2).error(LARGE) is None
+    assert Descriptor(job_type=JOB_TRACK, expected=2, match_design=True).error(LARGE) is None
+
+
+def test_reset_values_of_an_unattended_search():
+    reset = {reg.name: reg.reset for reg in regs.register_map(LARGE)}
+    assert reset["THRESH_MODE"] == 1
+    assert reset["MIN_SPACING"] == 0x01000000
+    assert reset["TOLERANCE"] == 0
+    assert reset["HYSTERESIS"] == 0 and reset["PROMINENCE"] == 0
+    assert reset["HYST_MULT"] == 0x40 and reset["PROM_MULT"] == 0x380
+    assert {reg.name: reg.reset for reg in regs.register_map(SMALL)}["MIN_SPACING"] == 0x01000000
+
+
+def test_done_record_counts_candidates_in_the_header():
+    body = 3 | (1234 << 16) | (0x89ABCDEF << 32)
+    record = Record(Header(TYPE_DONE, 2, 0x41, 0, 9, 8736), [body])
+    done = record.done()
+    assert (done["status"], done["candidates"], done["zero"], done["points"], done["cycles"]) == (3, 8736, 0, 1234, 0x89ABCDEF)
+    assert Record(Header(TYPE_DONE, 2, 0x41, 0, 9, 0), [body | (0x12 << 8)]).done()["zero"] == 0x120
 
 
 def test_settle_is_stretched_to_32_cycles():
