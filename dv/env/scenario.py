@@ -69,6 +69,7 @@ async def write_config(test, config):
     packed = coefficients + [0] * (8 - len(coefficients))
     for index in range(4):
         await test.apb.write(regs.SG_COEF + 4 * index, (packed[2 * index] & 0xFFFF) | ((packed[2 * index + 1] & 0xFFFF) << 16))
+    await test.apb.write(regs.THRESH_MODE, regs.THRESH_ABSOLUTE)
     await test.apb.write(regs.HYSTERESIS, config["hysteresis"])
     await test.apb.write(regs.PROMINENCE, config["prominence"])
 
