@@ -181,7 +181,7 @@ class CombFromReset(ResetSearchTest):
     assigned and committed, with every record as the models give it.
     """
 
-    mag_bits = 12
+    mag_bits = 11
 
     async def body(self):
         board = self.scoreboard
@@ -242,7 +242,7 @@ class DesignListNeedsTolerance(ResetSearchTest):
     """A search against the design list is refused while TOLERANCE keeps its reset value of zero,
     and the same search runs once the host sets it."""
 
-    mag_bits = 12
+    mag_bits = 11
 
     async def body(self):
         board = self.scoreboard
@@ -317,7 +317,7 @@ NOISE_MULTIPLES = (0x00, 0x10)  # a candidate at nearly every noise crossing
 class DoneCountPast255(ResetSearchTest):
     """Low noise multiples give a comb more than 255 candidates, all counted in the done record."""
 
-    mag_bits = 10  # at 2^13 a comb this long has too many points within the normalizer's error of a rounding edge
+    mag_bits = 10  # at 2^11 a comb this long has too many points within the normalizer's error of a rounding edge
 
     async def body(self):
         board = self.scoreboard
@@ -326,7 +326,8 @@ class DoneCountPast255(ResetSearchTest):
         self.setup_line(2200)
         await self.host.setup_rings(report_size=0x4000)
         points = 2048 // build.num_slots
-        descriptor = comb(build, 0x63, build.num_slots, points=points, dwell=64, divide=True, trace_normalized=True)
+        # Steps of 2^19 keep consecutive tones apart on the DAC port for the tone tracker
+        descriptor = comb(build, 0x63, build.num_slots, points=points, dwell=(1 << 13) // points, divide=True, trace_normalized=True)
         descriptor.reference_base = REFERENCE_BASE
         amplitude = self.amplitude[build.num_slots]
         self.feedline.resonators = []
