@@ -225,3 +225,35 @@ known-issues list of the README.
      - The tracking unit's checker (commit in the halt cycle exactly when
        the record is found in memory) and the DMA unit test
        halt_drops_issued_records
+   * - A search started on reset values takes absolute thresholds of zero,
+       so every noise crossing is a candidate, and a spacing of zero lets
+       two candidates near the bottom of one dip take two slots. A
+       design-list search with the reset tolerance of zero matches no
+       candidate and asks for a re-search window for every design index.
+     - high
+     - ``THRESH_MODE`` resets to the noise thresholds and ``MIN_SPACING``
+       to 2\ :sup:`24`. A design-list search is refused with a descriptor
+       error while its shadowed ``TOLERANCE`` is zero.
+     - Top ``test_reset_search`` CombFromReset (a comb after reset with
+       only the rings, probe power, reference and descriptor written) and
+       DesignListNeedsTolerance (refused at the reset tolerance, then run
+       with a tolerance)
+   * - A host load of the envelope or weight memory that meets a row read
+       is lost, and the register file's refusal does not cover a load that
+       completes in the cycle before a pulse job's dispatch decision.
+     - medium
+     - The memory's loader holds a word that meets a row read and forwards
+       it to reads of its row.
+     - Top ``test_load_dispatch`` EnvelopeLoadBeforeDispatch,
+       EnvelopeLoadBeforeReadout and WeightLoadBeforeReadout: a load in
+       the cycle before the dispatch decision, found from reset by the first
+       refused load, lands in the first row that a sequence job or a
+       readout job plays or weights
+   * - The done record counts candidates in 8 bits and saturates at 255,
+       while a comb search can report more DIP records.
+     - medium
+     - The header's 16-bit information field carries the count, and body
+       bits 15:4 are zero.
+     - Top ``test_reset_search`` DoneCountPast255 (more than 255
+       candidates), and the environment's assignment and tracking checks,
+       which compare the header count with the DIP records of every job

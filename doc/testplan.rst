@@ -577,6 +577,21 @@ numbers across all jobs of a run.
        exactly at ``TOLERANCE`` it joins the list and is assigned, one word
        beyond it is dropped and the design index stays missing. The first
        candidate is extra in every case
+   * - Host load in the cycle before a pulse job's dispatch decision
+     - ``test_load_dispatch`` EnvelopeLoadBeforeDispatch,
+       EnvelopeLoadBeforeReadout, WeightLoadBeforeReadout
+     - A pulse job pushed to an idle side is dispatched in the cycle after
+       its ``PUSH``, so here it waits behind a refused search, which waits
+       for a search of silent tones on a feedline without noise, and the
+       dispatch falls in the same cycle in every run from reset. A probe
+       run loads a scratch row back to back until a load is refused. Three
+       runs from reset each load the job's first row once, one cycle apart:
+       the first refused load marks the dispatch cycle, the job starts
+       (from its first DAC beat) in the cycle after it, and the load one
+       cycle before it is accepted and lands. The first envelope row on
+       the DAC port (a sequence job and a readout job) or the first weight
+       row in the shot records' integrals are as the pulse model, which
+       takes every accepted load
    * - Candidates beyond the list's 64 places in a search
      - ``test_end_limits`` AssignCandidatesDropped
      - 66 resonances 4 steps apart in a search of 288 points without a
@@ -1146,6 +1161,72 @@ were.
        records bit for bit, window points, ASSIGN
        records, tone table commits and the dropped count against the models
 
+``THRESH_MODE`` now resets to the noise thresholds and ``MIN_SPACING`` to
+2\ :sup:`24`. The environment's threshold helper (``write_config`` in
+``dv/env/scenario.py``) writes ``THRESH_MODE`` 0 together with
+``HYSTERESIS`` and ``PROMINENCE``, so every search of the other top tests
+that sets absolute thresholds selects them, as before. ``test_unattended``
+writes ``THRESH_MODE`` for each of its searches. The searches whose ASSIGN
+records are checked write ``TOLERANCE`` and ``MIN_SPACING`` themselves, and
+each of their design-list searches has a tolerance above zero. The searches
+that set no threshold and are checked for their end only
+(``test_pulse_limits`` RandomTraffic, ``test_sequence`` QuietBesideSearch
+and PulseStartAtStep) run with the reset settings.
+
+Search from reset values
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_reset_search`` runs comb searches in which the host writes only the
+rings, the probe power of the swept slots (their tone table amplitude, which
+resets to zero), a reference trace in its own memory and the descriptor.
+Every other register keeps its reset value, so the detector takes its
+thresholds from each slot's noise level and the assigner a spacing of
+2\ :sup:`24`. The reference is flat at 2\ :sup:`13` times the through,
+because with ``MAG_SHIFT`` at 0 this puts the magnitudes near
+2\ :sup:`11`, where few points lie within the normalizer's error of a
+rounding edge. The DIP records of the comb, its stitch pass included, are
+compared bit for bit with the integer dip model fed from the normalized
+trace (``stitched_input`` of the dip detector's model), and the ASSIGN
+records and commits with the assigner model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - CombFromReset
+     - A comb on every slot, 64 points per sub-band, dwell 64, one resonance
+       per sub-band between steps 36 and 52, 2.5 to 4 steps wide, and the
+       expected count set to the number of resonances. Every dip at least
+       10 times the noise of one point deep (checked on the measured noise),
+       found within 2 steps with no false candidate, DIP records bit for
+       bit, every slot assigned and committed with its amplitude kept, ASSIGN
+       records and commits as the model, the done record's candidate count,
+       and the untouched registers read back at their reset values
+   * - DesignListNeedsTolerance
+     - The same kind of comb with the resonances as the design list. With
+       ``TOLERANCE`` at reset the search is refused as every descriptor
+       error is: error and done records only, status 3, only the descriptor
+       cause, zero counters and candidates, no trace record, no DAC beat,
+       ``SWEEP_RUN``, ``SWEEP_ABORT`` and the abnormal-end interrupt. With
+       ``TOLERANCE`` at two steps the same descriptor runs, with DIP records
+       bit for bit, every design index matched, and ASSIGN records and
+       commits as the model
+   * - DoneCountPast255
+     - A comb of 2,048 points (128 per sub-band on the large build, 256 on
+       the small one) on a feedline of noise only, with noise multiples 0
+       and 0x10 and magnitudes near 2\ :sup:`10`, so that nearly every noise
+       crossing is a candidate. More than 255 candidates, DIP records bit
+       for bit, the done record's header count equal to the model's, its
+       body bits 15:4 zero, and the keep rule's drops in the error record
+       and ``CAND_DROPS``
+
+The assignment and tracking checks of the environment compare the done
+record's count, now read from the header, with the job's DIP records. This
+checks the count past 64 candidates in ``test_unattended``
+ManyNoiseCandidates and ``test_end_limits`` AssignCandidatesDropped as well.
+
 The detection rows of the dip detector's testbench use the stimulus of
 *Dip detector*, section *Dips 3 dB above the noise*: 20 jobs of 16 slots
 or 40 jobs of 8, 128 to 512 points, one notch shape per job, with the
@@ -1250,7 +1331,7 @@ Not covered yet
 
 - The keep rule's ties and a re-search candidate meeting a list of
   re-search entries only are checked in the assigner model's own tests, not
-  at the top. No job at the top has more than 255 DIP records.
+  at the top.
 
 The ``test_track`` tests compute every decision from the DIP and SEGMENT
 records of the job with the rules of *Interface specification*, section
@@ -1290,9 +1371,6 @@ open. The tests take the reading given with each.
   re-search (the model gives it one).
 - Whether the owner's ASSIGN record of a merged pair also carries the merged
   flag (the model and the design both set it).
-- The done record counts the candidates reported in 8 bits (15:8). Now
-  that the detector drops no candidate a job can report more than 255, and
-  whether the count saturates or wraps is not stated.
 - The bin assigner rounds the crossing fraction with a signed step and
   tracking with an unsigned one. The two differ only for steps of
   2\ :sup:`31` and above.
