@@ -248,7 +248,9 @@ known-issues list of the README.
        EnvelopeLoadBeforeReadout and WeightLoadBeforeReadout: a load in
        the cycle before the dispatch decision, found from reset by the first
        refused load, lands in the first row that a sequence job or a
-       readout job plays or weights
+       readout job plays or weights. The two envelope cases that were run on
+       the design before the fix pass there as well, so the top does not
+       reach a load that meets a row read
    * - The done record counts candidates in 8 bits and saturates at 255,
        while a comb search can report more DIP records.
      - medium

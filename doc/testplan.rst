@@ -591,7 +591,10 @@ numbers across all jobs of a run.
        cycle before it is accepted and lands. The first envelope row on
        the DAC port (a sequence job and a readout job) or the first weight
        row in the shot records' integrals are as the pulse model, which
-       takes every accepted load
+       takes every accepted load. The large sequence-job case and the small
+       readout-job case also pass on the design before the memory loader
+       held a waiting word, so the load of this cycle does not meet a row
+       read at the top, and that meeting is not reached here
    * - Candidates beyond the list's 64 places in a search
      - ``test_end_limits`` AssignCandidatesDropped
      - 66 resonances 4 steps apart in a search of 288 points without a
