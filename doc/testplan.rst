@@ -1217,8 +1217,9 @@ records and commits with the assigner model.
        bit for bit, every design index matched, and ASSIGN records and
        commits as the model
    * - DoneCountPast255
-     - A comb of 2,048 points (128 per sub-band on the large build, 256 on
-       the small one) on a feedline of noise only, with noise multiples 0
+     - A comb of 2,048 points (128 per sub-band with a dwell of 64 on the
+       large build, 256 with a dwell of 32 on the small one, steps of
+       2\ :sup:`19` either way) on a feedline of noise only, with noise multiples 0
        and 0x10 and magnitudes near 2\ :sup:`10`, so that nearly every noise
        crossing is a candidate. More than 255 candidates, DIP records bit
        for bit, the done record's header count equal to the model's, its
