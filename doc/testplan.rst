@@ -1336,6 +1336,11 @@ Not covered yet
 - The keep rule's ties and a re-search candidate meeting a list of
   re-search entries only are checked in the assigner model's own tests, not
   at the top.
+- A small-build comb of 256 points per sub-band with a dwell of 64 (steps
+  of 2\ :sup:`18`) lost the tone tracker after its eighth step, with every
+  later DAC beat a mismatch, while its DIP records matched the integer
+  model. The cause, in the tracker or the design, was not looked into, and
+  ``test_reset_search`` DoneCountPast255 keeps to steps of 2\ :sup:`19`.
 
 The ``test_track`` tests compute every decision from the DIP and SEGMENT
 records of the job with the rules of *Interface specification*, section
