@@ -168,6 +168,7 @@ def check_job_end(board, records, tag, status, points, name, descriptor=None):
     done = records[-1].done()
     board.check(records[-1].header.tag == tag, f"{name}: done record tag {records[-1].header.tag}, expected {tag}")
     board.check(done["status"] == status, f"{name}: done status {done['status']}, expected {status}")
+    board.check(done["zero"] == 0, f"{name}: done record body bits 15:4 hold {done['zero']:#x}, expected zero")
     if points is not None:
         board.check(done["points"] == points, f"{name}: done record counts {done['points']} points, expected {points}")
     return done

@@ -368,11 +368,16 @@ reason.
   because the top's ports do not show the cycle. A host commit in the cycle
   of a retune's commit is tested at the top (`test_pulse_limits`
   CommitMeetsRetune) by polling from reset with the same stimulus.
-- A host load of the readout memories that meets a row read is lost. Only
-  the register file's refusal of loads during a pulse job prevents it.
-  `test_job_end` MemoryLoadDuringPlays drives loads in both cycle parities
-  during plays and acquisitions and every one is refused, but a load in the
-  cycle before a job's dispatch was not reached.
+- A host load of the readout memories that meets a row read waits in the
+  memory's loader as its one waiting word and is forwarded to reads of its
+  row. One word is enough only because the register file refuses loads
+  while a pulse job is active, which the loader's checker flags if broken.
+  A word still waiting when reset asserts is dropped, which needs a read
+  within a cycle of the load and does not happen with today's dispatcher.
+  The top-level tests of a load in the cycle before a pulse job's dispatch
+  (`test_load_dispatch`) also pass on the design before the fix, because
+  at the top that load never meets a row read. The fault is shown by the
+  memory's own test (`tests/readout_mem`), which fails on the old loader.
 - The discriminator angle after a retune's own commit is checked in the
   committed entry only. Shot states are checked after a host commit with
   the corrected angle (`test_pulse` RetuneAngleRule), not after a retune's
