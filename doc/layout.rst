@@ -144,60 +144,75 @@ A unit that does not reach a routed layout in about an hour at full size is
 laid out with fewer slots from the same configuration. ``SLOTS=N`` on the
 make line sets the wrapper's ``NUM_SLOTS`` for one run, and
 ``UNIT_SLOTS_<build>_<unit>`` in ``syn/units.mk`` sets it for ``make pnr``.
-The lane count stays that of the build. Every unit that has been laid out so
-far ran at full size, so no reduced size is set yet.
+The lane count stays that of the build. Every unit laid out so far reached
+a routed layout at full size, so no reduced size is set. The largest, the
+demodulator of the large build (556,233 cells), was routed 42 minutes after
+its start on two cores, synthesis included.
 
 Results
 -------
 
-Each row was measured by ``make pnr-UNIT BUILD=0`` (large) or ``BUILD=1``
-(small) and printed by ``python3 syn/layout_table.py build/pnr``. The
-layouts ran one at a time on three cores (``PNR_CORES=3``, two for the
-large error monitor and feedback sequencer) of a shared eight-core machine whose load average stayed near 20, so the wall times
-(synthesis, layout and equivalence check together) are longer than on a
-quiet machine. Slack is in ns, cells are those of the routed netlist
-without fill, and Equivalence is the exit code of the check. These rows
-were measured on RTL older than the landed one, before the job end paths,
-the candidate keep rule and the shared pipelined multiplier were merged.
-The error monitor, feedback sequencer and sweep sequencer of both builds,
-and the register file, tracker and DMA engine of the small build, were then laid out
-again on the landed RTL with two cores each. Every one routed with no DRC
-violation, no negative slack at either corner and an equivalence exit of 0
-(``make pnr-UNIT``). The README's table gives those figures.
+Each row was measured on the current RTL by ``make pnr-UNIT BUILD=0``
+(large) or ``BUILD=1`` (small) with ``PNR_CORES=2``, and printed by
+``python3 syn/layout_table.py build/pnr``. Two layouts ran at once on six
+cores of a shared eight-core machine. Its load average was near 20 for the
+first rows and about 5 for the last ones, so the wall times (synthesis,
+layout and equivalence check together) are only a guide. Slack is in ns,
+cells are those of the routed netlist without fill, and Equivalence is the
+exit code of the check.
 
-==========  =====  =====  ===============  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
-Unit        Build  Slots  Cells            Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
-==========  =====  =====  ===============  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
-dip_detect  small  8      151,486          2412 x 2412  0 / 0           +1.572      +0.279     +3.002      +0.154     exit 0       21 min
-err_mon     small  8      3,882            393 x 393    0 / 0           +2.429      +0.222     +3.560      +0.185     exit 0       4 min
-fb_seq      small  8      3,760 (1 SRAM)   894 x 465    0 / 0           +2.440      +0.234     +3.382      +0.170     exit 0       3 min
-regs        small  8      55,347           1401 x 1401  0 / 0           +2.167      +0.310     +3.288      +0.153     exit 0       9 min
-bin_assign  small  8      78,910           1679 x 1679  0 / 0           +1.751      +0.286     +3.311      +0.162     exit 2       73 min
-dma         small  8      77,904           1706 x 1706  0 / 0           +1.110      +0.322     +2.824      +0.178     exit 0       27 min
-err_mon     large  16     3,882            393 x 393    0 / 0           +2.429      +0.222     +3.560      +0.185     exit 0       6 min
-fb_seq      large  16     3,797 (1 SRAM)   897 x 466    0 / 0           +2.477      +0.206     +3.390      +0.181     exit 0       3 min
-sweep_seq   small  8      19,480 (2 SRAM)  1551 x 793   0 / 0           +2.654      +0.110     +3.447      +0.181     exit 0       4 min
-sweep_seq   large  16     27,758 (2 SRAM)  1717 x 876   0 / 0           +2.398      +0.154     +3.347      +0.176     exit 0       4 min
-==========  =====  =====  ===============  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+============  =====  =====  ===============  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+Unit          Build  Slots  Cells            Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
+============  =====  =====  ===============  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+deriv_filter  small  8      71,560 (2 SRAM)  2554 x 1294  0 / 0           +0.795      +0.321     +2.676      +0.167     exit 0       12 min
+deriv_filter  large  16     98,792 (4 SRAM)  3101 x 1568  0 / 0           +1.014      +0.268     +2.743      +0.160     exit 0       21 min
+normalizer    small  8      75,908 (7 SRAM)  2807 x 1421  0 / 0           +0.615      +0.451     +2.578      +0.157     exit 0       17 min
+normalizer    large  16     75,908 (7 SRAM)  2807 x 1421  0 / 0           +0.615      +0.451     +2.578      +0.157     exit 0       19 min
+demod         small  8      164,623          2419 x 2419  0 / 0           +3.572      +0.317     +5.711      +0.136     exit 0       26 min
+demod         large  16     556,233          4380 x 4380  0 / 0           +2.191      +0.120     +5.219      +0.106     exit 0       50 min
+tone_gen      small  8      113,382          2011 x 2011  0 / 0           +3.539      +0.379     +5.871      +0.165     exit 0       16 min
+tone_gen      large  16     451,519          3969 x 3969  0 / 0           +1.082      +0.459     +4.681      +0.138     exit 0       35 min
+track         large  16     37,650           1186 x 1186  0 / 0           +2.469      +0.230     +3.381      +0.188     exit 0       4 min
+dma           large  16     76,254           1697 x 1697  0 / 0           +1.226      +0.291     +2.875      +0.180     exit 0       8 min
+bin_assign    large  16     129,152          2088 x 2088  0 / 0           +1.035      +0.175     +3.150      +0.173     exit 0       19 min
+dip_detect    large  16     242,489          3064 x 3064  0 / 0           +1.086      +0.013     +2.750      +0.098     exit 0       15 min
+dip_detect    small  8      171,864          2569 x 2569  0 / 0           +1.066      +0.177     +2.788      +0.150     exit 0       9 min
+bin_assign    small  8      118,702          2015 x 2015  0 / 0           +1.105      +0.491     +2.963      +0.171     exit 0       16 min
+track         small  8      24,775           971 x 971    0 / 0           +2.707      +0.345     +3.490      +0.184     exit 0       3 min
+dma           small  8      75,872           1695 x 1695  0 / 0           +1.570      +0.338     +3.008      +0.168     exit 0       6 min
+fb_seq        small  8      3,455 (1 SRAM)   884 x 459    0 / 0           +2.514      +0.182     +3.386      +0.166     exit 0       2 min
+fb_seq        large  16     3,725 (1 SRAM)   888 x 461    0 / 0           +1.960      +0.176     +3.370      +0.201     exit 0       2 min
+sweep_seq     small  8      19,558 (2 SRAM)  1550 x 793   0 / 0           +2.678      +0.157     +3.454      +0.143     exit 0       2 min
+sweep_seq     large  16     27,897 (2 SRAM)  1717 x 876   0 / 0           +2.353      +0.132     +3.347      +0.167     exit 0       3 min
+============  =====  =====  ===============  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
 
 Every unit in the table is routed with no DRC violation and no negative
-slack at either corner. The bin assigner of the small build still fails:
-its equivalence check ended undecided (exit 2) when its budget of 3,600
-seconds ran out, with 483 compare points open. Its wall time of 73 minutes
-is mostly that check.
+slack at either corner, and its routed netlist is proved equal to its RTL.
+The smallest margin is the hold slack of the large dip detector at the slow
+corner (+0.013 ns). The normalizer has no slot or lane parameter that
+changes its logic, so both builds give the same netlist and the same
+layout. The bin assigner's check, which had ended undecided after its
+budget of 3,600 seconds on RTL older than the keep rule, now passes in
+about 10 minutes in both builds. The tracker, DMA engine, feedback sequencer and
+sweep sequencer of the small build, and the last two of the large one, had
+been laid out before on the same RTL and gave the same figures again.
 
-Not laid out yet:
+The error monitor of both builds and the register file of the small build
+were laid out earlier on the same RTL by the same target, with two cores
+each. They met every figure above, equivalence included.
 
-* The derivative filter, normalizer, readout engine, demodulator and tone
-  generator in both builds, and the tracker of the large build, for lack
-  of time.
-* The register file, dip detector, bin assigner and DMA engine of the large
-  build, for lack of time. The dip detector of the small build took 21
-  minutes at 151,486 cells. The large one has twice the slots and was not
-  tried, so whether it needs a reduced slot count is open.
+==========  =====  =====  ======  ===========  ==========  =========  ==========  =========
+Unit        Build  Slots  Cells   Die (um)     Setup slow  Hold slow  Setup fast  Hold fast
+==========  =====  =====  ======  ===========  ==========  =========  ==========  =========
+err_mon     small  8      4,040   394 x 394    +2.796      +0.247     +3.553      +0.191
+err_mon     large  16     4,052   395 x 395    +2.826      +0.259     +3.547      +0.176
+regs        small  8      55,602  1409 x 1409  +1.729      +0.343     +3.071      +0.149
+==========  =====  =====  ======  ===========  ==========  =========  ==========  =========
 
-``make pnr`` runs all of these as well, so it will not pass until each of
-them has been laid out and passes.
+The register file of the large build and the readout engine of both builds
+have not been laid out, because their RTL is being reworked. ``make pnr``
+runs them as well, so it will not pass until they have been laid out and
+pass.
 
 Gate-level test
 ---------------
