@@ -1374,6 +1374,36 @@ of the dips, against 12.8 % and 20.2 % with the earlier absolute
 thresholds. That is the best figure so far on the 16-slot build, while the
 8-slot build's best stays 20.4 %, from before the start window.
 
+Unit testbenches
+----------------
+
+Three units changed by the reset values, the candidate count and the
+memory loader have testbenches of their own, because the cases they need
+are too long or too finely timed for the top. Each runs with both builds'
+slot counts and compares against counts or rows that the test keeps
+itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``tests/err_mon``
+     - Jobs of 0, 255, 256, a few hundred and the build's largest number
+       of candidates, done record's information field against the test's
+       own count, body bits 15:4 zero
+   * - ``tests/regs`` regs_setup
+     - Register reset values, every case of the design-list refusal, and a
+       ``TOLERANCE`` write from three cycles before to three after the
+       dispatch decision, against the shadow rule of *Register map*
+   * - ``tests/readout_mem``
+     - A host word in every cycle from 6 before to 9 after the first row
+       read of a burst, single words in long bursts, and random traffic,
+       every row read against the test's own memory. Its planted-fault
+       items (deliberate test bugs on copies: a word dropped on arrival, a
+       word dropped at its merge, no forwarding) must each be caught
+
 Known failures
 --------------
 
