@@ -417,10 +417,12 @@ reason.
   `dv/cover_waivers.tsv`. The DAC clip point flag is reached on the large
   build only (`test_cover` DacClipEveryLevel), because with two lanes a
   beat the testbench's tone tracker cannot follow a DAC saturated that far.
-- The coverage run leaves out 22 repeated dip target sweeps as adding no
-  line or branch. In a subset run, two of them reached 2 lines and 4
-  branches that 17 of the kept tests did not, so that is not proven against
-  the whole suite.
+- The coverage subset of CI was chosen from the full coverage run of every
+  item at an earlier commit, before the test cuts and the new tests of the
+  reset values, the candidate count and the memory loader, none of which
+  is in the subset. Every `make coverage` measures the subset again and
+  checks it against the 90% floor and the bins that the full run reached,
+  but the full run's own figures were not measured again after the cuts.
 - Each mutant row runs one pytest item, so a fault is tried on one build
   only. The dip detector's rows m005 and m008 survive on the small build
   and are killed on the large one.
@@ -442,5 +444,21 @@ reason.
   `test_corners` HaltWithSegmentRecordWaiting through the sequencer
   checker's idle rule after a halt. The halt comes before the record's first
   beat, not between its two beats.
+- A comb on the small build with steps of 2^18 lost the testbench's
+  tone tracker after its seventh step while its DIP records still matched
+  the model, so `test_reset_search` DoneCountPast255 uses steps of
+  2^19. The cause was not looked into.
+- About seven magnitudes of a comb lie within the normalizer's error of a
+  rounding edge, and the testbench's DIP record matcher tries both
+  roundings for at most ten of them, so a timing change could give a
+  spurious mismatch.
+- The sample loop and the dip chain testbench read ports through a private
+  call of cocotb 2.1.0 to save time, and the pulse tests' memory loader
+  reports its hand-driven APB accesses through a private method of the APB
+  agent. An upgrade of cocotb or a rename in the agent breaks them.
+- Mutant m021 (a halted flag cleared on a cause) is killed only by
+  `test_corners` BusTimeout of the large build, through a cycle watchdog.
+  Six other end-path tests, among them HostAbort and RingWaitAborted, miss
+  it.
 - Open points of the specification found by verification are listed in
   *Test plan*, section *Open specification questions*.
