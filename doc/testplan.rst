@@ -840,19 +840,19 @@ Verilator. Its tests took 16 minutes 13 seconds on eight cores.
 
 The committed subset comes from a full coverage run of every item at
 commit 560dd31 (433 items, repeats included) on the shared machine with
-seven workers, chosen while that run was still going: 126 items had
-finished, the longest first. Over them the script counted 98.3% of 4,439
-lines, 96.8% of 11,071 branches and 103 bins at their goal. The subset
-holds 38 items, 6,759 seconds of Verilator run time in that run, and
-reaches 97.5% of the lines, 94.8% of the branches and the 103 bins. lcov
-over the coverage files of the same 38 items gives the same two figures,
-and ``dv/common/cover_points.py`` over their ``coverage.yml`` files finds
-every listed bin hit, but 41 other bins under their goal. Those are bins
-that none of the 126 finished items reached, so the subset must be chosen
-again from the finished run before ``make coverage`` can pass. In the same
-run ``test_track`` LostAndWide and ``test_targets`` MaximumDwellFullScale,
-each of one build, reached the runner's wall-clock limit (section *CI
-time*).
+seven workers, which took 2 hours 4 minutes at a load average of 15 to 45.
+lcov counted 99.2% of 4,449 lines and 98.4% of 14,268 branches, and the
+cover point check found 144 of the 149 bins at their goal, the other 5
+listed as unreachable, none failing. The script, which counts branches
+without lcov's duplicates, gives 99.2% of 4,449 lines and 98.5% of 11,120
+branches for the same data. Two items of that run reached the runner's
+wall-clock limit (``test_track`` LostAndWide of the large build and
+``test_targets`` MaximumDwellFullScale of the small one, section *CI time*)
+and are left out of the choice. The subset holds 66 items, 4,075 seconds
+of Verilator run time in that run and four models, and by the script's
+count reaches 98.6% of the lines, 96.9% of the branches and every one of
+the 144 bins. The test cuts and new tests that came after that commit are
+not in the data, so every ``make coverage`` measures the subset again.
 
 The table below is from the full run before the last one, one commit
 before the error monitor's late-end count was changed, with the same totals
