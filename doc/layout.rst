@@ -152,67 +152,91 @@ its start on two cores, synthesis included.
 Results
 -------
 
-Each row was measured on the current RTL by ``make pnr-UNIT BUILD=0``
-(large) or ``BUILD=1`` (small) with ``PNR_CORES=2``, and printed by
-``python3 syn/layout_table.py build/pnr``. Two layouts ran at once on six
-cores of a shared eight-core machine. Its load average was near 20 for the
-first rows and about 5 for the last ones, so the wall times (synthesis,
-layout and equivalence check together) are only a guide. Slack is in ns,
-cells are those of the routed netlist without fill, and Equivalence is the
-exit code of the check.
+Each row was measured by ``make pnr-UNIT BUILD=0`` (large) or ``BUILD=1``
+(small) with ``PNR_CORES=2``, and printed by ``python3 syn/layout_table.py
+build/pnr``. Two layouts ran at once on six cores of a shared eight-core
+machine. Its load average was between 5 and 20, so the wall times
+(synthesis, layout and equivalence check together) are only a guide. Slack
+is in ns, cells are those of the routed netlist without fill, and
+Equivalence is the exit code of the check.
 
-============  =====  =====  ===============  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
-Unit          Build  Slots  Cells            Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
-============  =====  =====  ===============  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
-deriv_filter  small  8      71,560 (2 SRAM)  2554 x 1294  0 / 0           +0.795      +0.321     +2.676      +0.167     exit 0       12 min
-deriv_filter  large  16     98,792 (4 SRAM)  3101 x 1568  0 / 0           +1.014      +0.268     +2.743      +0.160     exit 0       21 min
-normalizer    small  8      75,908 (7 SRAM)  2807 x 1421  0 / 0           +0.615      +0.451     +2.578      +0.157     exit 0       17 min
-normalizer    large  16     75,908 (7 SRAM)  2807 x 1421  0 / 0           +0.615      +0.451     +2.578      +0.157     exit 0       19 min
-demod         small  8      164,623          2419 x 2419  0 / 0           +3.572      +0.317     +5.711      +0.136     exit 0       26 min
-demod         large  16     556,233          4380 x 4380  0 / 0           +2.191      +0.120     +5.219      +0.106     exit 0       50 min
-tone_gen      small  8      113,382          2011 x 2011  0 / 0           +3.539      +0.379     +5.871      +0.165     exit 0       16 min
-tone_gen      large  16     451,519          3969 x 3969  0 / 0           +1.082      +0.459     +4.681      +0.138     exit 0       35 min
-track         large  16     37,650           1186 x 1186  0 / 0           +2.469      +0.230     +3.381      +0.188     exit 0       4 min
-dma           large  16     76,254           1697 x 1697  0 / 0           +1.226      +0.291     +2.875      +0.180     exit 0       8 min
-bin_assign    large  16     129,152          2088 x 2088  0 / 0           +1.035      +0.175     +3.150      +0.173     exit 0       19 min
-dip_detect    large  16     242,489          3064 x 3064  0 / 0           +1.086      +0.013     +2.750      +0.098     exit 0       15 min
-dip_detect    small  8      171,864          2569 x 2569  0 / 0           +1.066      +0.177     +2.788      +0.150     exit 0       9 min
-bin_assign    small  8      118,702          2015 x 2015  0 / 0           +1.105      +0.491     +2.963      +0.171     exit 0       16 min
-track         small  8      24,775           971 x 971    0 / 0           +2.707      +0.345     +3.490      +0.184     exit 0       3 min
-dma           small  8      75,872           1695 x 1695  0 / 0           +1.570      +0.338     +3.008      +0.168     exit 0       6 min
-fb_seq        small  8      3,455 (1 SRAM)   884 x 459    0 / 0           +2.514      +0.182     +3.386      +0.166     exit 0       2 min
-fb_seq        large  16     3,725 (1 SRAM)   888 x 461    0 / 0           +1.960      +0.176     +3.370      +0.201     exit 0       2 min
-sweep_seq     small  8      19,558 (2 SRAM)  1550 x 793   0 / 0           +2.678      +0.157     +3.454      +0.143     exit 0       2 min
-sweep_seq     large  16     27,897 (2 SRAM)  1717 x 876   0 / 0           +2.353      +0.132     +3.347      +0.167     exit 0       3 min
-============  =====  =====  ===============  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+The rows of the error monitor, register file, sweep sequencer and readout
+engine were measured on the RTL of commit ab5474d. The other rows were
+measured on the RTL of commit abc4800, and the files of their units are the
+same in both.
 
-Every unit in the table is routed with no DRC violation and no negative
-slack at either corner, and its routed netlist is proved equal to its RTL.
-The smallest margin is the hold slack of the large dip detector at the slow
-corner (+0.013 ns). The normalizer has no slot or lane parameter that
-changes its logic, so both builds give the same netlist and the same
-layout. The bin assigner's check, which had ended undecided after its
-budget of 3,600 seconds on RTL older than the keep rule, now passes in
-about 10 minutes in both builds. The tracker, DMA engine, feedback sequencer and
-sweep sequencer of the small build, and the last two of the large one, had
-been laid out before on the same RTL and gave the same figures again.
+============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+Unit          Build  Slots  Cells              Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
+============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+deriv_filter  small  8      71,560 (2 SRAM)    2554 x 1294  0 / 0           +0.795      +0.321     +2.676      +0.167     exit 0       12 min
+deriv_filter  large  16     98,792 (4 SRAM)    3101 x 1568  0 / 0           +1.014      +0.268     +2.743      +0.160     exit 0       21 min
+normalizer    small  8      75,908 (7 SRAM)    2807 x 1421  0 / 0           +0.615      +0.451     +2.578      +0.157     exit 0       17 min
+normalizer    large  16     75,908 (7 SRAM)    2807 x 1421  0 / 0           +0.615      +0.451     +2.578      +0.157     exit 0       19 min
+demod         small  8      164,623            2419 x 2419  0 / 0           +3.572      +0.317     +5.711      +0.136     exit 0       26 min
+demod         large  16     556,233            4380 x 4380  0 / 0           +2.191      +0.120     +5.219      +0.106     exit 0       50 min
+tone_gen      small  8      113,382            2011 x 2011  0 / 0           +3.539      +0.379     +5.871      +0.165     exit 0       16 min
+tone_gen      large  16     451,519            3969 x 3969  0 / 0           +1.082      +0.459     +4.681      +0.138     exit 0       35 min
+track         large  16     37,650             1186 x 1186  0 / 0           +2.469      +0.230     +3.381      +0.188     exit 0       4 min
+dma           large  16     76,254             1697 x 1697  0 / 0           +1.226      +0.291     +2.875      +0.180     exit 0       8 min
+bin_assign    large  16     129,152            2088 x 2088  0 / 0           +1.035      +0.175     +3.150      +0.173     exit 0       19 min
+dip_detect    large  16     242,489            3064 x 3064  0 / 0           +1.086      +0.013     +2.750      +0.098     exit 0       15 min
+dip_detect    small  8      171,864            2569 x 2569  0 / 0           +1.066      +0.177     +2.788      +0.150     exit 0       9 min
+bin_assign    small  8      118,702            2015 x 2015  0 / 0           +1.105      +0.491     +2.963      +0.171     exit 0       16 min
+track         small  8      24,775             971 x 971    0 / 0           +2.707      +0.345     +3.490      +0.184     exit 0       3 min
+dma           small  8      75,872             1695 x 1695  0 / 0           +1.570      +0.338     +3.008      +0.168     exit 0       6 min
+fb_seq        small  8      3,455 (1 SRAM)     884 x 459    0 / 0           +2.514      +0.182     +3.386      +0.166     exit 0       2 min
+fb_seq        large  16     3,725 (1 SRAM)     888 x 461    0 / 0           +1.960      +0.176     +3.370      +0.201     exit 0       2 min
+err_mon       small  8      4,079              397 x 397    0 / 0           +2.887      +0.237     +3.546      +0.179     exit 0       2 min
+err_mon       large  16     4,096              397 x 397    0 / 0           +2.695      +0.211     +3.542      +0.191     exit 0       1 min
+sweep_seq     small  8      19,868 (2 SRAM)    1551 x 793   0 / 0           +2.568      +0.250     +3.448      +0.178     exit 0       3 min
+sweep_seq     large  16     28,559 (2 SRAM)    1719 x 877   0 / 0           +1.277      +0.148     +2.861      +0.179     exit 0       3 min
+regs          small  8      55,123             1409 x 1409  0 / 0           +1.470      +0.420     +2.960      +0.144     exit 0       4 min
+regs          large  16     67,484             1585 x 1585  0 / 0           +0.907      +0.342     +2.726      +0.179     exit 0       5 min
+readout       small  8      212,679 (16 SRAM)  4649 x 2342  0 / 0           +0.025      +0.514     +2.433      +0.162     exit 0       16 min
+readout       large  16     417,477 (32 SRAM)  6538 x 3287  0 / 0           -0.226      +0.188     +2.623      +0.103     exit 0       31 min
+============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
 
-The error monitor of both builds and the register file of the small build
-were laid out earlier on the same RTL by the same target, with two cores
-each. They met every figure above, equivalence included.
+Every unit in the table is routed with no DRC violation. Every unit but the
+large readout engine has no negative slack at either corner and its routed
+netlist is proved equal to its RTL. The smallest margin that is met is the
+setup slack of the small readout engine at the slow corner (+0.025 ns). Its worst path runs from the
+``rst_n`` input, which is timed as any other input, through about 5.5 ns of
+hold delay cells and the reset's buffer tree to a synchronously reset
+register of the weight memory's forwarding logic. The hold repair puts those
+delay cells on the input because the clock tree's insertion delay (2.3 ns at
+the slow corner) is far above the 0.4 ns minimum input delay. The figure is
+met as it stands, and no exception was added for it.
 
-==========  =====  =====  ======  ===========  ==========  =========  ==========  =========
-Unit        Build  Slots  Cells   Die (um)     Setup slow  Hold slow  Setup fast  Hold fast
-==========  =====  =====  ======  ===========  ==========  =========  ==========  =========
-err_mon     small  8      4,040   394 x 394    +2.796      +0.247     +3.553      +0.191
-err_mon     large  16     4,052   395 x 395    +2.826      +0.259     +3.547      +0.176
-regs        small  8      55,602  1409 x 1409  +1.729      +0.343     +3.071      +0.149
-==========  =====  =====  ======  ===========  ==========  =========  ==========  =========
+The setup slack of the large sweep sequencer at the slow corner fell from
++2.353 ns on the older RTL to +1.277 ns. Its worst path runs from the
+``job_desc`` input through the wrapper's combinational logic to the
+``demod_exp_adjust`` output, with 1.2 ns of hold delay cells on the input.
 
-The register file of the large build and the readout engine of both builds
-have not been laid out, because their RTL is being reworked. ``make pnr``
-runs them as well, so it will not pass until they have been laid out and
-pass.
+The normalizer has no slot or lane parameter that changes its logic, so both
+builds give the same netlist and the same layout. The bin assigner's check,
+which had ended undecided after its budget of 3,600 seconds on RTL older
+than the keep rule, now passes in about 10 minutes in both builds. The
+tracker, DMA engine, feedback sequencer and sweep sequencer of the small
+build, and the last two of the large one, had been laid out before on the
+same RTL and gave the same figures again.
+
+The large readout engine fails. Its setup slack at the slow corner is
+-0.226 ns on one endpoint, the address pin ``A_ADD`` of the third envelope
+SRAM bank. The path starts at the ``job_halt`` input and carries about
+5.2 ns of hold delay cells and a chain of buffers across the 6.5 mm die. As
+in the small build, the hold repair adds the delay cells because the clock
+tree's insertion delay exceeds the 0.4 ns minimum input delay, and here the
+wires are longer. Its routed netlist is proved equal to its RTL. That check was
+run alone by ``make pnr-eqcheck-readout BUILD=0 PNR_CORES=2`` once the
+routed netlist was written, while the layout was still writing its GDS, and
+passed in 379 seconds. The wall time is that of the layout alone. ``make pnr`` does not
+pass until this path is mended. No exception was added and the clock was
+not relaxed.
+
+The small readout engine's equivalence check was stopped once and rerun
+alone by ``make pnr-eqcheck-readout BUILD=1 PNR_CORES=2``, where it passed
+in 219 seconds. Its wall time is the layout's 12 minutes and that run
+together.
 
 Gate-level test
 ---------------
@@ -231,10 +255,12 @@ lets the SRAM models' assertions see the test and port B write enables at X
 and fail, which a first run of the register test did.
 
 Measured by ``make gates BUILD=1`` on the netlist of ``make synth`` (807,101
-cells), synthesized from the same older RTL as the layouts. ``ControlsKnownAfterReset`` passed: ``pready``, the AXI valid,
+cells), synthesized from RTL older than every row of the table above.
+``ControlsKnownAfterReset`` passed: ``pready``, the AXI valid,
 ready and last outputs and ``dac_valid`` were unknown before the first
 clock edge, and all 13 control outputs were known on every one of the 200
 cycles after the reset (208 cycles in 26 minutes of wall time).
 ``IdentificationAndResetValues`` passed on a second run, in 42 minutes. The
 large build was not run, because the small one already takes most of an
-hour on the shared machine.
+hour on the shared machine. Neither test has been run on the netlist of the
+RTL of commit ab5474d.
