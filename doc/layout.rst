@@ -227,15 +227,15 @@ SRAM bank. The path starts at the ``job_halt`` input and carries about
 in the small build, the hold repair adds the delay cells because the clock
 tree's insertion delay exceeds the 0.4 ns minimum input delay, and here the
 wires are longer. Its routed netlist is proved equal to its RTL. That check was
-run alone by ``make pnr-eqcheck-readout BUILD=0 PNR_CORES=2``, with
-``BUILD_DIR`` set to a folder that links to the layout's netlists, once the
+run alone by the equivalence step of ``make pnr-readout BUILD=0
+PNR_CORES=2`` (its make target is in ``tools/flow.mk``), with ``BUILD_DIR`` set to a folder that links to the layout's netlists, once the
 routed netlist was written, while the layout was still writing its GDS, and
 passed in 379 seconds. The wall time is that of the layout alone. ``make pnr`` does not
 pass until this path is mended. No exception was added and the clock was
 not relaxed.
 
 The small readout engine's equivalence check was stopped once and rerun
-alone by ``make pnr-eqcheck-readout BUILD=1 PNR_CORES=2``, where it passed
+alone by the same equivalence step with ``BUILD=1``, where it passed
 in 219 seconds. Its wall time is the layout's 12 minutes and that run
 together.
 
