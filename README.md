@@ -190,30 +190,44 @@ named with it. The targets are the requirements' figures.
 | Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | met: +0.29 ns (large) and +0.14 ns (small), no failing endpoint. Static timing of the unplaced netlist, with the netlist built for a 7.0 ns period and the clock in the constraints unchanged | `make synth` |
 | Cells after synthesis | none given | 1,795,789 (large), 856,750 (small) | `make synth` |
-| Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | missed: 11 of 26 unit layouts done, all of them met (table below), 9 on the landed RTL and 2 on older RTL. The other 15 were not run | `make pnr-UNIT` |
-| Routed netlist equal to its RTL | every unit | 10 of the 11 layouts proved equal. The small bin assigner's check was undecided after its 3,600 s budget | `make pnr-UNIT` |
+| Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | missed: all 26 unit layouts were run on the landed RTL and 25 meet every figure (table below). The large readout engine misses setup at the slow corner by 0.226 ns on one SRAM address path from the `job_halt` input, which hold repair loaded with about 5.2 ns of delay cells | `make pnr-UNIT` |
+| Routed netlist equal to its RTL | every unit | 26 of 26 proved equal (exit 0), the bin assigners included | `make pnr-UNIT` |
 | Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on a netlist of RTL older than the landed one: all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed (two separate runs). The large build and the landed RTL were not run | `make gates BUILD=1` |
 | Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The proofs side by side took about 8 minutes beside `make test` in the last full CI run. With the bin assigner's proof by induction at 8 slots, the target took 31 minutes of wall clock and 16 of processor time with `JOBS=2` on two cores of the machine under a load of about 28 | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last full run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 232 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 99.2% of 4,449 lines and 98.4% of 14,268 branches over both builds, in the run that leaves out the 22 repeated dip target sweeps (398 tests passing, 8 failing as expected and the 5 tests later fixed failing under Verilator, *Test plan*, section *Line and branch coverage*) | `make coverage` |
 | Cover points of the test plan | every bin at its goal | 145 of 149 bins at their goal and the 4 unreachable ones listed, but the check failed on one listed bin that was hit: reads of `CAND_DROPS` counted as unmapped accesses without an error, because the cover point's address groups did not know the new registers. The groups were corrected after the run, which was not repeated, and a check that every register of the model's map falls in a group other than unmapped passes on both builds | `make coverage` |
 
-The unit layouts, one at a time on two to four cores of a loaded machine.
-Slack is in nanoseconds.
+The unit layouts on the landed RTL, two at a time on a shared machine (*Layout*, section *Results*). Slack is in nanoseconds. Every unit is routed with no unrouted net and no DRC violation.
 
-| Unit | Build | RTL | Cells | Die (um) | Setup slow | Hold slow | Setup fast | Hold fast | Equal to RTL |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| err_mon | small | landed | 4,040 | 394 x 394 | +2.796 | +0.247 | +3.553 | +0.191 | yes |
-| err_mon | large | landed | 4,052 | 395 x 395 | +2.826 | +0.259 | +3.547 | +0.176 | yes |
-| fb_seq | small | landed | 3,455 and 1 SRAM | 884 x 459 | +2.514 | +0.182 | +3.386 | +0.166 | yes |
-| fb_seq | large | landed | 3,725 and 1 SRAM | 888 x 461 | +1.960 | +0.176 | +3.370 | +0.201 | yes |
-| sweep_seq | small | landed | 19,558 and 2 SRAMs | 1550 x 793 | +2.678 | +0.157 | +3.454 | +0.143 | yes |
-| sweep_seq | large | landed | 27,897 and 2 SRAMs | 1717 x 876 | +2.353 | +0.132 | +3.347 | +0.167 | yes |
-| regs | small | landed | 55,602 | 1409 x 1409 | +1.729 | +0.343 | +3.071 | +0.149 | yes |
-| track | small | landed | 24,775 | 971 x 971 | +2.707 | +0.345 | +3.490 | +0.184 | yes |
-| dip_detect | small | older | 151,486 | 2412 x 2412 | +1.572 | +0.279 | +3.002 | +0.154 | yes |
-| bin_assign | small | older | 78,910 | 1679 x 1679 | +1.751 | +0.286 | +3.311 | +0.162 | undecided |
-| dma | small | landed | 75,872 | 1695 x 1695 | +1.570 | +0.338 | +3.008 | +0.168 | yes |
+| Unit | Build | Cells | Die (um) | Setup slow | Hold slow | Setup fast | Hold fast | Equal to RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| deriv_filter | small | 71,560 and 2 SRAMs | 2554 x 1294 | +0.795 | +0.321 | +2.676 | +0.167 | yes |
+| deriv_filter | large | 98,792 and 4 SRAMs | 3101 x 1568 | +1.014 | +0.268 | +2.743 | +0.160 | yes |
+| normalizer | small | 75,908 and 7 SRAMs | 2807 x 1421 | +0.615 | +0.451 | +2.578 | +0.157 | yes |
+| normalizer | large | 75,908 and 7 SRAMs | 2807 x 1421 | +0.615 | +0.451 | +2.578 | +0.157 | yes |
+| demod | small | 164,623 | 2419 x 2419 | +3.572 | +0.317 | +5.711 | +0.136 | yes |
+| demod | large | 556,233 | 4380 x 4380 | +2.191 | +0.120 | +5.219 | +0.106 | yes |
+| tone_gen | small | 113,382 | 2011 x 2011 | +3.539 | +0.379 | +5.871 | +0.165 | yes |
+| tone_gen | large | 451,519 | 3969 x 3969 | +1.082 | +0.459 | +4.681 | +0.138 | yes |
+| track | large | 37,650 | 1186 x 1186 | +2.469 | +0.230 | +3.381 | +0.188 | yes |
+| dma | large | 76,254 | 1697 x 1697 | +1.226 | +0.291 | +2.875 | +0.180 | yes |
+| bin_assign | large | 129,152 | 2088 x 2088 | +1.035 | +0.175 | +3.150 | +0.173 | yes |
+| dip_detect | large | 242,489 | 3064 x 3064 | +1.086 | +0.013 | +2.750 | +0.098 | yes |
+| dip_detect | small | 171,864 | 2569 x 2569 | +1.066 | +0.177 | +2.788 | +0.150 | yes |
+| bin_assign | small | 118,702 | 2015 x 2015 | +1.105 | +0.491 | +2.963 | +0.171 | yes |
+| track | small | 24,775 | 971 x 971 | +2.707 | +0.345 | +3.490 | +0.184 | yes |
+| dma | small | 75,872 | 1695 x 1695 | +1.570 | +0.338 | +3.008 | +0.168 | yes |
+| fb_seq | small | 3,455 and 1 SRAM | 884 x 459 | +2.514 | +0.182 | +3.386 | +0.166 | yes |
+| fb_seq | large | 3,725 and 1 SRAM | 888 x 461 | +1.960 | +0.176 | +3.370 | +0.201 | yes |
+| err_mon | small | 4,079 | 397 x 397 | +2.887 | +0.237 | +3.546 | +0.179 | yes |
+| err_mon | large | 4,096 | 397 x 397 | +2.695 | +0.211 | +3.542 | +0.191 | yes |
+| sweep_seq | small | 19,868 and 2 SRAMs | 1551 x 793 | +2.568 | +0.250 | +3.448 | +0.178 | yes |
+| sweep_seq | large | 28,559 and 2 SRAMs | 1719 x 877 | +1.277 | +0.148 | +2.861 | +0.179 | yes |
+| regs | small | 55,123 | 1409 x 1409 | +1.470 | +0.420 | +2.960 | +0.144 | yes |
+| regs | large | 67,484 | 1585 x 1585 | +0.907 | +0.342 | +2.726 | +0.179 | yes |
+| readout | small | 212,679 and 16 SRAMs | 4649 x 2342 | +0.025 | +0.514 | +2.433 | +0.162 | yes |
+| readout | large | 417,477 and 32 SRAMs | 6538 x 3287 | -0.226 | +0.188 | +2.623 | +0.103 | yes |
 
 `make test` runs 433 pytest items (both builds). In the last full run,
 through `.ci/run` on a fresh clone, 420 passed, 8 failed as expected (the
@@ -282,18 +296,18 @@ longer with `-O0`, so `-O1` stays.
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
 
-- `make pnr` does not pass. 11 of the 26 unit layouts were run and met
-  every layout figure. The error monitor, feedback sequencer and sweep
-  sequencer of both builds and the small register file, tracker and DMA
-  engine ran on the landed RTL. The small dip detector and bin assigner ran
-  only on RTL older than the landed one (before the job end, keep rule and
-  multiplier changes). The derivative filter, normalizer, readout engine,
-  demodulator and tone generator of both builds, and the large register
-  file, tracker, dip detector, bin assigner and DMA engine, were not laid
-  out, for lack of time. The small bin assigner's equivalence check
-  was undecided after its budget of 3,600 s, which fails it. No unit needed
-  a reduced slot count yet, and whether the large dip detector does is
-  open.
+- `make pnr` does not pass. All 26 unit layouts were run on the landed RTL
+  and proved equal to it, and 25 meet every figure. The large readout
+  engine misses setup at the slow corner by 0.226 ns on one path from the
+  `job_halt` input to an envelope SRAM address: the hold repair puts about
+  5.2 ns of delay cells on the input, because the clock tree's insertion
+  delay (2.3 ns at the slow corner) is far above the 0.4 ns minimum input
+  delay of the constraints. The small readout engine meets setup by only
+  0.025 ns for the same reason on its `rst_n` path, and the large dip
+  detector meets hold at the slow corner by only 0.013 ns. The wrappers'
+  input delays were not changed and no exception was added. The whole
+  block has not been run at gate level on the landed RTL (*Layout*,
+  section *Gate-level test*).
 - Synthesis meets the clock with little room (+0.29 ns large, +0.14 ns
   small). In 4 of the 9 large-build runs during the multiplier rework,
   synthesis counted its own 7.0 ns build period as missed by over 15% and
