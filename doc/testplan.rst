@@ -1426,7 +1426,7 @@ deep dips reached 1.28 (16 slots) and 1.30 (8 slots) times the level of
 the same noise without them, against 1.25 for each candidate.
 
 ``test_unattended`` NoiseLevelsSpan20dB fails on the small build for the
-same cause and is not marked: every dip is found with no false candidate
+same cause and runs as an expected failure: every dip is found with no false candidate
 and bit for bit, but the median level of the 0.005 search is 1.33 times
 1.95 times the measured noise (levels 1.20 to 1.39, rising from one dip to
 the next), outside 0.8 to 1.25. Its four dips are 150 to 190 times the

@@ -194,9 +194,9 @@ named with it. The targets are the requirements' figures.
 | Routed netlist equal to its RTL | every unit | 26 of 26 proved equal (exit 0), the bin assigners included | `make pnr-UNIT` |
 | Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on a netlist of RTL older than the landed one: all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed (two separate runs). The large build and the landed RTL were not run | `make gates BUILD=1` |
 | Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The proofs side by side took about 8 minutes beside `make test` in the last full CI run. With the bin assigner's proof by induction at 8 slots, the target took 31 minutes of wall clock and 16 of processor time with `JOBS=2` on two cores of the machine under a load of about 28 | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the last full run 24 rows were killed, m003, m012, m017 and m026 survived with recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 232 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
-| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | 99.2% of 4,449 lines and 98.4% of 14,268 branches over both builds, in the run that leaves out the 22 repeated dip target sweeps (398 tests passing, 8 failing as expected and the 5 tests later fixed failing under Verilator, *Test plan*, section *Line and branch coverage*) | `make coverage` |
-| Cover points of the test plan | every bin at its goal | 145 of 149 bins at their goal and the 4 unreachable ones listed, but the check failed on one listed bin that was hit: reads of `CAND_DROPS` counted as unmapped accesses without an error, because the cover point's address groups did not know the new registers. The groups were corrected after the run, which was not repeated, and a check that every register of the model's map falls in a group other than unmapped passes on both builds | `make coverage` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the run of `.ci/run` on the landed tree 24 rows were killed, m003, m012, m017 and m026 were accepted on their recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 108 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
+| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | CI's subset of 66 items: 98.6% of 4,463 lines and 96.9% of 11,135 branches over both builds, in the run of `.ci/run` on the landed tree. Every item at commit 560dd31, the repeats included: 99.2% of 4,449 lines and 98.4% of 14,268 branches, with two items stopped at the wall-clock limit under a heavy load (*Test plan*, section *Line and branch coverage*) | `make coverage` (subset), `make coverage COVERAGE_TESTS=` over every item at 560dd31 |
+| Cover points of the test plan | every bin at its goal | 144 of 149 bins at their goal and the 5 unreachable ones listed with reasons, none failing, both in the subset of the landed tree and over every item at 560dd31. The subset must reach every bin that the run of every item reached | `make coverage` |
 
 The unit layouts on the landed RTL, two at a time on a shared machine (*Layout*, section *Results*). Slack is in nanoseconds. Every unit is routed with no unrouted net and no DRC violation.
 
@@ -229,67 +229,55 @@ The unit layouts on the landed RTL, two at a time on a shared machine (*Layout*,
 | readout | small | 212,679 and 16 SRAMs | 4649 x 2342 | +0.025 | +0.514 | +2.433 | +0.162 | yes |
 | readout | large | 417,477 and 32 SRAMs | 6538 x 3287 | -0.226 | +0.188 | +2.623 | +0.103 | yes |
 
-`make test` runs 433 pytest items (both builds). In the last full run,
-through `.ci/run` on a fresh clone, 420 passed, 8 failed as expected (the
-near-noise and 6 and 10 dB detection measurements and the level beside deep
-dips) and 5 failed: `test_track_limits` TrackCandidateDropped and
-`test_end_limits` AssignCandidatesDropped of both builds still expected the
-detector's old limit of 64 candidates, and `test_unattended`
-NoiseLevelsSpan20dB of the small build missed its level bound. The first
-four were brought to the keep rule (TrackCandidatesPastLimit and
-AssignCandidatesDropped, which pass on both builds in a separate run) and
-the fifth is now an expected failure (*Known issues*).
+`make test` runs the 431 pytest items of the per-landing set (both
+builds). In the run of `.ci/run` above, 426 passed and 5 failed as
+expected (the near-noise detection measurement and the level beside deep
+dips in the dip detector's test, each of both builds, and `test_unattended`
+NoiseLevelsSpan20dB of the small build, listed in *Test plan*, section
+*Known failures*). The 31 items that only
+`make regress` runs were run on their own on the landed tree: 26 passed and
+4 failed as expected (the 6 and 10 dB detection rows of both builds). `make
+regress` itself, every item under the simulator followed by the full
+coverage run, has not been run as one command. The full coverage run of
+every item was made at an earlier commit (below).
 
 ## CI time
 
 The requirements aim CI at half an hour once every unit runs at the top
-level. `.ci/run` must finish within 30 minutes on eight cores and within
-100 minutes on two (`JOBS=2`), because a run not done in 120 minutes does
-not land. The last full run of `.ci/run`, before the per-landing set and
-the coverage subset, took 93 minutes on eight cores that were also running
-unit layouts, with `make test` and `make coverage` each running the whole
-suite.
+level, and `.ci/run` must also finish within 100 minutes on two cores
+(`JOBS=2`), because a run not done in 120 minutes does not land. CI runs
+the per-landing set and the coverage subset only (*Test plan*, section
+*Per-landing set and full regression*).
 
-The per-landing CI has not been run as a whole yet. The table gives the
-last full run beside estimates for the per-landing CI, which are list
-schedules, longest first, of the expected times of each item. For
-`make test` these are `dv/durations.txt`, where items missing from the
-table count as 60 seconds. The same schedule of all 434 items gives 42
-minutes on eight workers against the 42 minutes 32 seconds measured for
-433, so the table holds for a machine as busy as that one. For
-`make coverage` they are the Verilator run times of the full coverage run,
-and for `make mutants` the row times of `dv/mutants/seconds.tsv`.
+We ran `.ci/run` once on a fresh clone of the landed tree, on this
+eight-core machine with nothing else running, with an empty `HOME` and
+`CI=true`. It passed in 26 minutes 42 seconds (195 minutes of user
+processor time and 9 of system time), which meets the half-hour aim.
 
-| Target | Last full run, 8 cores | Per-landing CI, 8 cores | Per-landing CI, 2 cores |
-| --- | --- | --- | --- |
-| `make -j lint elab` | about 5 minutes | measured 1 minute 41 seconds with 6 jobs (81 s of processor time) | about 2 minutes, set by the longest chain of one build's wrappers (estimate) |
-| `make test` | 42 minutes 32 seconds, 433 items | 35 minutes, 404 items (estimate) | 138 minutes (estimate) |
-| `make mutants` | 232 seconds | about 4 minutes (estimate) | about 13 minutes (estimate) |
-| `make coverage` | 42 minutes 49 seconds, 411 items | about 19 minutes, 38 items: 4 minutes of model builds and 15 of runs (estimate) | about 66 minutes: 10 of model builds and 56 of runs (estimate) |
-| `make formal` | about 8 minutes, beside `make test` | beside `make test` | beside `make test`, 16 minutes of processor time (31 minutes of wall clock with `JOBS=2` on the shared machine, *Measured results*) |
+| Target | 8 cores, measured | 2 cores |
+| --- | --- | --- |
+| `make -j lint elab` | 25 seconds | about 5 minutes with the package installs, in the two-core try below |
+| `make test` | 19 minutes 15 seconds, 431 items (426 passed, 5 expected failures) | 29 minutes for the 52 longest items, then stopped by a full disk (below) |
+| `make mutants` | 108 seconds, 30 rows | not measured |
+| `make coverage` | 5 minutes 7 seconds, 66 items and four models | not measured |
+| `make formal` | 6 minutes 11 seconds, beside the simulations | not measured |
 
-By these estimates the per-landing CI takes about an hour on eight cores
-and about three and a half hours on two, so the budget is missed on both machines
-until the costliest simulations get cheaper. `make test` alone needs 4.6
-hours of simulation on a machine as busy as the one of the last full run,
-and the coverage subset 1.9 hours of Verilator runs.
+The two-core case was tried once, with `taskset -c 0,1` and `JOBS=2` on a
+tree without the reset-value, candidate-count and loader changes, while
+other work ran on the other six cores. The package installs, lint and
+elaboration took about five minutes, and `make test` finished its 52 longest items, 41% of its expected
+time by `dv/durations.txt`, in 29 minutes. Then the shared disk filled up
+and every later simulation failed, so the run says nothing past that point
+and was not repeated. At that rate `make test` takes about 71 minutes on
+two cores. The eight-core run above used 204 minutes of processor time,
+which alone is 102 minutes on two cores, so the 100-minute budget is missed
+by that estimate (not measured).
 
-The coverage subset was chosen from a full coverage run that had not
-finished: 126 of the 433 items, the longest first, with the cheaper items
-that finish last not yet among the candidates. It reaches the 103 bins
-that those items reached, while the check of goals and waivers in
-`make coverage` also wants the bins that only the unfinished items reach.
-It must be chosen again from the finished run (see *Building and testing*)
-before `make coverage` can pass, which will also make it cheaper.
-
-The coverage models are built once per distinct Verilator command, with
-`OPT_FAST=-O1`. The large build's top took 29 seconds of processor time to
-verilate and 706 seconds to compile with two jobs (21 minutes of wall time
-on the shared machine). With `-O0` it compiled in 324 seconds, but
-`test_cover` SearchOver512Points of the large build then took 227 seconds
-of processor time instead of 102, run side by side on the same machine. A
-subset with more than about three such items of the large build runs
-longer with `-O0`, so `-O1` stays.
+Every pytest item runs under a wall-clock limit of 900 seconds (times
+`TIMEOUT_SCALE`). Under Verilator on a machine at a load average of about
+28, `test_track` LostAndWide of the large build and `test_targets`
+MaximumDwellFullScale of the small one reached it, so a much slower or
+busier machine can fail CI on time alone.
 
 ## Known issues
 
@@ -417,10 +405,9 @@ reason.
   reference plans and stream spacing, which the sequencer's checker covers
   in simulation. Its induction invariants name the sequencer's internal
   state, so a change to that state needs the harness updated.
-- CI missed its half-hour aim: the last full run took 93 minutes (see
-  *CI time*), mostly `make test` and `make coverage`, which each run the
-  suite. The new tests of the job ends, the unattended search and the cover
-  points added about 100 items.
+- CI misses its two-core budget of 100 minutes by estimate: the eight-core
+  run took 204 minutes of processor time (*CI time*). The one two-core try
+  was cut short by a full disk after 29 minutes of `make test`.
 - The job monitor of the testbench matches a job end to a pushed
   descriptor by side and tag. A flushed job followed by a job of the same
   side and tag would be matched to the flushed descriptor, and a
