@@ -42,6 +42,10 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
 - Single-tone and comb searches of up to 1,024 points per slot, with settle,
   dwell up to 4,096 samples and up to 16 power-of-two repeats. A comb
   descriptor off the integrate-and-dump null grid is refused.
+- Reset values that make a search with no register written an unattended
+  search of a feedline with no design list: thresholds from the measured
+  noise and a minimum tone spacing of 2^24. A design-list search is refused
+  while its tolerance is zero.
 - Bin assignment of a search: candidates sorted as they arrive, matching
   to an expected count or a design list within a tolerance, minimum tone
   spacing, slot assignment from the job's mask, missing, extra and merged
@@ -76,6 +80,7 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   play, acquire, wait on cycles, a trigger or a result, branch on the state
   mask, trigger out, loops four deep and end, one instruction per cycle.
 - Readout engine: envelope and weight memories of 1,024 rows per slot,
+  whose host loads are never lost to a row read,
   plays scaled by the tone table amplitude, weighted integration, a
   rotate-and-threshold discriminator on every slot with the angle and
   threshold captured at the start of the acquisition, the feedback mask 14
