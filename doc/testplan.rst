@@ -374,8 +374,10 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
        its pulse boundary, and the playing tone is unchanged
    * - Commits at every phase of a shot
      - ``test_pulse`` CommitEveryPhase
-     - One commit per shot at each of the 96 cycles of the period. Plays,
-       records and feedback follow the entry that each shot started with
+     - Pulses of 16 cycles and a period of 48, so that each shot holds a
+       play, an acquisition and a quiet gap. One commit per shot at each of
+       the 48 cycles of the period. Plays, records and feedback follow the
+       entry that each shot started with
    * - Discrimination after a retune with the angle rule
      - ``test_pulse`` RetuneAngleRule
      - 500 ns of cable delay and a 500 kHz drift. The host commits the new

@@ -306,13 +306,14 @@ class CommitWhilePlaying(ReadoutBase):
 @test(timeout_time=30, timeout_unit="ms")
 class CommitEveryPhase(ReadoutBase):
     slots_used = [1]
+    length = 16  # play and acquisition end by cycle 29, so a 48-cycle period still has a quiet gap
 
     async def body(self):
         board = self.scoreboard
-        await self.prepare()
-        period = 96
+        await self.prepare(length=self.length)
+        period = 48
         shots = period + 2
-        descriptor = readout_descriptor(self.build, 39, [1], length=LENGTH, shots=shots, period=period, integrals=True)
+        descriptor = readout_descriptor(self.build, 39, [1], length=self.length, shots=shots, period=period, integrals=True)
         job = await self.run_job(descriptor, name="commit phases")
         while not self.pulse.jobs:
             await ClockCycles(self.dut.clk, 2)
