@@ -594,7 +594,7 @@ class PulseEndPaths(PulseEndTest):
     """Normal end, descriptor error, host abort, program error, watchdog and both AXI error
     responses on the readout ring, in one run, with continuous sequence numbers."""
 
-    period = 400
+    period = 200
 
     async def body(self):
         board = self.scoreboard
@@ -709,7 +709,7 @@ class ReadoutRingWaitAborted(PulseEndTest):
         await self.host.setup_ring(regs.RING_READOUT, 0x30000, size)
         kept = ring_capacity(size, record_words)
         shots = kept + 3
-        descriptor = readout_descriptor(self.build, 0x54, self.slots(), length=LENGTH, shots=shots, period=200, integrals=True)
+        descriptor = readout_descriptor(self.build, 0x54, self.slots(), length=LENGTH, shots=shots, period=96, integrals=True)
         job = await self.pulse_job(descriptor, name="full ring")
         await self.job_started(job)
         while not job.sequencer.finished:
