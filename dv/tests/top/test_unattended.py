@@ -394,6 +394,7 @@ class DeepBesideShallow(UnattendedTest):
 
     seed_offset = 2
     shallow = (60.3, 170.7, 290.2, 410.6)
+    points = 464  # the last dip is decided near step 444, so no window is cut short
 
     async def body(self):
         self.setup_line()
@@ -404,7 +405,7 @@ class DeepBesideShallow(UnattendedTest):
         medians = []
         for index, resonators in enumerate((shallow, shallow + deep)):
             name = ("shallow alone", "shallow beside deep")[index]
-            descriptor = single_tone(self.build, 0x48 + index, points=512, dwell=16, trace_normalized=True)
+            descriptor = single_tone(self.build, 0x48 + index, points=self.points, dwell=16, trace_normalized=True)
             self.feedline.resonators = sorted(resonators, key=lambda item: item.frequency)
             self.feedline.noise_rms = noise_for(self, descriptor, 0.01)
             config = await self.configure(descriptor)
