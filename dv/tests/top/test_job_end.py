@@ -658,7 +658,7 @@ class PulseWatchdogOnBus(PulseEndTest):
     timeout off: first until between the watchdog and twice its length, then past twice its
     length. Records on the bus at the halt never land. A normal job follows each."""
 
-    period = 200
+    period = 96
     shots = 6
 
     async def body(self):
