@@ -1,8 +1,9 @@
 import dataclasses
 import itertools
 
+import cocotb
 import pytest
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from pyuvm import test
 
 from env.apb import raw_access
@@ -29,7 +30,7 @@ from model.records import (
 )
 from model.pulse_limits import engine_drop_fields, uncounted_drops
 from tests.top.pulse_common import MATCHED_DELAY, readout_descriptor, sequence_descriptor
-from tests.top.search_common import prepare, quiet_feedline, resonator_at, single_tone
+from tests.top.search_common import REFERENCE_BASE, prepare, quiet_feedline, resonator_at, single_tone
 from tests.top.test_pulse import LENGTH, ReadoutBase
 from tests.top.test_pulse_limits import LimitsBase
 from tests.top.top_runner import run_top
@@ -37,6 +38,7 @@ from tests.top.top_runner import run_top
 SLVERR = 2
 DECERR = 3
 PROGRAM_CAUSE_SHIFT = 7  # program error causes sit 7 bits above the first cause bit
+ILLEGAL_OPCODE = 0x9
 
 
 async def collect(test, ring, name, free=True):
@@ -519,6 +521,166 @@ class BusHangAborted(EndPathTest):
         self.check_all("bus hang", without_end=without)
 
 
+# ABORT OF A JOB HALTED BY A CAUSE
+@test(timeout_time=40, timeout_unit="ms")
+class AbortAfterCause(EndPathTest):
+    """Jobs halted by a cause of their own wait for rings whose write responses are held
+    back, with the bus timeout off: a search halted by its watchdog, a refused search that
+    starts behind the held writes, a divided search whose first reference read fails, and
+    a sequence job that stops on an illegal instruction with its shot record on the bus.
+    A host abort must end each within a few cycles, without end records and with the
+    cause's status kept in RUN, ABORT and the abnormal-end interrupt. When the bus answers
+    again none of their records lands after the hold, and a normal job of the side follows.
+    Last, a bus fault must end a sequence job that waits after its program error with
+    status 7 and no record."""
+
+    watchdog = 2000
+    bus_timeout = 1500
+    # The end after an abort to a halted job is a few register stages from the write. Any
+    # end through a drain takes more than its 16 cycles.
+    end_cycles = 8
+
+    async def body(self):
+        board = self.scoreboard
+        build = self.build
+        quiet_feedline(self)
+        self.feedline.resonators = [resonator_at(12.4)]
+        await self.host.setup_rings()
+        await self.apb.write(regs.BUS_TIMEOUT, 0)
+        await self.apb.write(regs.IRQ_ENABLE, regs.IRQ_SWEEP_ABNORMAL | regs.IRQ_PULSE_ABNORMAL)
+        self.irq_rises = []
+        cocotb.start_soon(self.watch_irq())
+        bus = BusHold(self.memory)
+        search = single_tone(build, 0x6A, points=64, watchdog=self.watchdog)
+        await prepare(self, search)
+
+        # WATCHDOG, RESPONSES HELD FROM THE MIDDLE OF THE SWEEP
+        self.loop.tracker.plan = SearchPlan(search, build, None)
+        self.tags.append(0x6A)
+        pushed = self.loop.cycle
+        await self.host.push(search)
+        await ClockCycles(self.dut.clk, 800)
+        bus.hold()
+        while self.loop.cycle < pushed + self.watchdog + 300:
+            await ClockCycles(self.dut.clk, 16)
+        board.check(self.watch.in_flight(), "watchdog: no record on the bus, so the case was not reached")
+        await self.abort_halted(0x6A, STATUS_WATCHDOG, "watchdog")
+
+        # DESCRIPTOR ERROR BEHIND THE HELD WRITES
+        refused = dataclasses.replace(search, tag=0x6B, points=0, watchdog=0)
+        self.tags.append(0x6B)
+        await self.host.push(refused)
+        await ClockCycles(self.dut.clk, 300)
+        await self.abort_halted(0x6B, STATUS_DESCRIPTOR, "descriptor error")
+
+        # FIRST REFERENCE READ FAILS
+        divided = dataclasses.replace(search, tag=0x6C, watchdog=0, divide=True, reference_base=REFERENCE_BASE)
+        fault = self.memory.add_fault(REFERENCE_BASE, REFERENCE_BASE + 0x1000, SLVERR, writes=False)
+        await prepare(self, divided, divide=True)
+        self.loop.tracker.plan = SearchPlan(divided, build, None)
+        self.tags.append(0x6C)
+        await self.host.push(divided)
+        await ClockCycles(self.dut.clk, 300)
+        board.check(fault.hits > 0, "reference read error: the reference was never read")
+        await self.abort_halted(0x6C, STATUS_AXI, "reference read error", SLVERR)
+        address = await self.apb.read(regs.SWEEP_FAIL_ADDR)
+        board.check(address == REFERENCE_BASE, f"reference read error: SWEEP_FAIL_ADDR {address:#x}, expected {REFERENCE_BASE:#x}")
+        self.memory.faults.remove(fault)
+
+        # BUS RELEASED
+        bus.release()
+        release_cycle = self.loop.cycle
+        await self.drain(4000, "after the release")
+        for ring in (regs.RING_TRACE, regs.RING_REPORT):
+            landed = [r.kind for r in self.job_records(ring, 0x6A) if r.kind not in (TYPE_ERROR, TYPE_DONE)]
+            answered = [k for k in answered_before(self.watch, ring, 0x6A, release_cycle) if k not in (TYPE_ERROR, TYPE_DONE)]
+            board.check(len(landed) == len(answered), f"ring {ring} holds {len(landed)} records of the watchdog's job, {len(answered)} were answered while the bus still answered")
+            for tag in (0x6B, 0x6C):
+                kinds = [hex(r.kind) for r in self.job_records(ring, tag)]
+                board.check(not kinds, f"ring {ring} holds records {kinds} of job {tag:#x}, which halted with the bus held")
+
+        normal = dataclasses.replace(search, tag=0x6D, points=32, watchdog=0)
+        await prepare(self, normal)
+        self.loop.tracker.plan = SearchPlan(normal, build, None)
+        self.tags.append(0x6D)
+        await self.host.push(normal)
+        await self.drain(40_000, "normal after")
+        await self.check_status(0x6D, STATUS_OK, None, "normal after")
+        self.check_all("abort after a cause", without_end=(0x6A, 0x6B, 0x6C))
+
+        # PROGRAM ERROR WITH A SHOT RECORD ON THE BUS
+        self.pulse_side = True
+        self.tags = []
+        slot = [0]
+        program = [acquire(1, 0, 64), wait(300), ILLEGAL_OPCODE << 60, end()]
+        await load_program(self, program)
+        bus.hold()
+        self.tags.append(0x6E)
+        await self.host.push(sequence_descriptor(0x6E, slot, integrals=True))
+        await ClockCycles(self.dut.clk, 1000)
+        board.check(self.watch.in_flight(regs.RING_READOUT), "program error: no shot record on the bus, so the case was not reached")
+        await self.abort_halted(0x6E, STATUS_PROGRAM, "program error")
+        bus.release()
+        await self.drain(4000, "after the second release")
+        kinds = [hex(r.kind) for r in self.job_records(regs.RING_READOUT, 0x6E)]
+        board.check(not kinds, f"readout ring holds records {kinds} of job 0x6e, which halted with its shot record on the bus")
+
+        await load_program(self, [acquire(1, 0, 64), end()])
+        self.tags.append(0x6F)
+        await self.host.push(sequence_descriptor(0x6F, slot, integrals=True))
+        await self.drain(4000, "normal sequence after")
+        await self.check_status(0x6F, STATUS_OK, None, "normal sequence after")
+        kinds = [r.kind for r in self.job_records(regs.RING_READOUT, 0x6F)]
+        board.check(kinds == [TYPE_SHOT, TYPE_ERROR, TYPE_DONE], f"normal sequence after: records {[hex(k) for k in kinds]}, expected a shot record and the end records")
+        self.check_all("abort after a program error", without_end=(0x6E,))
+
+        # BUS FAULT WHILE A PROGRAM ERROR WAITS FOR THE RING
+        # The timer of the held shot record runs out long after the halt and its drain.
+        await self.apb.write(regs.BUS_TIMEOUT, self.bus_timeout)
+        await load_program(self, program)
+        bus.hold()
+        self.tags.append(0x70)
+        await self.host.push(sequence_descriptor(0x70, slot, integrals=True))
+        await ClockCycles(self.dut.clk, 1000)
+        active, running, _, _ = await side_run(self.apb, True)
+        board.check(active and running == 0x70 and self.watch.in_flight(regs.RING_READOUT), f"bus fault: RUN shows active {active}, running tag {running:#x}, so job 0x70 does not wait on its shot record")
+        status = await self.host.status()
+        board.check(not status & regs.STATUS_BUS_FAULT, f"bus fault: STATUS {status:#x} before the timer ran out")
+        await ClockCycles(self.dut.clk, self.bus_timeout)
+        status = await self.host.status()
+        board.check(status & regs.STATUS_BUS_FAULT, f"bus fault: STATUS {status:#x} lacks the bus fault {self.bus_timeout} cycles later")
+        await self.check_status(0x70, STATUS_PROGRAM, None, "bus fault after a program error", records=False)
+        self.records[regs.RING_READOUT] += await collect(self, regs.RING_READOUT, "bus fault after a program error")
+        kinds = [hex(r.kind) for r in self.job_records(regs.RING_READOUT, 0x70)]
+        board.check(not kinds, f"bus fault after a program error: readout ring holds records {kinds} of job 0x70")
+        bus.release()
+        await self.reset()
+        self.apb.restart()
+
+    async def abort_halted(self, tag, status, name, response=0):
+        """Abort a job that still waits after its halt, and check that it ends at once."""
+        board = self.scoreboard
+        active, running, _, _ = await side_run(self.apb, self.pulse_side)
+        board.check(active and running == tag, f"{name}: RUN shows active {active}, running tag {running:#x} before the abort, expected job {tag:#x} waiting")
+        rises = len(self.irq_rises)
+        cycle, _ = await timed_write(self, regs.CMD, regs.CMD_PULSE_ABORT if self.pulse_side else regs.CMD_SWEEP_ABORT)
+        await ClockCycles(self.dut.clk, self.end_cycles)
+        ended = self.irq_rises[rises:]
+        self.logger.info(f"{name}: abort written in cycle {cycle}, irq rises {[rise - cycle for rise in ended]} cycles later")
+        board.check(ended and ended[0] - cycle <= self.end_cycles, f"{name}: no abnormal-end interrupt within {self.end_cycles} cycles of the abort to the halted job {tag:#x}")
+        await self.check_status(tag, status, None, name, response, records=False)
+
+    async def watch_irq(self):
+        level = 0
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            now = int(self.dut.irq.value)
+            if now and not level:
+                self.irq_rises.append(self.loop.cycle)
+            level = now
+
+
 # PULSE SIDE
 class PulseEndTest(EndPathTest, LimitsBase):
     pulse_side = True
@@ -957,7 +1119,7 @@ class MemoryLoadDuringPlays(ReadoutBase):
         board.check(len(job.sequencer.acquisitions_ended()) == 2, f"{name}: {len(job.sequencer.acquisitions_ended())} acquisitions ended, expected 2")
 
 
-SWEEP_CASES = ["SweepEndPaths", "SweepWatchdogOnBus", "RingMinimumSize", "RingWaitAborted", "BusHangAborted"]
+SWEEP_CASES = ["SweepEndPaths", "SweepWatchdogOnBus", "RingMinimumSize", "RingWaitAborted", "BusHangAborted", "AbortAfterCause"]
 PULSE_CASES = ["PulseEndPaths", "PulseWatchdogOnBus", "ReadoutRingWaitAborted", "ShotDropsAtJobEnd", "ShotDropsPastSaturation", "MemoryLoadDuringPlays"]
 CASES = SWEEP_CASES + PULSE_CASES
 
