@@ -545,6 +545,19 @@ numbers across all jobs of a run.
        of its held records lands. A readout job whose end records wait for
        a full readout ring ends on an abort, with ``SHOT_DROPS`` counting
        the shots the ring dropped
+   * - Abort of a job halted by its own cause
+     - ``test_job_end`` AbortAfterCause
+     - Write responses held with ``BUS_TIMEOUT`` 0, so that the halted job
+       waits for its rings before its first end record: a search halted by
+       its watchdog, a refused search behind the held writes of the one
+       before, a divided search whose first reference read gets SLVERR, and
+       a sequence job stopped by an illegal instruction with its shot record
+       on the bus. A host abort ends each within 8 cycles (seen 4, at the
+       ``irq`` pin), without end records and with the cause's status in
+       ``RUN`` and ``ABORT``, and none of the held records lands. A normal
+       job of each side follows. Then a bus fault (``BUS_TIMEOUT`` 1,500)
+       ends a sequence job that waits after its program error, with status
+       7 and no record
    * - Shot records dropped in the engine
      - ``test_job_end`` ShotDropsAtJobEnd, ShotDropsPastSaturation
      - Writes stalled until after the last of 40 shots, so no later record
@@ -1010,6 +1023,22 @@ machine carried a load of about 28, after ``make test`` had run their items
 as part of the per-landing set. It took 758 s, every row took its
 unchanged outcome from ``make test``, and every row gave the result above.
 
+Row m021 now names ``test_job_end[1-AbortAfterCause]``, where
+``test_corners[0-BusTimeout]`` took 182 s and caught it only at the cycle
+watchdog. In the other end-path items a job that waits after its halt was
+halted by a host abort, or had already handed its error record to the ring,
+so none of them meets this case. On the mutant an abort does not end a job
+halted by a cause: the job is still active after it and writes its end
+records once its rings drain. Nor does a bus fault end such a job. Each of
+the item's five cases fails on it on its own. We ran that on copies of the item, outside the tree, with the
+cases before the one under test removed, or for the watchdog's search left
+to end at ``2 W``. The time above is from
+``scripts/mutants/run.py --jobs 1 --recorded-proofs m021``, the command of
+``make mutants`` for that row alone, on the shared machine and with the
+unchanged outcome taken from a run of the item just before. The large
+build's item kills it too (74 s, the same script with the row pointed at
+it).
+
 .. list-table::
    :header-rows: 1
 
@@ -1142,9 +1171,9 @@ unchanged outcome from ``make test``, and every row gave the result above.
    * - m021
      - err_mon
      - halted flag cleared on a cause (``lr_err_side.sv``)
-     - ``top/test_corners.py::test_corners[0-BusTimeout]``
+     - ``top/test_job_end.py::test_job_end[1-AbortAfterCause]``
      - killed
-     - 182 s
+     - 62 s
    * - m022
      - sweep
      - record unit flushed only on flush and start together (``lr_sweep_seq.sv``)
@@ -1500,6 +1529,14 @@ open. The tests take the reading given with each.
   re-search (the model gives it one).
 - Whether the owner's ASSIGN record of a merged pair also carries the merged
   flag (the model and the design both set it).
+- The cycles from a host abort to the abnormal-end interrupt of a job that
+  ends at once are not stated, since the cycle in which ``IRQ_STATUS``
+  takes an end is not. ``test_job_end`` AbortAfterCause allows 8 cycles
+  from the ``CMD`` access to the rise of ``irq`` (seen: 4). Any end through
+  the 16-cycle drain takes longer.
+- The cycle in which a bus fault ends a job that had already halted for
+  another cause is not stated. AbortAfterCause checks only that the job
+  has ended, with its status kept, once the fault is set.
 - The bin assigner rounds the crossing fraction with a signed step and
   tracking with an unsigned one. The two differ only for steps of
   2\ :sup:`31` and above.
