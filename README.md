@@ -462,9 +462,5 @@ reason.
   call of cocotb 2.1.0 to save time, and the pulse tests' memory loader
   reports its hand-driven APB accesses through a private method of the APB
   agent. An upgrade of cocotb or a rename in the agent breaks them.
-- Mutant m021 (a halted flag cleared on a cause) is killed only by
-  `test_corners` BusTimeout of the large build, through a cycle watchdog.
-  Six other end-path tests, among them HostAbort and RingWaitAborted, miss
-  it.
 - Open points of the specification found by verification are listed in
   *Test plan*, section *Open specification questions*.
