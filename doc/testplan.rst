@@ -383,6 +383,19 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - 500 ns of cable delay and a 500 kHz drift. The host commits the new
        frequency with the angle from the rule and ``DELAY``, and the states
        stay right
+   * - Discrimination across a retune's own commit
+     - ``test_track_limits`` TrackRetuneShotStates
+     - A readout job of 8 shots with integrals on the slot that a track job
+       retunes by 14 steps, with 400 ns of cable delay, so the angle turns
+       by nearly half a turn and the old angle would give the wrong state in
+       every shot after the commit (checked on the model's integrals). The
+       commit cycle is taken from the TRACK record's last write response.
+       Shots issued up to it play and discriminate with the old entry, and
+       shots issued 8 or more cycles after it with the retuned entry and
+       the rule's angle. States and integrals of every shot record, and
+       after the commit the states equal the drawn qubit states. The DAC
+       port leaves the low bits of the tracked slot's phase open, so an
+       integral is matched against every phase that explains its play
    * - Full readout ring
      - ``test_pulse`` ReadoutRingFull
      - Shot records dropped and counted in ``SHOT_DROPS``, feedback timing

@@ -13,13 +13,13 @@ from model import registers as regs
 from model import track as tm
 from model.assign import Candidate, corrected_angle
 from model.feedline import Resonator
-from model.readout import ToneEntry
+from model.readout import TYPE_SHOT, ShotRecord, ToneEntry, rotate, state
 from model.records import CAUSE_ABORT, CAUSE_WATCHDOG, STATUS_ABORT, STATUS_WATCHDOG, TYPE_DIP, TYPE_DONE, TYPE_ERROR
 from tests.top.pulse_common import RESONATOR_SPACING_HZ, PulseTest, flat_top, readout_descriptor
 from tests.top.search_common import AMPLITUDE, START_HZ, STEP_HZ, hz_to_word, quiet_feedline, resonator_at
 from tests.top.top_runner import run_top
 from tests.top.track_limits_common import check_limit_job, configure, limit_descriptor, outcomes, run_job, start_job
-from tests.top.track_pulse_common import SweepAwarePulseTracker
+from tests.top.track_pulse_common import ShotResetPulseTracker, SweepAwarePulseTracker, WriteResponses
 
 POINTS = 32
 WIDE_Q = 20_000  # about four steps wide
@@ -453,6 +453,166 @@ class TrackBesidePulsesEverySlot(RetuneBesidePulses):
         self.logger.info(f"slot {slot} plays in {[(i, 'new' if e == new else 'old') for i, e in chosen]}, last window beat {last_sweep}, TRACK record in memory {polls['landed']}")
 
 
+# SHOT STATES ACROSS A RETUNE'S OWN COMMIT
+@test(timeout_time=40, timeout_unit="ms")
+class TrackRetuneShotStates(RetuneBesidePulses):
+    """A readout job discriminates the slot that a track job retunes, across the retune's commit.
+
+    The slot's resonator has a dispersive shift, and its entry is chosen so that the retuned
+    frequency with the angle of the rule splits the two qubit states. The 400 ns cable delay
+    and the drift of 14 steps turn the angle by nearly half a turn, so the old angle would
+    give the wrong state in every shot after the commit. The model checks this on its own
+    integrals.
+
+    The commit falls in the cycle after the TRACK record's last write response, which the
+    AXI port shows. Shots issued up to that response keep the old entry, shots issued
+    commit_settle cycles after it or later have the new one, and a shot in between may have
+    either, because the cycles from a sweep-side commit to the active entry are not given.
+    """
+
+    track_slot = 5
+    slots_used = [5]
+    shots = 8
+    period = 600
+    cable_delay = 400e-9
+    chi_hz = 200e3
+    commit_settle = 8
+
+    def connect_phase(self):
+        super().connect_phase()
+        self.loop.cycle_hooks.remove(self.pulse._hook)
+        self.pulse = ShotResetPulseTracker(self.dut, self.build, self.loop)
+        self.loop.tracker = self.pulse
+        self.writes = WriteResponses(self.dut, self.loop)
+
+    async def body(self):
+        board = self.scoreboard
+        build = self.build
+        slot = self.track_slot
+        step = hz_to_word(build, STEP_HZ)
+        name = type(self).__name__
+        await self.host.setup_rings()
+        envelope = flat_top(self.length)
+        weights = [self.weight] * self.length
+        await self.load_tables(envelope, weights)
+
+        # TRACKED RESONATOR AND ENTRIES
+        self.feedline.cable_delay = self.cable_delay
+        resonance = -RESONATOR_SPACING_HZ * (build.num_slots // 2) + 5e6 + RESONATOR_SPACING_HZ * slot
+        self.feedline.resonators = [Resonator(resonance, loaded_q=WIDE_Q, coupling_q=WIDE_Q / 0.6, mismatch=0.1, dispersive_shift=self.chi_hz)]
+        track = limit_descriptor(build, 0x7A, 1 << slot, POINTS, trace=False, watchdog=400_000)
+        config = default_config(self, track, self.track_amplitude, divide=False)
+        await write_config(self, config)
+        thresholds = (2 * step, 20 * step)
+        await write_track_config(self, *thresholds)
+        freq = start_dip_entry(build, resonance, POINTS, slot)[0]
+        drift = (POINTS // 2 - (config["half_taps"] - 1)) * step
+        new_freq = (freq - drift) & 0xFFFFFFFF
+        split = self.entries_for({slot: new_freq}, envelope, weights, amplitude=self.track_amplitude)[slot]
+        correction = (-drift * config["delay"] + (1 << 23)) >> 24
+        old = ToneEntry(freq, self.track_amplitude, (split.angle + correction) & 0xFFFF, split.threshold)
+        new = ToneEntry(new_freq, self.track_amplitude, corrected_angle(old.angle, -drift, config["delay"]), old.threshold)
+        board.check(new.angle == split.angle, f"{name}: angle rule gives {new.angle:#06x}, the states split at {split.angle:#06x}")
+        self.logger.info(f"{name}: old entry {old}, new entry {new}, angle turned by {-correction / 65536:.3f} turns")
+        await set_entries(self, {slot: old})
+        self.states = self.random_states(1)
+        self.pulse.qubit_states = self.states
+        self.pulse.grids = [(freq, step, -POINTS, POINTS - 1)]
+        self.pulse.tracked = {slot: [old, new]}
+
+        # BOTH JOBS
+        readout = readout_descriptor(build, 0x7B, [slot], length=self.length, shots=self.shots, period=self.period, integrals=True, free_gaps=True)
+        job = await self.run_job(readout, ringdown=self.ringdown, name="readout")
+        await self.host.push(track)
+        report, polls = await self.follow(job)
+
+        # PULSE SIDE AGAINST THE MODEL
+        records = await self.host.collect(regs.RING_READOUT)
+        if job.sequencer is None:
+            raise AssertionError(f"{name}: the readout job never reached the ports")
+        self.check_start(job, "readout")
+        self.check_end(records, readout.tag, 0, self.shots, "readout")
+        plays = [c for c in job.sequencer.commands if c.kind == "play" and c.accepted]
+        acquisitions = job.sequencer.acquisitions_ended()
+        board.check(len(plays) == len(acquisitions) == len(job.feedback_seen) == self.shots, f"{name}: {len(plays)} plays, {len(acquisitions)} acquisitions and {len(job.feedback_seen)} fb_valid pulses, expected {self.shots}")
+        chosen = {issue: entry for played, issue, entry in self.pulse.chosen if played == slot}
+        board.check(sorted(chosen) == [c.issue for c in plays], f"slot {slot}: plays found again {sorted(chosen)}, issued {[c.issue for c in plays]}")
+
+        # SHOT RECORDS OVER THE PHASES THAT THE DAC PORT LEAVES OPEN
+        shots = {}
+        for record in records:
+            if record.kind == TYPE_SHOT:
+                shots[ShotRecord.from_record(record).index] = (ShotRecord.from_record(record), record.header.length)
+        board.check(sorted(shots) == list(range(self.shots)), f"{name}: shot records {sorted(shots)}, expected {self.shots}")
+        open_shots = 0
+        for command in acquisitions:
+            expected = job.results[id(command)][2]
+            if expected.index not in shots:
+                continue
+            got, length = shots[expected.index]
+            play_issue = max((c.issue for c in plays if c.issue <= command.issue), default=None)
+            entry = self.pulse.table.entry(slot, command.issue)
+            values = self.pulse.possible_values(slot, play_issue, chosen.get(play_issue), command, entry.angle)
+            open_shots += int(len(values) > 1)
+            # the live model follows the first phase still kept at each beat, so only its state is exact
+            states = {state(v_re, entry.threshold) for v_re, _ in values}
+            board.check(states == {(expected.mask >> slot) & 1}, f"shot {expected.index}: the phases kept for its play give states {sorted(states)}, the live model {(expected.mask >> slot) & 1}")
+            same = (got.tag, got.index, got.mask, got.slots, got.dropped, length) == (expected.tag, expected.index, expected.mask, expected.slots, 0, 3)
+            board.check(same and len(got.values) == 1 and got.values[0] in values, f"readout: shot {expected.index} record {got}, model {expected} with {len(values)} integrals over the phases kept for its play")
+
+        # TRACK JOB AGAINST THE MODEL
+        model = tm.Tracker(track, build, thresholds[0], thresholds[1], config["delay"], {slot: (old.freq, old.amp, old.angle, old.threshold)})
+        windows = model.first_pass()
+        candidates = {}
+        for order, record in enumerate(r for r in report if r.kind == TYPE_DIP):
+            candidates.setdefault(record.header.aux, []).append(Candidate.from_dip_body(record.body, order))
+        more = model.decide(windows, candidates, set())
+        board.check(not more, f"{name}: the model asks for windows {[(w.slot, w.points) for w in more]}")
+        result = model.finish()
+        tracks = [r for r in report if r.kind == tm.TYPE_TRACK]
+        seen = [(r.header.aux, r.header.info, r.body) for r in tracks]
+        board.check(seen == result.records, f"{name}: TRACK records {[(s, hex(i)) for s, i, _ in seen]}, model {[(s, hex(i)) for s, i, _ in result.records]}")
+        board.check(result.commits == [(slot, (new.freq, new.amp, new.angle, new.threshold))], f"{name}: model commits {result.commits}, scenario entry {new}")
+        kinds = [record.kind for record in report]
+        done = report[-1].done() if report else {"status": None}
+        board.check(kinds[-2:] == [TYPE_ERROR, TYPE_DONE] and done["status"] == 0, f"{name}: track job ends with {kinds[-4:]}, status {done['status']}")
+        board.check(not self.pulse.unsnapped, f"{name}: {len(self.pulse.unsnapped)} sweep beats off the window grid, first at cycle {self.pulse.unsnapped[:1]}")
+
+        # COMMIT CYCLE FROM THE AXI PORT
+        response = self.writes.last_response(tracks[0].address, tracks[0].address + 8 * tracks[0].header.length) if len(tracks) == 1 else None
+        board.check(response is not None, f"{name}: no write response found for the TRACK record")
+        if response is None or len(plays) != self.shots:
+            return
+        before = [c for c in acquisitions if c.issue <= response]
+        after = [c for c in acquisitions if c.issue >= response + self.commit_settle]
+        board.check(len(before) >= 3 and len(after) >= 3, f"{name}: {len(before)} shots before the TRACK record's last write response in {response} and {len(after)} after, the scenario wants 3 of each")
+
+        # ENTRY OF EVERY SHOT
+        for command in acquisitions:
+            used = self.pulse.table.entry(slot, command.issue)
+            if command.issue <= response:
+                board.check(chosen.get(command.issue) == old and used == old, f"shot {command.index} issued in {command.issue}, before the commit after {response}: played {chosen.get(command.issue)}, discriminated with {used}, expected {old}")
+            elif command.issue >= response + self.commit_settle:
+                board.check(chosen.get(command.issue) == new and used == new, f"shot {command.index} issued in {command.issue}, after the commit after {response}: played {chosen.get(command.issue)}, discriminated with {used}, expected {new}")
+            else:
+                self.logger.info(f"shot {command.index} issued in {command.issue}, {command.issue - response} cycles after the response, takes {'new' if used == new else 'old'}")
+
+        # STATES AFTER THE COMMIT
+        flipped = 0
+        for command in after:
+            z_i, z_q = job.results[id(command)][1][slot]
+            stale = state(rotate(z_i, z_q, old.angle)[0], new.threshold)
+            right = state(rotate(z_i, z_q, new.angle)[0], new.threshold)
+            flipped += int(stale != right)
+            truth = self.states(command.index)[0]
+            got = (shots[command.index][0].mask >> slot) & 1 if command.index in shots else None
+            board.check(got == truth, f"shot {command.index} after the commit: state {got} in its shot record, qubit state {truth}")
+        board.check(bool(after) and 2 * flipped >= len(after), f"{name}: the old angle flips {flipped} of {len(after)} model states after the commit, the scenario wants at least half")
+        self.logger.info(f"MEASURED {name}: TRACK record's last write response in {response}, TRACK record seen in memory by {polls['landed']}, "
+                         f"shots issued in {[c.issue for c in acquisitions]}, {len(before)} before and {len(after)} after the commit, "
+                         f"old angle flips {flipped} of {len(after)} model states after it, {open_shots} shots with more than one integral over the kept phases")
+
+
 def outcomes_of(result):
     return [(slot, info) for slot, info, _ in result.records]
 
@@ -466,6 +626,7 @@ CASES = [
     "TrackWatchdogInRecords",
     "TrackRetuneBesideReadout",
     "TrackBesidePulsesEverySlot",
+    "TrackRetuneShotStates",
 ]
 
 

@@ -1,8 +1,10 @@
+import cocotb
 import numpy as np
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from env.pulse import PulseTracker
 from model.nco import PHASE_MASK, SAMPLE_MAX, SAMPLE_MIN, unit_phasor
-from model.readout import BUSY_TO_OWNER, PLAY_TO_DAC, ROWS, play_amplitude
+from model.readout import BUSY_TO_OWNER, PLAY_TO_DAC, ROWS, play_amplitude, readout_drop
 
 LOW_BITS = 14  # phase bits below the sine table's interpolation input
 
@@ -132,3 +134,101 @@ class SweepAwarePulseTracker(PulseTracker):
         high = np.arange(1 << (32 - LOW_BITS), dtype=np.int64) << LOW_BITS
         high = high[self._fits(high, word, scale, known_i, known_q, dac_i, dac_q, np.array([0]))]
         return (high[:, None] + np.arange(1 << LOW_BITS, dtype=np.int64)[None, :]).ravel()
+
+
+class ShotResetPulseTracker(SweepAwarePulseTracker):
+    """Sweep-aware pulse model whose qubits return to state 0 after each acquisition window.
+
+    A track window is measured in the shot gaps, so a dispersive shift left over from the
+    last shot would move the dip that the track job sees. Every qubit is therefore reset in
+    the ADC beat after the window's last one.
+
+    The DAC port leaves the low bits of a tracked slot's phase open, which moves its
+    integrals by a few counts. The model keeps every phase that explains a play, so a shot
+    record can be checked against the integrals of all of them.
+    """
+
+    def __init__(self, dut, build, loop):
+        super().__init__(dut, build, loop)
+        self.play_phases = {}  # (slot, play issue) -> [(entry, bases, first cycle)]
+
+    def _find_phases(self, cycle, dac_i, dac_q):
+        super()._find_phases(cycle, dac_i, dac_q)
+        for slot in self.tracked:
+            kept = self.solutions.get(slot)
+            issues = [issue for played, issue, _ in self.chosen if played == slot]
+            if kept and issues:
+                self.play_phases[(slot, issues[-1])] = [(entry, bases, first) for entry, bases, first in kept if bases is not None]
+
+    def possible_values(self, slot, play_issue, played, command, angle, chunk=4096):
+        """Rotated integrals (v_re, v_im) of an acquisition over every phase kept for its play."""
+        adc_i, adc_q, _, valid, _, _ = self.loop.stream(command.first_beat, command.last_beat + 1)
+        weights = np.array([self.weights[(command.row + index) % ROWS][slot] for index in range(command.length)], dtype=np.int64)
+        offsets = np.arange(command.first_beat, command.last_beat + 1, dtype=np.int64)
+        lanes = np.arange(self.lanes, dtype=np.int64)
+        drop = readout_drop(self.build)
+        cosine_angle, sine_angle = unit_phasor(np.array([(angle & 0xFFFF) << 16]))
+        values = set()
+        for entry, bases, first in self.play_phases.get((slot, play_issue), []):
+            if entry != played:
+                continue
+            advance = ((offsets - first) * self.lanes * entry.freq)[:, None] + lanes[None, :] * entry.freq
+            for start in range(0, len(bases), chunk):
+                phases = (bases[start : start + chunk, None, None] + advance[None, :, :]) & PHASE_MASK
+                cosine, sine = unit_phasor(phases)
+                y_i = (adc_i[None] * cosine + adc_q[None] * sine).sum(axis=2)
+                y_q = (adc_q[None] * cosine - adc_i[None] * sine).sum(axis=2)
+                r_i = ((y_i + (1 << (drop - 1))) >> drop) * valid[None]
+                r_q = ((y_q + (1 << (drop - 1))) >> drop) * valid[None]
+                z_i = (r_i * weights[None]).sum(axis=1)
+                z_q = (r_q * weights[None]).sum(axis=1)
+                v_re = (z_i * cosine_angle[0] + z_q * sine_angle[0]) >> 33
+                v_im = (z_q * cosine_angle[0] - z_i * sine_angle[0]) >> 33
+                values.update(zip(v_re.tolist(), v_im.tolist()))
+        return values
+
+    def _schedule_states(self, job, cycle):
+        fresh = [c for c in job.sequencer.commands if c.kind == "acquire" and c.accepted and id(c) not in self._scheduled]
+        super()._schedule_states(job, cycle)
+        if self.qubit_states is None:
+            return
+        for command in fresh:
+            self._pending_states[command.last_beat + 1] = (0,) * len(self.loop.feedline.resonators)
+
+
+class WriteResponses:
+    """Write bursts and responses on the AXI manager port, with the cycle of each handshake."""
+
+    def __init__(self, dut, loop):
+        self.dut = dut
+        self.loop = loop
+        self.bursts = {}  # id -> [(cycle, address, beats)]
+        self.responses = {}  # id -> [cycle]
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.dut
+        rising = RisingEdge(dut.clk)
+        read_only = ReadOnly()
+        while True:
+            await rising
+            await read_only
+            cycle = self.loop.cycle
+            if dut.m_axi_awvalid.value == 1 and dut.m_axi_awready.value == 1:
+                burst = (cycle, int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value) + 1)
+                self.bursts.setdefault(int(dut.m_axi_awid.value), []).append(burst)
+            if dut.m_axi_bvalid.value == 1 and dut.m_axi_bready.value == 1:
+                self.responses.setdefault(int(dut.m_axi_bid.value), []).append(cycle)
+
+    def last_response(self, first, last):
+        """Cycle of the last write response of the bursts that cover bytes first..last-1, or None."""
+        found = None
+        for ident, bursts in self.bursts.items():
+            responses = self.responses.get(ident, [])
+            # responses of one ID come back in the order of its bursts
+            for number, (_, address, beats) in enumerate(bursts):
+                if address < last and first < address + 8 * beats:
+                    if number >= len(responses):
+                        return None
+                    found = max(found or 0, responses[number])
+        return found
