@@ -396,6 +396,17 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
        after the commit the states equal the drawn qubit states. The DAC
        port leaves the low bits of the tracked slot's phase open, so an
        integral is matched against every phase that explains its play
+   * - A retune's own commit inside an acquisition
+     - ``test_track_limits`` TrackRetuneMidAcquisition
+     - The same scenario with 6 shots of 96 beats every 980 cycles, so that
+       the commit and the 8 cycles after the TRACK record's last write
+       response lie inside one window of the tracked slot (the sweep runs
+       in the shot gaps, so the period moves the commit too). The item fails when they do
+       not. The shot in flight plays, mixes and discriminates with the old
+       entry and its angle, its state follows the old angle on the model's
+       integral, ``TONE_PENDING`` shows the slot pending at every poll
+       inside the rest of its acquisition and clear after it, and every
+       later shot has the retuned entry and the drawn qubit state
    * - Full readout ring
      - ``test_pulse`` ReadoutRingFull
      - Shot records dropped and counted in ``SHOT_DROPS``, feedback timing

@@ -577,6 +577,12 @@ class TrackRetuneShotStates(RetuneBesidePulses):
         done = report[-1].done() if report else {"status": None}
         board.check(kinds[-2:] == [TYPE_ERROR, TYPE_DONE] and done["status"] == 0, f"{name}: track job ends with {kinds[-4:]}, status {done['status']}")
         board.check(not self.pulse.unsnapped, f"{name}: {len(self.pulse.unsnapped)} sweep beats off the window grid, first at cycle {self.pulse.unsnapped[:1]}")
+        self.check_commit(job, plays, acquisitions, chosen, shots, tracks, polls, old, new, open_shots)
+
+    def check_commit(self, job, plays, acquisitions, chosen, shots, tracks, polls, old, new, open_shots):
+        board = self.scoreboard
+        slot = self.track_slot
+        name = type(self).__name__
 
         # COMMIT CYCLE FROM THE AXI PORT
         response = self.writes.last_response(tracks[0].address, tracks[0].address + 8 * tracks[0].header.length) if len(tracks) == 1 else None
@@ -613,6 +619,98 @@ class TrackRetuneShotStates(RetuneBesidePulses):
                          f"old angle flips {flipped} of {len(after)} model states after it, {open_shots} shots with more than one integral over the kept phases")
 
 
+# A RETUNE'S OWN COMMIT INSIDE AN ACQUISITION
+@test(timeout_time=40, timeout_unit="ms")
+class TrackRetuneMidAcquisition(TrackRetuneShotStates):
+    """The retune's own commit lands inside an acquisition window of the slot it retunes.
+
+    *Interface specification*, section *Readout engine*, takes a play's frequency and
+    amplitude from the entry active in its issue cycle and the discriminator's angle and
+    threshold from the entry active in the acquisition's issue cycle, and the entry cannot
+    change while the slot is busy (*Ownership and busy*). A tone commit while the slot is busy
+    with a pulse becomes active when the slot stops being busy (*Requests that meet*), and a
+    retune's entry at the slot's next pulse boundary (*Tracking decisions*). So the shot in
+    flight at the commit plays, mixes and discriminates with the old entry and its angle, its
+    slot shows the entry pending in ``TONE_PENDING`` until the acquisition ends (*Register
+    map*), and every later shot has the retuned entry.
+
+    The shot period and window length are chosen per build so that the commit and the
+    commit_settle cycles after the TRACK record's last write response all lie within one
+    window. The sweep runs in the shot gaps, so the period moves the commit too. The item
+    fails when the commit lands elsewhere.
+    """
+
+    # build -> (shot period, window length, shots)
+    timing = {False: (980, 96, 6), True: (980, 96, 6)}
+
+    async def body(self):
+        self.period, self.length, self.shots = self.timing[self.build.small]
+        await super().body()
+
+    async def follow(self, job, poll=40, limit=400_000):
+        # poll every few cycles, so that TONE_PENDING is read several times inside the window
+        return await super().follow(job, poll=4, limit=limit)
+
+    def check_commit(self, job, plays, acquisitions, chosen, shots, tracks, polls, old, new, open_shots):
+        board = self.scoreboard
+        slot = self.track_slot
+        name = type(self).__name__
+        response = self.writes.last_response(tracks[0].address, tracks[0].address + 8 * tracks[0].header.length) if len(tracks) == 1 else None
+        windows = [(c.first_beat, c.last_beat) for c in acquisitions]
+        runs = []
+        for cycle in self.pulse.sweep_beats:
+            if runs and cycle <= runs[-1][1] + 1:
+                runs[-1][1] = cycle
+            else:
+                runs.append([cycle, cycle])
+        self.logger.info(f"{name}: readout pushed in {job.pushed}, TRACK record's last write response in {response}, sweep beats in {runs}, windows {windows}, plays issued in {[c.issue for c in plays]}")
+        if not board.check(response is not None, f"{name}: no write response found for the TRACK record"):
+            return
+        if not board.check(len(plays) == self.shots, f"{name}: {len(plays)} plays, expected {self.shots}"):
+            return
+
+        # THE SHOT IN FLIGHT
+        first, last = response + 1, response + self.commit_settle
+        inside = [c for c in acquisitions if c.first_beat <= first and last <= c.last_beat]
+        if not board.check(len(inside) == 1, f"{name}: commit cycles {first} to {last} lie in no window of slot {slot} {windows}, so the scenario missed its aim"):
+            return
+        flight = inside[0]
+        play = next((c for c in plays if c.issue == flight.issue), None)
+        board.check(play is not None, f"{name}: no play issued with the acquisition in {flight.issue}")
+        used = self.pulse.table.entry(slot, flight.issue)
+        board.check(chosen.get(flight.issue) == old and used == old, f"shot {flight.index} in flight at the commit: played {chosen.get(flight.issue)}, discriminated with {used}, expected the old entry {old}")
+        later = [c for c in acquisitions if c.issue > flight.end]
+        earlier = [c for c in acquisitions if c.issue < flight.issue]
+        board.check(len(earlier) >= 2 and len(later) >= 2, f"{name}: {len(earlier)} shots before the one in flight and {len(later)} after it, the scenario wants 2 of each")
+
+        # THE IN-FLIGHT INTEGRAL WITH EITHER ANGLE
+        z_i, z_q = job.results[id(flight)][1][slot]
+        kept = state(rotate(z_i, z_q, old.angle)[0], old.threshold)
+        turned = state(rotate(z_i, z_q, new.angle)[0], new.threshold)
+        got = (shots[flight.index][0].mask >> slot) & 1 if flight.index in shots else None
+        board.check(got == kept, f"shot {flight.index} in flight at the commit: state {got}, the old angle gives {kept} on the model's integral")
+
+        # PENDING UNTIL THE SLOT IS FREE
+        margin = 8  # an APB read samples a few cycles after its poll's cycle
+        waiting = [(cycle, mask) for cycle, mask in polls["pending"] if last + margin <= cycle <= flight.end - margin]
+        board.check(all((mask >> slot) & 1 for _, mask in waiting), f"slot {slot}: TONE_PENDING {[(c, hex(m)) for c, m in waiting]} during the acquisition in flight, expected the retune pending")
+        settled = [(cycle, mask) for cycle, mask in polls["pending"] if flight.end + margin <= cycle]
+        board.check(not any((mask >> slot) & 1 for _, mask in settled), f"slot {slot}: TONE_PENDING still set after the acquisition in flight ended in {flight.end}")
+
+        # SHOTS BEFORE AND AFTER
+        for command in earlier + later:
+            used = self.pulse.table.entry(slot, command.issue)
+            wanted = old if command.issue < flight.issue else new
+            board.check(chosen.get(command.issue) == wanted and used == wanted, f"shot {command.index} issued in {command.issue}: played {chosen.get(command.issue)}, discriminated with {used}, expected {'old' if wanted == old else 'new'} entry {wanted}")
+        for command in later:
+            truth = self.states(command.index)[0]
+            state_seen = (shots[command.index][0].mask >> slot) & 1 if command.index in shots else None
+            board.check(state_seen == truth, f"shot {command.index} after the commit: state {state_seen} in its shot record, qubit state {truth}")
+        self.logger.info(f"MEASURED {name}: commit after the write response in {response}, inside window {flight.first_beat} to {flight.last_beat} of shot {flight.index} "
+                         f"(issued in {flight.issue}, ends in {flight.end}), state {got}, the new angle would give {turned}, {len(waiting)} pending polls inside it, "
+                         f"{len(earlier)} shots before and {len(later)} after, {open_shots} shots with more than one integral over the kept phases")
+
+
 def outcomes_of(result):
     return [(slot, info) for slot, info, _ in result.records]
 
@@ -627,6 +725,7 @@ CASES = [
     "TrackRetuneBesideReadout",
     "TrackBesidePulsesEverySlot",
     "TrackRetuneShotStates",
+    "TrackRetuneMidAcquisition",
 ]
 
 
