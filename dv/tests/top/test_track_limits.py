@@ -693,8 +693,10 @@ class TrackRetuneMidAcquisition(TrackRetuneShotStates):
         # PENDING UNTIL THE SLOT IS FREE
         margin = 8  # an APB read samples a few cycles after its poll's cycle
         waiting = [(cycle, mask) for cycle, mask in polls["pending"] if last + margin <= cycle <= flight.end - margin]
+        board.check(bool(waiting), f"slot {slot}: no TONE_PENDING poll fell inside the acquisition in flight")
         board.check(all((mask >> slot) & 1 for _, mask in waiting), f"slot {slot}: TONE_PENDING {[(c, hex(m)) for c, m in waiting]} during the acquisition in flight, expected the retune pending")
         settled = [(cycle, mask) for cycle, mask in polls["pending"] if flight.end + margin <= cycle]
+        board.check(bool(settled), f"slot {slot}: no TONE_PENDING poll after the acquisition in flight")
         board.check(not any((mask >> slot) & 1 for _, mask in settled), f"slot {slot}: TONE_PENDING still set after the acquisition in flight ended in {flight.end}")
 
         # SHOTS BEFORE AND AFTER
