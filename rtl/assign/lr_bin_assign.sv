@@ -78,26 +78,24 @@ module lr_bin_assign
   end
 
   // CANDIDATE INPUT
-  // Stage 0 takes the candidate, stage 1 holds the two partial products of
-  // the fraction and the step, stage 2 their sum, stage 3 the rounded
-  // frequency word and stage 4 its distance to every design frequency, which
-  // decides whether a re-search candidate is inserted.
+  // Stage 0 takes the candidate, and the multiplier's operand registers take
+  // its fraction and the step beside it. Stage 1 holds the partial products,
+  // stage 2 their sum, stage 3 the rounded frequency word and stage 4 its
+  // distance to every design frequency, which decides whether a re-search
+  // candidate is inserted.
   localparam int unsigned FRAC_PRODUCT_W = FRAC_W + FREQ_W;  // modulo 2^48 is enough
-  localparam int unsigned STEP_HALF_W = FREQ_W / 2;
 
   logic                               collecting;
   logic                               research;  // collecting the re-search pass
   logic          [               4:0] in_valid;
-  cand_t                              in_cand                                     [        3];
-  logic          [        FREQ_W-1:0] step_held;
-  logic          [        FREQ_W-1:0] frac_low;  // times the low half of the step
-  logic signed   [          FREQ_W:0] frac_high;  // times the high half
+  cand_t                              in_cand                                    [        3];
+  logic                               frac_load;
   logic signed   [FRAC_PRODUCT_W-1:0] frac_product;
   logic          [        FREQ_W-1:0] rounded;
   assign_entry_t                      entry_cf;
   assign_entry_t                      entry_test;
   assign_entry_t                      entry_insert;
-  logic          [        DIST_W-1:0] distance                                    [NUM_SLOTS];
+  logic          [        DIST_W-1:0] distance                                   [NUM_SLOTS];
   logic          [     NUM_SLOTS-1:0] missing_first;
   logic          [     NUM_SLOTS-1:0] near_missing;
   logic                               keep;
@@ -116,24 +114,29 @@ module lr_bin_assign
 
   assign rounded = FREQ_W'(({entry_cf.freq, 16'h8000} + frac_product) >> FRAC_W);
 
-  // The step is copied here, so the multiplier does not start at the
-  // descriptor register, whose bits fan out over the whole side. The copy is
-  // kept apart from the other units' copies of the same field. It is loaded
-  // in every cycle rather than at the job start, so that the bin assigner's
-  // proof sees a constant step after the first cycle.
-  (* keep = "true" *)
   always_ff @(posedge clk) begin
-    step_held <= job.desc.step;
+    in_cand[0] <= cands.data;
+    in_cand[1] <= in_cand[0];
+    in_cand[2] <= in_cand[1];
   end
 
-  always_ff @(posedge clk) begin
-    in_cand[0]   <= cands.data;
-    in_cand[1]   <= in_cand[0];
-    in_cand[2]   <= in_cand[1];
-    frac_low     <= in_cand[0].frac * step_held[STEP_HALF_W-1:0];
-    frac_high    <= $signed({1'b0, in_cand[0].frac}) * $signed(step_held[FREQ_W-1:STEP_HALF_W]);
-    frac_product <= (FRAC_PRODUCT_W'(frac_high) <<< STEP_HALF_W) + FRAC_PRODUCT_W'(frac_low);
-  end
+  // The operand registers load only while a candidate is offered. Loaded in
+  // every cycle, they would share their inputs with in_cand[0] and with other
+  // units' copies of the step, and synthesis could merge them.
+  assign frac_load = collecting && cands.valid;
+
+  lr_mul #(
+      .A_W     (FRAC_W),
+      .B_W     (FREQ_W),
+      .A_SIGNED(1'b0),
+      .P_W     (FRAC_PRODUCT_W)
+  ) u_frac_mul (
+      .clk (clk),
+      .load(frac_load),
+      .a   (cands.data.frac),
+      .b   (job.desc.step),
+      .p   (frac_product)
+  );
 
   always_comb begin
     entry_cf          = '0;
@@ -381,16 +384,25 @@ module lr_bin_assign
     end
   end
 
-  // G = K P, formed again every cycle from the held descriptor, with two
-  // product registers.
-  logic [  SLOT_W:0] grid_slots;
-  logic [GRID_W-1:0] grid_product;
+  // G = K P, taken at the job start and ready three cycles later. The
+  // planner reads it no sooner than four cycles after the start.
+  logic [SLOT_W:0] grid_slots;
 
-  always_ff @(posedge clk) begin
-    grid_slots   <= job.desc.comb ? comb_slots : (SLOT_W + 1)'(1);
-    grid_product <= GRID_W'(grid_slots) * GRID_W'(job.desc.points);
-    grid_points  <= grid_product;
-  end
+  assign grid_slots = job.desc.comb ? comb_slots : (SLOT_W + 1)'(1);
+
+  lr_mul #(
+      .A_W     (SLOT_W + 1),
+      .B_W     (POINTS_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0),
+      .P_W     (GRID_W)
+  ) u_grid_mul (
+      .clk (clk),
+      .load(job.start),
+      .a   (grid_slots),
+      .b   (job.desc.points),
+      .p   (grid_points)
+  );
 
   assign plan_start = (state == STATE_PLAN) && !plan_wait &&
       (plan_design < design_count) && missing_first[plan_design[SLOT_INDEX_W-1:0]];
