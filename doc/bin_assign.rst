@@ -96,11 +96,16 @@ The unit is split into four modules.
   four-beat DIP record, and the result is therefore always current at an
   insert. The bound checker asserts the spacing.
 - The input pipeline of ``lr_bin_assign`` takes a candidate (stage 0),
-  multiplies its fraction by the step (two partial products of the
-  fraction and a half of the step in stage 1, their sum in stage 2, with
-  a registered copy of the step), rounds it into the frequency word
-  (stage 3), and for the re-search pass forms the distance to every design
-  frequency in parallel (stage 4) before the insert.
+  multiplies its fraction by the step in an ``lr_mul``, rounds the product
+  into the frequency word (stage 3), and for the re-search pass forms the
+  distance to every design frequency in parallel (stage 4) before the
+  insert. The multiplier's operand registers take the fraction and the step
+  in the same cycle as stage 0, beside the candidate register, and load
+  only while a candidate is offered, so synthesis cannot merge them with
+  the candidate register or with another unit's copy of the step. The six
+  partial products are in stage 1 and their sum in stage 2, so the product
+  meets its candidate in stage 3 and a candidate reaches the list five
+  cycles after its transfer.
 - The match scan walks the list once per design frequency. Stage A reads
   one entry and forms both signed differences, stage B takes the magnitude
   and keeps the nearest usable entry within the tolerance. A pass costs
@@ -113,6 +118,12 @@ The unit is split into four modules.
   the slot position and step of the first point, and a shift-and-add loop
   forms the start frequency. A window takes about 55 cycles, which does
   not matter next to the measurement of the window.
+- The grid size ``G = K P`` comes from a second ``lr_mul``, whose operand
+  registers take the slot count and the point count at the job start.
+  ``G`` is ready three cycles after the start. The planner reads it first
+  when it clips a window, which is at least four cycles after the start (a
+  pass that ends in the cycle after the start, then one cycle each of
+  matching and planning), so no read has to be held off.
 - The record walk visits the design indices and then the list, or only the
   list without a design list, one item per cycle, and stops for three
   cycles per record. Slots come from a register of masked slots not yet
@@ -163,13 +174,19 @@ cells with 10,746 registers, and the synthesis layout estimate meets the
 10.42 ns clock with 0.06 ns to spare. The latest path runs from a
 descriptor input of the wrapper into the fraction product register. In the
 full-chip synthesis (``make synth``) that path, from the job queue's
-descriptor register, was the worst of the large build, so the product now
-starts at a copy of the step of its own and is split into two partial
-products. The list flops, its read multiplexers and the 16 design distance
-units take most of the area. The unit has not been placed or routed.
+descriptor register, was the worst of the large build. The list flops, its
+read multiplexers and the 16 design distance units take most of the area.
 The keep rule (a 32-bit prominence in every entry, the six-level tree
 with its 8 middle and one final registered result, and the replacement
 multiplexers) came after these runs and has not been synthesized yet.
+
+Every multiplier of the unit now follows the project's multiplier rule.
+The fraction product, the grid size and the angle correction are
+``lr_mul`` instances, each with operand registers of its own, registered
+partial products and then their registered sum, and nothing but wiring
+lies between an operand register and its partial products. The figures
+above were taken before the fraction product and the grid size were
+moved into ``lr_mul``.
 
 Verification
 ------------
