@@ -11,6 +11,10 @@ module lr_bin_assign_checker
     input logic                                  start,
     input logic                                  halt,
     input logic          [        NUM_SLOTS-1:0] slot_mask,
+    input logic                                  comb,
+    input logic          [         POINTS_W-1:0] points,
+    input logic          [           GRID_W-1:0] grid_points,
+    input logic                                  planner_busy,
     input logic                                  commit,
     input logic          [           SLOT_W-1:0] commit_slot,
     input logic                                  assigning,
@@ -138,6 +142,23 @@ module lr_bin_assign_checker
       replaced_weakest && replace == replace_earned)
   else $error("keep rule did not take the least prominent entry");
 
+  // GRID SIZE
+  // G = K P from the descriptor at the start. The planner must find it
+  // ready in every busy cycle, the first of which can be the fourth after
+  // the start.
+  logic [GRID_W-1:0] grid_expected;
+
+  always @(posedge clk) begin
+    if (start) begin
+      grid_expected <= GRID_W'(comb ? $countones(slot_mask) : 1) * GRID_W'(points);
+    end
+  end
+
+  grid_ready_for_planner :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || start) planner_busy |->
+      grid_points == grid_expected)
+  else $error("grid size not ready while the window planner runs");
+
   // END ORDER
   commits_after_records :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) commit |-> !records_valid)
@@ -186,6 +207,10 @@ bind lr_bin_assign lr_bin_assign_checker #(
     .start        (job.start),
     .halt         (job.halt),
     .slot_mask    (slot_mask),
+    .comb         (job.desc.comb),
+    .points       (job.desc.points),
+    .grid_points  (grid_points),
+    .planner_busy (planner_busy),
     .commit       (tone_table.commit),
     .commit_slot  (tone_table.commit_slot),
     .assigning    (walking && item_assigns),

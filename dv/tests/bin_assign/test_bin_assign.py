@@ -213,7 +213,7 @@ class Bench:
         await RisingEdge(dut.clk)
         dut.host_mem_wr.value = 0
 
-    async def feed(self, cands):
+    async def feed(self, cands, settle=None):
         dut = self.dut
         for cand in cands:
             dut.cands_valid.value = 1
@@ -231,7 +231,7 @@ class Bench:
                 await RisingEdge(dut.clk)
         dut.cands_valid.value = 0
         dut.cands_ready.value = 0
-        for _ in range(self.rng.randrange(1, 4)):
+        for _ in range(self.rng.randrange(1, 4) if settle is None else settle):
             await RisingEdge(dut.clk)
         dut.chain_done.value = 1
         await RisingEdge(dut.clk)
@@ -276,7 +276,7 @@ def random_active(rng, num_slots):
             for slot in range(num_slots)}
 
 
-async def run_case(bench, job, designs, first, research_for=None, label=""):
+async def run_case(bench, job, designs, first, research_for=None, label="", settle=None):
     """One search job checked against the model. research_for maps a window to its candidates."""
     rng = bench.rng
     active = random_active(rng, bench.num_slots)
@@ -286,7 +286,7 @@ async def run_case(bench, job, designs, first, research_for=None, label=""):
     await bench.begin(job, active)
     for cand in first:
         model.add(cand)
-    await bench.feed(first)
+    await bench.feed(first, settle)
 
     windows = model.first_pass()
     if windows:
@@ -396,6 +396,14 @@ async def directed(dut):
     outcome = await run_case(bench, job, designs, cands, lambda w: [], label="absent")
     flags = flags_of(outcome)
     assert all(flags[n] & MISSING for n in absent) and len(outcome.commits) == num_slots - 3
+
+    # An empty first pass that ends in the cycle after the start, so that the
+    # planner starts in the earliest cycle the grid size must be ready for
+    job = random_job(rng, num_slots, slot_mask=full_mask, comb=True, points=300, use_design=True,
+                     expected=num_slots, tolerance=4096, step=4096)
+    designs = design_layout(rng, job, num_slots, num_slots)
+    outcome = await run_case(bench, job, designs, [], lambda w: [], label="empty first pass", settle=0)
+    assert all(f & MISSING for f in flags_of(outcome)) and not outcome.commits
 
     # Extra, merged by two design frequencies, wide, unreliable and spacing
     job = random_job(rng, num_slots, slot_mask=full_mask, comb=True, points=128, use_design=True,
