@@ -123,7 +123,8 @@ The unit is split into four modules.
   ``G`` is ready three cycles after the start. The planner reads it first
   when it clips a window, which is at least four cycles after the start (a
   pass that ends in the cycle after the start, then one cycle each of
-  matching and planning), so no read has to be held off.
+  matching and planning), so no read has to be held off. The bound
+  checker asserts that ``G`` is ready in every busy cycle of the planner.
 - The record walk visits the design indices and then the list, or only the
   list without a design list, one item per cycle, and stops for three
   cycles per record. Slots come from a register of masked slots not yet
@@ -168,25 +169,28 @@ Synthesis
 ---------
 
 We synthesized the unit alone at the slow corner (1.08 V, 125 C) with the
-project's constraints, using the unit testbench's wrapper as the boundary,
-by hand rather than through ``make synth``. The large build gave 66,886
-cells with 10,746 registers, and the synthesis layout estimate meets the
-10.42 ns clock with 0.06 ns to spare. The latest path runs from a
-descriptor input of the wrapper into the fraction product register. In the
-full-chip synthesis (``make synth``) that path, from the job queue's
-descriptor register, was the worst of the large build. The list flops, its
-read multiplexers and the 16 design distance units take most of the area.
-The keep rule (a 32-bit prominence in every entry, the six-level tree
-with its 8 middle and one final registered result, and the replacement
-multiplexers) came after these runs and has not been synthesized yet.
+project's constraints and its layout wrapper as the boundary, which is the
+synthesis step of ``make pnr-bin_assign`` run on its own (unit synthesis).
+The keep rule and both ``lr_mul`` products described above are included.
+The layout estimate is taken against the 7.0 ns synthesis build period.
 
-Every multiplier of the unit now follows the project's multiplier rule.
-The fraction product, the grid size and the angle correction are
-``lr_mul`` instances, each with operand registers of its own, registered
-partial products and then their registered sum, and nothing but wiring
-lies between an operand register and its partial products. The figures
-above were taken before the fraction product and the grid size were
-moved into ``lr_mul``.
+=========  =======  =========  ==========  ===================================
+Build      Cells    Registers  Slack       Latest path
+=========  =======  =========  ==========  ===================================
+Large      104,052  13,544     +0.10 ns    ``phase`` to ``slot_freq``
+Small      95,886   12,682     +0.02 ns    ``entry_insert`` to the list entries
+=========  =======  =========  ==========  ===================================
+
+An earlier full-chip synthesis (``make synth``) had its worst large-build
+path from the job queue's descriptor register into the fraction product,
+which is why that product now has operand registers of its own. We have
+not placed or routed the unit with these changes.
+
+Every multiplier of the unit follows the project's multiplier rule. The
+fraction product, the grid size and the angle correction are ``lr_mul``
+instances, each with operand registers of its own, registered partial
+products and then their registered sum, and nothing but wiring lies
+between an operand register and its partial products.
 
 Verification
 ------------
@@ -209,6 +213,9 @@ Directed cases:
 - one missing, found by its re-search window, with a re-found neighbour
   that must be dropped,
 - three really absent, with their windows and nothing found,
+- every design frequency missing after an empty first pass that ends in
+  the cycle after the start, so that the planner starts as early as it
+  can,
 - extra, merged (two design frequencies on one candidate), wide,
   unreliable and too close in one job,
 - two matched design frequencies closer than ``MIN_SPACING``,
@@ -252,7 +259,8 @@ The bound checker ``lr_bin_assign_checker`` asserts that no slot is
 assigned or committed twice in a job, that every commit is to a masked
 slot, that the list stays sorted, the keep rule (a replacement only on a
 full list, the replaced entry the least prominent, the decision to replace
-as the rule gives it, candidates at least four cycles apart), that no
+as the rule gives it, candidates at least four cycles apart), that the
+grid size is ready while the planner runs, that no
 commit happens while a record is pending, that ``assign_done`` is one cycle long
 and nothing follows it, and the handshakes of the record and window
 streams. With a fault applied to a copy that never takes a slot off the

@@ -309,11 +309,7 @@ reason.
   gave identical figures. Its own estimate of the latest path misses the
   build period by 0.37 ns (large) and 0.64 ns (small), on the DMA ring's
   path from the issue pointer to `SHOT_DROPS`.
-- The bin assigner's fraction products take their operand from a register
-  that also feeds the candidate pipeline, and its grid product (11 by 5
-  bits) has one stage with one operand straight from the descriptor. They
-  break the multiplier rule of the other units, and the keep rule and the
-  detector's threshold products have not been synthesized on their own.
+- The detector's threshold products have not been synthesized on their own.
 - The sine tables' 8 by 8 slope product keeps a single stage, because the
   full treatment would add two cycles to the tone latency.
 - The large build was not run from X at gate level, because one test of the
