@@ -424,10 +424,17 @@ module lr_bin_assign
   logic          [    FREQ_W-1:0] last_freq;
   logic                           slot_free;
   logic          [    SLOT_W-1:0] slot_next;
+  logic                           walking;
+  logic                           fetched;  // item registers hold the current step's item
   /* verilator lint_off UNUSEDSIGNAL */
   assign_entry_t                  item;  // its prominence served the keep rule
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [     IDX_W-1:0] item_index;
+  logic                           item_taken;
+  logic                           item_shared;
+  logic                           design_found;
+  logic                           design_shared;
+  logic                           design_researched;
   logic                           item_record;
   logic                           item_counts;
   logic                           item_takes_slot;
@@ -435,6 +442,8 @@ module lr_bin_assign
   outcome_t                       outcome;
   logic                           has_candidate;
   logic                           is_design;
+
+  assign walking = (state == STATE_WALK);
 
   always_comb begin
     slot_free = (slots_left != '0);
@@ -446,13 +455,34 @@ module lr_bin_assign
     end
   end
 
-  // Current item
+  // Item fetch
+  // Every walk step reads its list entry and the flags indexed by it into
+  // registers in a cycle of its own and decides on them in the next, so the
+  // wide list read never reaches the spacing test and the slot write.
   always_comb begin
     item_index = IDX_W'(walk_index);
     if (phase == PHASE_DESIGNS) begin
       item_index = match_index[walk_design[SLOT_INDEX_W-1:0]];
     end
-    item            = entries[item_index];
+  end
+
+  always_ff @(posedge clk) begin
+    fetched <= rst_n && walking && !fetched;
+  end
+
+  always_ff @(posedge clk) begin
+    if (walking && !fetched) begin
+      item              <= entries[item_index];
+      item_taken        <= taken[item_index];
+      item_shared       <= shared[item_index];
+      design_found      <= match_found[walk_design[SLOT_INDEX_W-1:0]];
+      design_shared     <= match_shared[walk_design[SLOT_INDEX_W-1:0]];
+      design_researched <= missing_first[walk_design[SLOT_INDEX_W-1:0]];
+    end
+  end
+
+  // Step decision
+  always_comb begin
     outcome         = '0;
     item_record     = 1'b0;
     item_counts     = 1'b0;
@@ -461,70 +491,72 @@ module lr_bin_assign
     has_candidate   = 1'b0;
     is_design       = 1'b0;
 
-    case (phase)
-      PHASE_DESIGNS: begin
-        if (walk_design < design_count) begin
-          item_record        = 1'b1;
-          is_design          = 1'b1;
-          item_takes_slot    = 1'b1;
-          has_candidate      = match_found[walk_design[SLOT_INDEX_W-1:0]];
-          outcome.matched    = has_candidate;
-          outcome.missing    = !has_candidate;
-          outcome.researched = research_done && missing_first[walk_design[SLOT_INDEX_W-1:0]];
-          if (has_candidate) begin
-            outcome.merged = match_shared[walk_design[SLOT_INDEX_W-1:0]] || shared[item_index];
-            outcome.wide = is_wide(item.width, width_min);
-            outcome.from_research = item.research;
-            if (!match_shared[walk_design[SLOT_INDEX_W-1:0]]) begin
-              if (have_last && !spacing_ok(item.cf, last_freq, min_spacing)) begin
-                outcome.spacing = 1'b1;
-              end else begin
-                item_counts      = 1'b1;
-                item_assigns     = slot_free;
-                outcome.assigned = slot_free;
-                outcome.no_slot  = !slot_free;
+    if (fetched) begin
+      case (phase)
+        PHASE_DESIGNS: begin
+          if (walk_design < design_count) begin
+            item_record        = 1'b1;
+            is_design          = 1'b1;
+            item_takes_slot    = 1'b1;
+            has_candidate      = design_found;
+            outcome.matched    = has_candidate;
+            outcome.missing    = !has_candidate;
+            outcome.researched = research_done && design_researched;
+            if (has_candidate) begin
+              outcome.merged = design_shared || item_shared;
+              outcome.wide = is_wide(item.width, width_min);
+              outcome.from_research = item.research;
+              if (!design_shared) begin
+                if (have_last && !spacing_ok(item.cf, last_freq, min_spacing)) begin
+                  outcome.spacing = 1'b1;
+                end else begin
+                  item_counts      = 1'b1;
+                  item_assigns     = slot_free;
+                  outcome.assigned = slot_free;
+                  outcome.no_slot  = !slot_free;
+                end
               end
             end
           end
         end
-      end
 
-      PHASE_CANDIDATES: begin
-        if (walk_index < count && !(design_mode && taken[item_index])) begin
-          item_record           = 1'b1;
-          has_candidate         = 1'b1;
-          outcome.from_research = item.research;
-          if (item.flags.unreliable) begin
-            outcome.unreliable = 1'b1;
-          end else begin
-            outcome.wide = is_wide(item.width, width_min);
-            if (design_mode) begin
-              outcome.extra = 1'b1;
-            end else if (have_last && !spacing_ok(item.cf, last_freq, min_spacing)) begin
-              outcome.spacing = 1'b1;
-            end else if (expected == '0 || counted < expected) begin
-              item_counts      = 1'b1;
-              item_takes_slot  = 1'b1;
-              item_assigns     = slot_free;
-              outcome.matched  = 1'b1;
-              outcome.assigned = slot_free;
-              outcome.no_slot  = !slot_free;
+        PHASE_CANDIDATES: begin
+          if (walk_index < count && !(design_mode && item_taken)) begin
+            item_record           = 1'b1;
+            has_candidate         = 1'b1;
+            outcome.from_research = item.research;
+            if (item.flags.unreliable) begin
+              outcome.unreliable = 1'b1;
             end else begin
-              outcome.extra = 1'b1;
+              outcome.wide = is_wide(item.width, width_min);
+              if (design_mode) begin
+                outcome.extra = 1'b1;
+              end else if (have_last && !spacing_ok(item.cf, last_freq, min_spacing)) begin
+                outcome.spacing = 1'b1;
+              end else if (expected == '0 || counted < expected) begin
+                item_counts      = 1'b1;
+                item_takes_slot  = 1'b1;
+                item_assigns     = slot_free;
+                outcome.matched  = 1'b1;
+                outcome.assigned = slot_free;
+                outcome.no_slot  = !slot_free;
+              end else begin
+                outcome.extra = 1'b1;
+              end
             end
           end
         end
-      end
 
-      PHASE_MISSING: begin
-        if (counted < expected) begin
-          item_record     = 1'b1;
-          outcome.missing = 1'b1;
+        PHASE_MISSING: begin
+          if (counted < expected) begin
+            item_record     = 1'b1;
+            outcome.missing = 1'b1;
+          end
         end
-      end
 
-      default: ;
-    endcase
+        default: ;
+      endcase
+    end
   end
 
   // Record words
@@ -586,9 +618,6 @@ module lr_bin_assign
   // CONTROL
   logic chain_seen;
   logic halted;
-  logic walking;
-
-  assign walking = (state == STATE_WALK);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -697,33 +726,35 @@ module lr_bin_assign
               slot_freq[slot_next[SLOT_INDEX_W-1:0]] <= item.cf;
             end
 
-            case (phase)
-              PHASE_DESIGNS: begin
-                if (walk_design < design_count) begin
-                  walk_design <= walk_design + 1'b1;
-                end else begin
-                  phase <= PHASE_CANDIDATES;
+            if (fetched) begin
+              case (phase)
+                PHASE_DESIGNS: begin
+                  if (walk_design < design_count) begin
+                    walk_design <= walk_design + 1'b1;
+                  end else begin
+                    phase <= PHASE_CANDIDATES;
+                  end
                 end
-              end
-              PHASE_CANDIDATES: begin
-                if (walk_index < count) begin
-                  walk_index <= walk_index + 1'b1;
-                end else begin
-                  phase <= design_mode ? PHASE_END : PHASE_MISSING;
+                PHASE_CANDIDATES: begin
+                  if (walk_index < count) begin
+                    walk_index <= walk_index + 1'b1;
+                  end else begin
+                    phase <= design_mode ? PHASE_END : PHASE_MISSING;
+                  end
                 end
-              end
-              PHASE_MISSING: begin
-                if (counted < expected) begin
-                  counted <= counted + 1'b1;
-                end else begin
-                  phase <= PHASE_END;
+                PHASE_MISSING: begin
+                  if (counted < expected) begin
+                    counted <= counted + 1'b1;
+                  end else begin
+                    phase <= PHASE_END;
+                  end
                 end
-              end
-              default: begin
-                commit_slot <= '0;
-                state       <= STATE_COMMIT;
-              end
-            endcase
+                default: begin
+                  commit_slot <= '0;
+                  state       <= STATE_COMMIT;
+                end
+              endcase
+            end
           end
 
           STATE_SEND: begin
