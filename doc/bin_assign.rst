@@ -114,8 +114,15 @@ The unit is split into four modules.
   forms the start frequency. A window takes about 55 cycles, which does
   not matter next to the measurement of the window.
 - The record walk visits the design indices and then the list, or only the
-  list without a design list, one item per cycle, and stops for three
-  cycles per record. Slots come from a register of masked slots not yet
+  list without a design list. Each step takes two cycles, and a step that
+  writes a record stops for three more. In the first cycle the item's list
+  entry and the match flags indexed by it (found, shared, researched and
+  taken) are registered, and in the second the walk decides on them, hands
+  out the slot and loads the record words. The fetch cycle keeps the wide
+  list read out of the spacing test and the slot writes, a path that set the
+  clock of the large build in the full-chip synthesis. It costs one cycle
+  per step, at most 83 cycles with a design list and 194 without (about
+  2 µs at 96 MHz). Slots come from a register of masked slots not yet
   handed out, lowest first, and each assignment sets the slot's used bit
   and stores its frequency word.
 - ``lr_assign_commit`` then feeds every used slot, in ascending order,
