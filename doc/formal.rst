@@ -452,10 +452,10 @@ task fail:
 
   - f001, a slot handed out without being taken off the free slots. The
     proof ends undecided after 8 to 20 s and the search finds the walk
-    assigning a used slot at cycle 14 after 20 to 60 s,
+    assigning a used slot at cycle 15 after 20 to 60 s,
   - f002, the finish state going back to the walk, so the commit sequence
     runs again. The proof ends undecided after 10 to 18 s and the search
-    finds a slot committed twice in one job at cycle 33 after 59 to 223 s.
+    finds a slot committed twice in one job at cycle 38 after 59 to 223 s.
 
 Surviving mutants
 -----------------
