@@ -6,12 +6,14 @@ module lr_dip_detect_checker
     parameter int unsigned DECISION_DEPTH = 4,
     parameter int unsigned DECISION_COUNT_W = 3,
     parameter int unsigned NOISE_COUNT_W = 7,
-    parameter int unsigned NOISE_READY = 24
+    parameter int unsigned NOISE_READY = 24,
+    parameter int unsigned ADVANCE_COPIES = 1
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
     input logic                                       halt,
     input logic                                       advance,
+    input logic [  ADVANCE_COPIES-1:0]                advance_copies,
     input logic                                       a_valid,
     input logic [       SLOT_BITS-1:0]                a_slot,
     input logic [                 4:0]                later_valid,  // stages B to E
@@ -53,6 +55,12 @@ module lr_dip_detect_checker
     else $error("slot state read before the previous point of the slot wrote it");
   end
 
+  // PIPELINE ADVANCE
+  advance_matches_count :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      advance_copies == {ADVANCE_COPIES{queue_count <= DECISION_COUNT_W'(DECISION_DEPTH - 2)}})
+  else $error("registered advance differs from the decision queue's room");
+
   // NOISE LEVEL
   // The count moves by one at most.
   noise_count_step :
@@ -93,12 +101,14 @@ bind lr_dip_detect lr_dip_detect_checker #(
     .DECISION_DEPTH  (DECISION_DEPTH),
     .DECISION_COUNT_W(DECISION_COUNT_W),
     .NOISE_COUNT_W   (NOISE_COUNT_W),
-    .NOISE_READY     (NOISE_READY)
+    .NOISE_READY     (NOISE_READY),
+    .ADVANCE_COPIES  (ADVANCE_COPIES)
 ) u_lr_dip_detect_checker (
     .clk(clk),
     .rst_n(rst_n),
     .halt(job.halt),
-    .advance(advance),
+    .advance(advance[AT_A]),
+    .advance_copies(advance),
     .a_valid(a_valid),
     .a_slot(a_slot),
     .later_valid({e_valid, d_valid, s_valid, c_valid, b_valid}),
@@ -114,7 +124,7 @@ bind lr_dip_detect lr_dip_detect_checker #(
     .push_second(u_queue.push_second),
     .cands_valid(cands.valid),
     .chain_done(chain_done),
-    .write_valid(advance && e_valid),
+    .write_valid(advance[AT_STATE] && e_valid),
     .old_count(e_state.noise_count),
     .new_count(next_state.noise_count),
     .write_last(e_point.last),

@@ -39,14 +39,37 @@ module lr_dip_detect
 
   // PIPELINE ADVANCE
   // The point pipeline moves as one and waits while the decision queue lacks
-  // room for the two decisions a slot's last point can make.
+  // room for the two decisions a slot's last point can make. The enable is
+  // registered from the queue's next count, so it always equals the compare
+  // of the count. Each group of stages has its own copy, because one register
+  // cannot reach all their enables in time, and synthesis keeps them apart.
+  localparam int unsigned ADVANCE_COPIES = 9;
+  localparam int unsigned AT_A = 0;  // stage A and the pacer
+  localparam int unsigned AT_B = 1;
+  localparam int unsigned AT_C = 2;
+  localparam int unsigned AT_S = 3;
+  localparam int unsigned AT_D = 4;
+  localparam int unsigned AT_E = 5;
+  localparam int unsigned AT_STATE = 6;  // slot state and history counts
+  localparam int unsigned AT_HISTORY = 7;
+  localparam int unsigned AT_F = 8;  // stage F, queue and end of sweep
+
   logic [DECISION_COUNT_W-1:0] queue_count;
-  logic                        advance;
+  logic [DECISION_COUNT_W-1:0] queue_count_next;
+  logic [  ADVANCE_COPIES-1:0] advance;
   logic                        accept;
   logic [       SLOT_BITS-1:0] in_slot;
   logic                        slot_in_flight;
 
-  assign advance = (queue_count <= DECISION_COUNT_W'(DECISION_DEPTH - 2));
+  (* keep = "true" *)
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      advance <= '1;
+    end else begin
+      advance <= {ADVANCE_COPIES{queue_count_next <= DECISION_COUNT_W'(DECISION_DEPTH - 2)}};
+    end
+  end
+
   assign in_slot = in.data.slot[SLOT_BITS-1:0];
 
   lr_pacer #(
@@ -58,7 +81,7 @@ module lr_dip_detect
       .flush     (flush),
       .in_valid  (in.valid),
       .in_slot   (in_slot),
-      .sink_ready(advance && job.active && !slot_in_flight),
+      .sink_ready(advance[AT_A] && job.active && !slot_in_flight),
       .in_ready  (in.ready),
       .accept    (accept)
   );
@@ -76,13 +99,13 @@ module lr_dip_detect
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       a_valid <= 1'b0;
-    end else if (advance) begin
+    end else if (advance[AT_A]) begin
       a_valid <= accept;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[AT_A]) begin
       a_point <= in.data;
     end
   end
@@ -101,7 +124,7 @@ module lr_dip_detect
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       b_valid <= 1'b0;
-    end else if (advance) begin
+    end else if (advance[AT_B]) begin
       b_valid <= a_valid;
     end
   end
@@ -109,7 +132,7 @@ module lr_dip_detect
   // Entries older than the slot's data read as zero, so they never win the
   // maximum and never sit nearer the crossing than a real point.
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[AT_B]) begin
       b_point       <= a_point;
       b_state       <= state[a_slot];
       b_count       <= history_count[a_slot];
@@ -205,13 +228,13 @@ module lr_dip_detect
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       c_valid <= 1'b0;
-    end else if (advance) begin
+    end else if (advance[AT_C]) begin
       c_valid <= b_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[AT_C]) begin
       c_point <= b_point;
       c_history <= b_history;
       c_history_bad <= b_history_bad;
@@ -316,13 +339,13 @@ module lr_dip_detect
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       s_valid <= 1'b0;
-    end else if (advance) begin
+    end else if (advance[AT_S]) begin
       s_valid <= c_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[AT_S]) begin
       s_point           <= c_point;
       s_state           <= c_state;
       s_history         <= c_history;
@@ -380,13 +403,13 @@ module lr_dip_detect
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       d_valid <= 1'b0;
-    end else if (advance) begin
+    end else if (advance[AT_D]) begin
       d_valid <= s_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[AT_D]) begin
       d_point        <= s_point;
       d_state        <= s_state;
       d_history      <= s_history;
@@ -458,13 +481,13 @@ module lr_dip_detect
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       e_valid <= 1'b0;
-    end else if (advance) begin
+    end else if (advance[AT_E]) begin
       e_valid <= d_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[AT_E]) begin
       e_point        <= d_point;
       e_state        <= d_state;
       e_history      <= d_history;
@@ -630,7 +653,7 @@ module lr_dip_detect
         state[slot].noise_count <= '0;
       end
       history_count <= '0;
-    end else if (advance && e_valid) begin
+    end else if (advance[AT_STATE] && e_valid) begin
       state[e_slot] <= next_state;
       if (e_point.last) begin
         history_count[e_slot] <= '0;
@@ -641,7 +664,7 @@ module lr_dip_detect
   end
 
   always_ff @(posedge clk) begin
-    if (advance && e_valid) begin
+    if (advance[AT_HISTORY] && e_valid) begin
       history[e_slot]     <= {history[e_slot][HIST-2:0], e_mag};
       history_bad[e_slot] <= {history_bad[e_slot][HIST-2:0], e_bad};
     end
@@ -704,13 +727,13 @@ module lr_dip_detect
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       f_valid <= 1'b0;
-    end else if (advance) begin
+    end else if (advance[AT_F]) begin
       f_valid <= e_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[AT_F]) begin
       f_old          <= e_decide_old && !suppressed(e_state.cross_step);
       f_new          <= e_cross && e_point.last && !suppressed(opened.cross_step);
       f_sweep_last   <= e_point.sweep_last;
@@ -748,14 +771,15 @@ module lr_dip_detect
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
-      .push_first (advance && (old_pass || new_pass)),
+      .push_first (advance[AT_F] && (old_pass || new_pass)),
       .first_data (old_pass ? f_old_decision : f_new_decision),
-      .push_second(advance && old_pass && new_pass),
+      .push_second(advance[AT_F] && old_pass && new_pass),
       .second_data(f_new_decision),
       .out_valid  (queue_valid),
       .out_ready  (queue_pop),
       .out_data   (queue_head),
-      .count      (queue_count)
+      .count      (queue_count),
+      .count_next (queue_count_next)
   );
 
   // CANDIDATE OUTPUT
@@ -781,7 +805,7 @@ module lr_dip_detect
       chain_done <= 1'b0;
     end else begin
       chain_done <= 1'b0;
-      if (advance && f_valid && f_sweep_last) begin
+      if (advance[AT_F] && f_valid && f_sweep_last) begin
         end_seen <= 1'b1;
       end else if (end_seen && !queue_valid && !cand_busy && !f_valid) begin
         end_seen   <= 1'b0;

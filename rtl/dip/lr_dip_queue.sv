@@ -14,7 +14,8 @@ module lr_dip_queue #(
     output logic               out_valid,
     input  logic               out_ready,
     output logic [  WIDTH-1:0] out_data,
-    output logic [COUNT_W-1:0] count
+    output logic [COUNT_W-1:0] count,
+    output logic [COUNT_W-1:0] count_next  // count after this clock, before a reset or flush
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -31,6 +32,7 @@ module lr_dip_queue #(
   assign pop       = out_valid && out_ready;
   assign pushes    = COUNT_W'(push_first) + COUNT_W'(push_first && push_second);
   assign wr_next   = wr_ptr + 1'b1;
+  assign count_next = count + pushes - COUNT_W'(pop);
 
   // POINTERS
   always_ff @(posedge clk) begin
@@ -41,7 +43,7 @@ module lr_dip_queue #(
     end else begin
       wr_ptr <= wr_ptr + PTR_W'(pushes);
       rd_ptr <= rd_ptr + PTR_W'(pop);
-      count  <= count + pushes - COUNT_W'(pop);
+      count  <= count_next;
     end
   end
 
