@@ -409,6 +409,11 @@ Structure and timing
   entries in one cycle. The point pipeline moves only while the queue has
   room for two, so a slow record output stalls the detector and then its
   input, and nothing is lost.
+- The stall enable is a flop loaded from the queue's count after the clock,
+  so it holds the room test of the current count with no compare in front
+  of the stage enables. Synthesis keeps nine copies of it apart, one each
+  for stage A with the pacer, stages B, C, S, D and E, the slot states, the
+  histories, and stage F with the queue.
 - A stall stretches the time between the read and the write of a slot in
   cycles but not in stages, so the pacer's spacing is not enough. The input
   is also held while an older point of the same slot is in the pipeline.
