@@ -309,7 +309,6 @@ reason.
   gave identical figures. Its own estimate of the latest path misses the
   build period by 0.37 ns (large) and 0.64 ns (small), on the DMA ring's
   path from the issue pointer to `SHOT_DROPS`.
-- The detector's threshold products have not been synthesized on their own.
 - The sine tables' 8 by 8 slope product keeps a single stage, because the
   full treatment would add two cycles to the tone latency.
 - The large build was not run from X at gate level, because one test of the
@@ -381,10 +380,13 @@ reason.
   (`test_load_dispatch`) also pass on the design before the fix, because
   at the top that load never meets a row read. The fault is shown by the
   memory's own test (`tests/readout_mem`), which fails on the old loader.
-- The discriminator angle after a retune's own commit is checked in the
-  committed entry only. Shot states are checked after a host commit with
-  the corrected angle (`test_pulse` RetuneAngleRule), not after a retune's
-  own commit.
+- The shot states across a retune's own commit are checked for a commit
+  that lands between shots (`test_track_limits` TrackRetuneShotStates) and
+  inside an acquisition of the retuned slot (TrackRetuneMidAcquisition).
+  The second item aims its commit by shot spacing tuned on one run per
+  build and fails, rather than passes, if a timing change moves the commit
+  out of the window. A retune keeps the threshold, so a threshold captured
+  in the middle of a window is not tested there.
 - Beside a pulse job that also plays the tracked slot, the testbench takes
   that slot's oscillator phase from the DAC port at each play rather than
   predicting it. The sweep side's words in muted cycles are not visible at
