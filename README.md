@@ -254,29 +254,30 @@ level, and `.ci/run` must also finish within 100 minutes on two cores
 the per-landing set and the coverage subset only (*Test plan*, section
 *Per-landing set and full regression*).
 
-We ran `.ci/run` once on a fresh clone of the landed tree, on this
-eight-core machine with nothing else running, with an empty `HOME` and
+The eight-core figures come from one run of `.ci/run` on a fresh clone of
+an earlier tree (431 items, before the cheaper pulse, end-path and search
+items and the end-path item that aborts jobs halted by their own cause), on
+this machine with nothing else running, with an empty `HOME` and
 `CI=true`. It passed in 26 minutes 42 seconds (195 minutes of user
 processor time and 9 of system time), which meets the half-hour aim.
 
-| Target | 8 cores, measured | 2 cores |
+| Target | 8 cores, measured | 2 cores, measured |
 | --- | --- | --- |
-| `make -j lint elab` | 25 seconds | about 5 minutes with the package installs, in the two-core try below |
-| `make test` | 19 minutes 15 seconds, 431 items (426 passed, 5 expected failures) | 29 minutes for the 52 longest items, then stopped by a full disk (below) |
-| `make mutants` | 108 seconds, 30 rows | not measured |
-| `make coverage` | 5 minutes 7 seconds, 66 items and four models | not measured |
-| `make formal` | 6 minutes 11 seconds, beside the simulations | not measured |
+| `make -j lint elab` | 25 seconds | 29 seconds |
+| `make test` | 19 minutes 15 seconds, 431 items (426 passed, 5 expected failures) | 71 minutes 10 seconds, 433 items (428 passed, 5 expected failures) |
+| `make mutants` | 108 seconds, 30 rows | 5 minutes 42 seconds, 30 rows (24 killed, 4 recorded proofs, 2 waived) |
+| `make coverage` | 5 minutes 7 seconds, 66 items and four models | 16 minutes 19 seconds, 66 items: 98.6% of lines, 96.9% of branches, 144 of 149 cover point bins |
+| `make formal` | 6 minutes 11 seconds, beside the simulations | 12 minutes 39 seconds, beside the simulations |
+| whole `.ci/run` | 26 minutes 42 seconds | 96 minutes 20 seconds, package installs included |
 
-The two-core case was tried once, with `taskset -c 0,1` and `JOBS=2` on a
-tree without the reset-value, candidate-count and loader changes, while
-other work ran on the other six cores. The package installs, lint and
-elaboration took about five minutes, and `make test` finished its 52 longest items, 41% of its expected
-time by `dv/durations.txt`, in 29 minutes. Then the shared disk filled up
-and every later simulation failed, so the run says nothing past that point
-and was not repeated. At that rate `make test` takes about 71 minutes on
-two cores. The eight-core run above used 204 minutes of processor time,
-which alone is 102 minutes on two cores, so the 100-minute budget is missed
-by that estimate (not measured).
+The two-core run was made once, on a fresh clone of commit 9be0dc9 with
+`taskset -c 0,1`, `JOBS=2`, `CI=true` and an empty `HOME`, while other work
+(layouts, synthesis and simulations) ran on the other six cores at a load
+average of 9 to 13. It passed and met the 100-minute budget with under four
+minutes to spare. The four top-level items added after it (the retune
+commit tests of `test_track_limits`, both builds) took about 280 seconds of
+simulation together, which adds some two and a half minutes on two cores,
+so the budget is met by little (estimate, not measured).
 
 Every pytest item runs under a wall-clock limit of 900 seconds (times
 `TIMEOUT_SCALE`). Under Verilator on a machine at a load average of about
@@ -408,9 +409,10 @@ reason.
   reference plans and stream spacing, which the sequencer's checker covers
   in simulation. Its induction invariants name the sequencer's internal
   state, so a change to that state needs the harness updated.
-- CI misses its two-core budget of 100 minutes by estimate: the eight-core
-  run took 204 minutes of processor time (*CI time*). The one two-core try
-  was cut short by a full disk after 29 minutes of `make test`.
+- CI meets its two-core budget of 100 minutes by under four minutes in its
+  one measured run, and the items added since take about two and a half
+  more (*CI time*). A two-core machine that is slower than this one, or a
+  few more top-level items, would miss it.
 - The job monitor of the testbench matches a job end to a pushed
   descriptor by side and tag. A flushed job followed by a job of the same
   side and tag would be matched to the flushed descriptor, and a
