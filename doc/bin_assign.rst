@@ -178,20 +178,22 @@ Synthesis
 We synthesized the unit alone at the slow corner (1.08 V, 125 C) with the
 project's constraints and its layout wrapper as the boundary, which is the
 synthesis step of ``make pnr-bin_assign`` run on its own (unit synthesis).
-The keep rule and both ``lr_mul`` products described above are included.
-The layout estimate is taken against the 7.0 ns synthesis build period.
+The keep rule, both ``lr_mul`` products and the record walk's fetch cycle
+are included. The layout estimate is taken against the 7.0 ns synthesis
+build period.
 
-=========  =======  =========  ==========  ===================================
+=========  =======  =========  ==========  =====================================
 Build      Cells    Registers  Slack       Latest path
-=========  =======  =========  ==========  ===================================
-Large      104,052  13,544     +0.10 ns    ``phase`` to ``slot_freq``
-Small      95,886   12,682     +0.02 ns    ``entry_insert`` to the list entries
-=========  =======  =========  ==========  ===================================
+=========  =======  =========  ==========  =====================================
+Large      103,437  13,659     +0.03 ns    ``entry_insert`` to the list entries
+Small      96,095   12,797     +0.07 ns    list entries to the sort tree's ranks
+=========  =======  =========  ==========  =====================================
 
-An earlier full-chip synthesis (``make synth``) had its worst large-build
-path from the job queue's descriptor register into the fraction product,
-which is why that product now has operand registers of its own. We have
-not placed or routed the unit with these changes.
+Before the fetch cycle, whole-block synthesis of the large build (``make
+synth``) had its latest path in the record walk, from ``phase`` through the
+list read and the spacing test to ``slot_freq``. It no longer appears among
+the latest paths of the whole block. The layouts of the unit are given in
+*Layout*, section *Results*.
 
 Every multiplier of the unit follows the project's multiplier rule. The
 fraction product, the grid size and the angle correction are ``lr_mul``
