@@ -193,8 +193,8 @@ named with it. The targets are the requirements' figures.
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
 | Tracking retune drops no pulse on another tone | no pulse dropped | no pulse dropped or altered. With the retune's own commit landing during the shots, 150 pulses on 15 other slots (large) and 70 on 7 (small) of a readout job on every slot, and 24 pulses on 3 other slots (both builds), match the pulse model on every DAC beat | `make test` (`test_track_limits` TrackBesidePulsesEverySlot, TrackRetuneBesideReadout) |
 | Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
-| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | met: +0.29 ns (large) and +0.14 ns (small), no failing endpoint. Static timing of the unplaced netlist, with the netlist built for a 7.0 ns period and the clock in the constraints unchanged | `make synth` |
-| Cells after synthesis | none given | 1,795,789 (large), 856,750 (small) | `make synth` |
+| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | met: +0.39 ns (large) and +0.51 ns (small), no failing endpoint. Static timing of the unplaced netlist with ideal clocks, the netlist built for a 7.0 ns period and the clock in the constraints unchanged. The large build's worst path runs from the acquisition state to a weight SRAM address, the small build's from `paddr` to `pslverr` | `make synth` |
+| Cells after synthesis | none given | 1,855,325 (large), 906,606 (small) | `make synth` |
 | Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | missed: all 26 unit layouts were run on the landed RTL and 25 meet every figure (table below). The large readout engine misses setup at the slow corner by 0.226 ns on one SRAM address path from the `job_halt` input, which hold repair loaded with about 5.2 ns of delay cells | `make pnr-UNIT` |
 | Routed netlist equal to its RTL | every unit | 26 of 26 proved equal (exit 0), the bin assigners included | `make pnr-UNIT` |
 | Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on a netlist of RTL older than the landed one: all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed (two separate runs). The large build and the landed RTL were not run | `make gates BUILD=1` |
@@ -302,14 +302,16 @@ reason.
   input delays were not changed and no exception was added. The whole
   block has not been run at gate level on the landed RTL (*Layout*,
   section *Gate-level test*).
-- Synthesis meets the clock with little room (+0.29 ns large, +0.14 ns
-  small). In 4 of the 9 large-build runs during the multiplier rework,
-  synthesis counted its own 7.0 ns build period as missed by over 15% and
-  built the whole design for what it could reach, giving -1.8 to -4.1 ns.
-  It names no path that sets this off, and a rerun of the landed design
-  gave identical figures. Its own estimate of the latest path misses the
-  build period by 0.37 ns (large) and 0.64 ns (small), on the DMA ring's
-  path from the issue pointer to `SHOT_DROPS`.
+- Synthesis meets the clock with little room in the large build (+0.39 ns,
+  small build +0.51 ns), and its own layout estimate misses the 7.0 ns
+  build period by 0.20 ns (large) and 0.34 ns (small), on the feedback
+  sequencer's path from the program SRAM output to its state and
+  `free_now`. Earlier runs moved by tenths of a nanosecond between nearly
+  equal designs. Until the dip detector's pipeline advance was registered,
+  synthesis found the build period out of reach in both builds and built
+  the whole design slow, giving -4.78 ns (large) and -4.88 ns (small): at
+  the top level the advance compare drove tens of thousands of enables over
+  the whole die.
 - The sine tables' 8 by 8 slope product keeps a single stage, because the
   full treatment would add two cycles to the tone latency.
 - The large build was not run from X at gate level, because one test of the
