@@ -2,8 +2,8 @@ Layout
 ======
 
 The design is laid out unit by unit, because the whole block is far past
-what the router handles in reasonable time (1.66 million cells in the large
-build and 0.81 million in the small one after ``make synth``). Each unit sits
+what the router handles in reasonable time (1.86 million cells in the large
+build and 0.91 million in the small one after ``make synth``). Each unit sits
 behind a thin wrapper in ``syn/wrappers/`` that instantiates the unit's
 SystemVerilog interfaces and gives every interface signal a flat port named
 ``<port>_<signal>``, so that synthesis and the router see a plain module. The
