@@ -255,13 +255,14 @@ drive their constants only once time 0 has passed, so a clock edge at time 0
 lets the SRAM models' assertions see the test and port B write enables at X
 and fail, which a first run of the register test did.
 
-Measured by ``make gates BUILD=1`` on the netlist of ``make synth`` (807,101
-cells), synthesized from RTL older than every row of the table above.
-``ControlsKnownAfterReset`` passed: ``pready``, the AXI valid,
-ready and last outputs and ``dac_valid`` were unknown before the first
-clock edge, and all 13 control outputs were known on every one of the 200
-cycles after the reset (208 cycles in 26 minutes of wall time).
-``IdentificationAndResetValues`` passed on a second run, in 42 minutes. The
-large build was not run, because the small one already takes most of an
-hour on the shared machine. Neither test has been run on the netlist of the
-RTL of commit ab5474d.
+Measured by ``make gates BUILD=1`` on the netlist of ``make synth`` of the
+current RTL (906,606 cells), on commit b3034c7. ``ControlsKnownAfterReset``
+passed: ``pready``, the AXI valid, ready and last outputs, ``dac_valid``,
+``trigger_out``, ``fb_valid``, ``fb_mask`` and ``irq`` were unknown before
+the first clock edge, and all 13 control outputs were known on every one of
+the 200 cycles after the reset (528 seconds of wall time).
+``IdentificationAndResetValues`` passed in 608 seconds. The two tests first
+ran side by side, and the register test was stopped by the machine running
+out of memory (each simulation of the netlist takes about 9 GB beside the
+layouts that ran then), so it was run again alone with ``PYTEST_ARGS="-k
+test_register_reset_values"``. The large build was not run at gate level.
