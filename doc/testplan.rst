@@ -383,6 +383,21 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - 500 ns of cable delay and a 500 kHz drift. The host commits the new
        frequency with the angle from the rule and ``DELAY``, and the states
        stay right
+   * - Host commit of a new threshold and angle during an acquisition
+     - ``test_pulse`` HostCommitMidAcquisition
+     - A readout job of 5 shots of 48 beats every 160 cycles on one slot,
+       with the qubit in state 0. The new entry turns the angle by 1/64
+       turn and puts the threshold half the state separation below state
+       0, so state 0 reads 0 with the old entry and 1 with the new one
+       (checked on the model's integral of every shot, with either the
+       other threshold or the whole other entry). The commit's access
+       cycle must lie inside the third shot's window, else the item fails.
+       ``TONE_PENDING`` shows the slot pending during that acquisition, the
+       shot in flight reads 0 and every later shot 1, and the records
+       equal the model's. Because the entry cannot change while the slot
+       is busy, a threshold read at the comparison instead of captured at
+       the issue gives the same states, and the item does not tell the two
+       apart
    * - Discrimination across a retune's own commit
      - ``test_track_limits`` TrackRetuneShotStates
      - A readout job of 8 shots with integrals on the slot that a track job

@@ -18,6 +18,7 @@ CHI_HZ = 1.0e6
 RESONATOR_SPACING_HZ = 10e6
 LOOP_DELAY = 4  # sample loop, cycles
 MATCHED_DELAY = 9 + LOOP_DELAY  # acquisition delay that integrates the returning pulse
+ROTATE_SCALE = 32767 / 2**33  # complex integral to v_re
 
 
 def hz_to_word(build, hz):
@@ -122,17 +123,22 @@ class PulseTest(LurioTest):
         turn = word * self.loop.loop_delay * self.build.lanes / 2**32
         return value * np.exp(-2j * math.pi * turn)
 
-    def entries_for(self, probes, envelope, weights, amplitude=AMPLITUDE, delay_turns=None):
-        """Tone entries whose angle and threshold split the two states of each slot's resonator."""
-        entries = {}
+    def state_integrals(self, probes, envelope, weights, amplitude=AMPLITUDE):
+        """Expected complex integrals of the two states of each slot's resonator."""
+        integrals = {}
         lanes = self.build.lanes
         drop = readout_drop(self.build)
         for index, (slot, word) in enumerate(probes.items()):
             gain = sum(play_amplitude(amplitude, e) * 8 * 32767 / 2**18 * lanes * 32767 / 2**drop * w for e, w in zip(envelope, weights))
-            state0 = self.state_response(index, word, 0) * gain
-            state1 = self.state_response(index, word, 1) * gain
-            angle, threshold = discriminator_setting(state0, state1, 32767 / 2**33)
-            entries[slot] = ToneEntry(word, amplitude, angle, threshold & 0xFFFFFFFF)
+            integrals[slot] = (self.state_response(index, word, 0) * gain, self.state_response(index, word, 1) * gain)
+        return integrals
+
+    def entries_for(self, probes, envelope, weights, amplitude=AMPLITUDE, delay_turns=None):
+        """Tone entries whose angle and threshold split the two states of each slot's resonator."""
+        entries = {}
+        for slot, (state0, state1) in self.state_integrals(probes, envelope, weights, amplitude).items():
+            angle, threshold = discriminator_setting(state0, state1, ROTATE_SCALE)
+            entries[slot] = ToneEntry(probes[slot], amplitude, angle, threshold & 0xFFFFFFFF)
         return entries
 
     async def load_tables(self, envelope_rows, weight_rows):

@@ -1,4 +1,5 @@
 import dataclasses
+import math
 
 import numpy as np
 import pytest
@@ -9,9 +10,11 @@ from env.apb import raw_access
 from env.pulse import load_program, read_active, set_entries, stage_entry, timed_write
 from model import registers as regs
 from model.descriptor import JOB_TRACK, Descriptor
+from model.nco import to_signed
 from model.records import CAUSE_DESCRIPTOR, CAUSE_WATCHDOG, STATUS_DESCRIPTOR, STATUS_WATCHDOG, TYPE_DONE, TYPE_ERROR
 from model.pulse_side import acquisition_result
 from model.readout import (
+    ACQ_TO_WINDOW,
     CAUSE_ILLEGAL,
     CAUSE_OVERLAP,
     FEEDBACK_LIMIT,
@@ -20,6 +23,7 @@ from model.readout import (
     TONE_LATENCY,
     STATUS_PROGRAM,
     TYPE_SHOT,
+    ShotRecord,
     acquire,
     angle_after_retune,
     branch,
@@ -28,6 +32,8 @@ from model.readout import (
     next_,
     play,
     ring_capacity,
+    rotate,
+    state,
     trigger,
     wait,
     WAIT_RESULT,
@@ -35,6 +41,7 @@ from model.readout import (
 )
 from tests.top.pulse_common import (
     MATCHED_DELAY,
+    ROTATE_SCALE,
     PulseTest,
     flat_top,
     hz_to_word,
@@ -363,6 +370,81 @@ class RetuneAngleRule(ReadoutBase):
         await self.finish(job, "after retune")
         agree, total = known_state_agreement(self, job, self.states, "after retune")
         board.check(agree == total == 10, f"after retune: {agree} of {total} states right")
+
+
+# HOST COMMIT OF A NEW THRESHOLD AND ANGLE DURING AN ACQUISITION
+@test(timeout_time=20, timeout_unit="ms")
+class HostCommitMidAcquisition(ReadoutBase):
+    slots_used = [5]
+    shots = 5
+    period = 160
+    aim = 2  # shot whose window takes the commit
+
+    async def body(self):
+        board = self.scoreboard
+        name = "mid-acquisition commit"
+        slot = self.slots()[0]
+        await self.prepare()
+        self.pulse.qubit_states = lambda index: (0,)
+
+        # The new entry turns the angle by 1/64 turn and sets the threshold half the state
+        # separation below state 0 at either angle. So state 0 reads 0 with the old entry
+        # and 1 with the new one, and also with either threshold alone.
+        old = self.entries[slot]
+        state0, state1 = self.state_integrals({slot: old.freq}, flat_top(LENGTH), [WEIGHT] * LENGTH)[slot]
+        angle = (old.angle + 0x400) & 0xFFFF
+
+        def projected(value, turns):
+            return (value * np.exp(-2j * math.pi * turns / 65536)).real * ROTATE_SCALE
+
+        separation = projected(state1, old.angle) - projected(state0, old.angle)
+        threshold = math.floor(min(projected(state0, old.angle), projected(state0, angle)) - separation / 2)
+        new = dataclasses.replace(old, angle=angle, threshold=threshold & 0xFFFFFFFF)
+        self.logger.info(f"{name}: angle {old.angle:#06x} to {new.angle:#06x}, threshold {to_signed(old.threshold, 32)} to {threshold}, state separation {separation:.0f}")
+
+        # COMMIT IN THE MIDDLE OF A WINDOW
+        descriptor = readout_descriptor(self.build, 56, [slot], length=LENGTH, shots=self.shots, period=self.period, integrals=True)
+        job = await self.run_job(descriptor, name=name)
+        await stage_entry(self.apb, slot, new)
+        while not self.pulse.jobs:
+            await ClockCycles(self.dut.clk, 2)
+        issue = job.start + job.ringdown + 2 + self.aim * self.period
+        target = issue + ACQ_TO_WINDOW + MATCHED_DELAY + LENGTH // 2
+        while self.loop.cycle < target - 3:
+            await ClockCycles(self.dut.clk, 1)
+        cycle, error = await timed_write(self, regs.TONE_COMMIT, 1 << slot)
+        self.pulse.table.commit(slot, new, cycle)
+        pending = await self.apb.read(regs.TONE_PENDING)
+        pending_read = self.loop.cycle
+        records = await self.finish(job, name)
+
+        acquisitions = job.sequencer.acquisitions_ended()
+        windows = [(command.first_beat, command.last_beat) for command in acquisitions]
+        self.logger.info(f"{name}: commit access in {cycle}, TONE_PENDING read by {pending_read}, windows {windows}")
+        inside = [command for command in acquisitions if command.first_beat <= cycle <= command.last_beat]
+        if not board.check(len(inside) == 1, f"{name}: commit in cycle {cycle} lies in no window of slot {slot} {windows}, so the item missed its aim"):
+            return
+        flight = inside[0]
+        board.check(not error, f"{name}: TONE_COMMIT refused")
+        board.check(pending_read < flight.end and (pending >> slot) & 1, f"{name}: TONE_PENDING {pending:#x} by cycle {pending_read}, acquisition in flight ends in {flight.end}, expected slot {slot} pending")
+
+        # STATES OF EVERY SHOT
+        shots = {record.header.info: ShotRecord.from_record(record) for record in records if record.kind == TYPE_SHOT}
+        later = [command for command in acquisitions if command.issue > flight.issue]
+        board.check(flight.index >= 1 and len(later) >= 2, f"{name}: commit in shot {flight.index} of {len(acquisitions)}, expected one shot before it and two after")
+        for command in acquisitions:
+            expected, other = (old, new) if command.issue <= flight.issue else (new, old)
+            used = self.pulse.table.entry(slot, command.issue)
+            board.check(used == expected, f"{name}: model discriminates shot {command.index} with {used}, expected {expected}")
+            z_i, z_q = job.results[id(command)][1][slot]
+            right = state(rotate(z_i, z_q, expected.angle)[0], expected.threshold)
+            crossed = state(rotate(z_i, z_q, expected.angle)[0], other.threshold)
+            swapped = state(rotate(z_i, z_q, other.angle)[0], other.threshold)
+            board.check(right == int(expected is new) and crossed != right and swapped != right, f"{name}: shot {command.index} model state {right}, {crossed} with the other threshold, {swapped} with the other entry")
+            seen = (shots[command.index].mask >> slot) & 1 if command.index in shots else None
+            board.check(seen == right, f"{name}: shot {command.index} state {seen}, expected {right} from {'the old' if expected is old else 'the new'} entry")
+        active = await read_active(self.apb, slot)
+        board.check(active == new, f"{name}: active entry {active} after the job, expected {new}")
 
 
 # RESET IN MID-SHOT
@@ -780,6 +862,7 @@ CASES = [
     "CommitWhilePlaying",
     "CommitEveryPhase",
     "RetuneAngleRule",
+    "HostCommitMidAcquisition",
     "ResetMidShot",
     "TrackBesideSequence",
     "TriggerWaits",
