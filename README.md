@@ -389,8 +389,11 @@ reason.
   inside an acquisition of the retuned slot (TrackRetuneMidAcquisition).
   The second item aims its commit by shot spacing tuned on one run per
   build and fails, rather than passes, if a timing change moves the commit
-  out of the window. A retune keeps the threshold, so a threshold captured
-  in the middle of a window is not tested there.
+  out of the window. A host commit with a new angle and threshold inside an
+  acquisition is checked by `test_pulse` HostCommitMidAcquisition. Because
+  an entry cannot change while its slot is busy, no test at the top can
+  tell a threshold captured at the acquisition's start from one read at
+  its comparison.
 - Beside a pulse job that also plays the tracked slot, the testbench takes
   that slot's oscillator phase from the DAC port at each play rather than
   predicting it. The sweep side's words in muted cycles are not visible at
