@@ -704,15 +704,40 @@ The cover points are written with cocotb-coverage, and each test run leaves
 
 A job monitor in the environment samples the job points in every test,
 whichever scoreboard checks the job. It takes each descriptor from the APB
-writes to ``DESC0`` to ``DESC7`` and ``PUSH``, and each end from a done
-record read from the side's ring or from a new tag and status read in the
-side's ``RUN`` register. The register is the only trace of a job whose
-records cannot be written, such as one ended by a bus fault. An end belongs
-to the oldest pushed job of its side with the same tag, and older jobs of
-that side are dropped, because a side ends its jobs in order and a flushed
-job has no end. A reset empties the monitor. The descriptor fields are
-sampled only for search and track jobs that ran, not for refused
-descriptors.
+writes to ``DESC0`` to ``DESC7``, byte by byte under ``pstrb``, and from
+``PUSH``. It takes each end from a done record read from the side's ring or
+from a new tag and status read in the side's ``RUN`` register. The register
+is the only trace of a job whose records cannot be written, such as one
+ended by a bus fault. An end belongs to the oldest pushed job of its side
+with the same tag, and older jobs of that side are dropped, because a side
+ends its jobs in order and a lost job has no end. A reset empties the
+monitor. The descriptor fields are sampled only for search and track jobs
+that ran, not for refused descriptors.
+
+A flush removes the queued jobs that have not started (*Register map*,
+section *Identification and control*), and the monitor drops them at the
+flush, so a later job of the same side and tag gets its own descriptor. The
+ports do not show a dispatch, so the monitor replays the queue's rules at
+the flush. The head starts once its side is idle and nothing overtakes it,
+and a side is taken as busy until the memory has answered the write of its
+job's done record. A job that the replay starts less than 16 cycles before
+the flush is kept and marked doubtful. An end that could belong to a
+doubtful job or to a later job of the same tag is not sampled and is counted
+in the monitor's ``unattributed``. A job that ends without a done record (a
+bus fault, a second abort, the watchdog's second limit) leaves its side busy
+in the replay until an end is read from ``RUN``, so a flush after it drops
+the jobs behind it even if one had started. Accesses driven by hand with
+``raw_access``, which a few tests use, pass the monitor by.
+
+``test_cover`` FlushedTagReused checks the monitor. A job is pushed behind a
+running search and flushed, and a job of the same tag with other points,
+dwell and repeats is pushed after the flush. A third job is staged with
+byte 2 of ``DESC1`` written alone. The item checks the done records and
+that the monitor sampled each end with the descriptor that ran. Against the
+earlier monitor, which matched by side and tag alone and took every
+descriptor word whole, the item fails on both builds. It sampled the
+flushed descriptor (16 points, dwell 16) for the second end and 1,320
+points for the third.
 
 The search and window scoreboards sample the segment words and the flags
 of every trace point they compare, raw or normalized. Events are sampled by
@@ -994,7 +1019,7 @@ seconds of processor time each by the same count, took 1.8 times that in
 wall time. At that ratio a large-build sweep takes about 2 minutes in CI,
 an estimate that the next full run will check.
 
-``test_cover`` adds 13 items. Its longest, SearchOver512Points,
+``test_cover`` adds 15 items. Its longest, SearchOver512Points,
 took 212 to 323 seconds of wall time in three runs in the same conditions,
 and 54 (small build) and 63 seconds (large build) of processor time.
 

@@ -21,12 +21,12 @@ class ApbAgent:
     async def read(self, address, error=False):
         value = await self.host.read(address, error_expected=error)
         value = int(value)
-        self._note(False, address, value, error)
+        self._note(False, address, value, error, 0)
         return value
 
     async def write(self, address, data, strobe=-1, error=False):
         await self.host.write(address, data & 0xFFFFFFFF, strb=strobe, error_expected=error)
-        self._note(True, address, data, error)
+        self._note(True, address, data, error, self.host.strb_mask if strobe == -1 else strobe)
 
     async def access(self, write, address, data=0, strobe=0xF):
         """One access that may or may not be refused, driven by hand. Returns (read data, pslverr)."""
@@ -34,7 +34,7 @@ class ApbAgent:
         prdata, error, waits = await raw_access(self.dut, write, address, data, strobe)
         if waits:
             raise AssertionError(f"access to {address:#x} took {waits} wait states, expected none")
-        self._note(write, address, data if write else prdata, bool(error))
+        self._note(write, address, data if write else prdata, bool(error), strobe if write else 0)
         return (0 if write else prdata), bool(error)
 
     async def quiet(self):
@@ -44,10 +44,10 @@ class ApbAgent:
         await RisingEdge(self.dut.clk)
         await RisingEdge(self.dut.clk)
 
-    def _note(self, write, address, data, error):
+    def _note(self, write, address, data, error, strobe):
         self.accesses.append((write, address, data, error))
         for listener in self.listeners:
-            listener(write, address, data, error)
+            listener(write, address, data, error, strobe)
 
 
 async def raw_access(dut, write, address, data=0, strobe=0xF, wait_limit=8):

@@ -38,6 +38,7 @@ class AxiMemory:
         self.errors = []  # (write, address, response)
         self.bursts = []  # (write, id, address, beats)
         self.listeners = []  # called with (write, response) for every burst response
+        self.write_listeners = []  # called with (id, address, beats, response, handed) once a write is answered
         self._hook_channels()
 
     # FAULT INJECTION
@@ -69,6 +70,8 @@ class AxiMemory:
             fault = self._fault_for(address, True)
             pending_write["fault"] = fault
             pending_write["address"] = address
+            pending_write["id"] = int(aw.awid)
+            pending_write["beats"] = beats
             if fault is not None:
                 fault.hits += 1
             return aw
@@ -94,6 +97,8 @@ class AxiMemory:
             for listener in self.listeners:
                 listener(True, int(b.bresp))
             await original_b_send(b)
+            for listener in self.write_listeners:
+                listener(pending_write["id"], pending_write["address"], pending_write["beats"], int(b.bresp), write_if.b_channel.wait)
 
         write_if.b_channel.send = b_send
 

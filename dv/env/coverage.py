@@ -1,9 +1,15 @@
+from dataclasses import dataclass
+
+import cocotb
 from cocotb.triggers import FallingEdge
+from cocotb.utils import get_sim_time
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 from model import registers as regs
 from model.descriptor import JOB_READOUT, Descriptor
 from model.records import STATUS_DESCRIPTOR, TYPE_DONE
+
+from .job_end import RING_IDS, record_header
 
 # JOBS
 @CoverPoint("top.job.type", xf=lambda job_type, status: job_type, bins=[0, 1, 2, 3])
@@ -51,46 +57,145 @@ SWEEP = "sweep"
 PULSE = "pulse"
 RUN_REGISTERS = {regs.SWEEP_RUN: SWEEP, regs.PULSE_RUN: PULSE}
 END_RINGS = {regs.RING_REPORT: SWEEP, regs.RING_READOUT: PULSE}
+END_RING_IDS = {RING_IDS[ring]: side for ring, side in END_RINGS.items()}
+SETTLE_CYCLES = 16  # margin around a dispatch that the ports only bound
+
+
+@dataclass
+class PushedJob:
+    words: list
+    side: str
+    pushed: float  # ns
+    done_answered: float = None  # the memory answered its done record's write
+    done_handed: float = None  # that answer has left the memory's queue
+    doubtful: bool = False  # a flush may have removed it
+
+    @property
+    def tag(self):
+        return self.words[0] >> 8 & 0xFF
 
 
 class JobMonitor:
     """Samples every job end seen at the ports with the descriptor the host pushed for it.
 
-    The descriptor is taken from the APB writes to DESC0 to DESC7 and PUSH. An end
-    is a done record read from a ring, or a new tag and status in a side's RUN
-    register, which is the only trace of a job whose records cannot be written
-    (a bus fault). The end is matched to the oldest pushed job of its side with
-    that tag, and older jobs of the side are dropped, because a side ends its jobs
-    in order and a flushed or lost job leaves no end.
+    The descriptor is taken from the APB writes to DESC0 to DESC7, byte by byte under the
+    strobes, and PUSH. An end is a done record read from a ring, or a new tag and status in
+    a side's RUN register, which is the only trace of a job whose records cannot be written
+    (a bus fault). The end is matched to the oldest pushed job of its side with that tag,
+    and older jobs of the side are dropped, because a side ends its jobs in order and a
+    lost job leaves no end.
+
+    A flush removes the jobs that have not started, so the monitor drops them at the flush.
+    Which jobs had started is replayed from the dispatch rules: the queue starts its head
+    once the head's side is idle and nothing overtakes it. A side is taken as busy until
+    the memory has answered the write of its job's done record. A job whose start lies
+    within SETTLE_CYCLES of the flush is kept as doubtful, and an end that could belong to
+    it or to a later job of the same tag is counted in unattributed and not sampled.
     """
 
-    def __init__(self):
+    def __init__(self, read_word=None, clock_ns=10.4):
+        self.read_word = read_word
+        self.settle_ns = SETTLE_CYCLES * clock_ns
         self.reset()
 
     def reset(self):
         self.staged = [0] * 8
-        self.pushed = {SWEEP: [], PULSE: []}
+        self.queue = []  # pushed jobs of both sides whose end has not been seen, in push order
         self.last_end = {SWEEP: (0, 0), PULSE: (0, 0)}
+        self.unattributed = 0
 
     async def watch_reset(self, rst_n):
         while True:
             await FallingEdge(rst_n)
             self.reset()
 
-    def apb_access(self, write, address, data, error):
+    def side_jobs(self, side):
+        return [job for job in self.queue if job.side == side]
+
+    # APB
+    def apb_access(self, write, address, data, error, strobe):
         if error:
             return
         if write and regs.DESC <= address < regs.DESC + 32 and address % 4 == 0:
-            self.staged[(address - regs.DESC) // 4] = data & 0xFFFFFFFF
+            index = (address - regs.DESC) // 4
+            mask = sum(0xFF << 8 * byte for byte in range(4) if strobe >> byte & 1)
+            self.staged[index] = (self.staged[index] & ~mask | data & mask) & 0xFFFFFFFF
         elif write and address == regs.PUSH:
             side = PULSE if self.staged[0] & 3 >= JOB_READOUT else SWEEP
-            self.pushed[side].append(list(self.staged))
+            self.queue.append(PushedJob(list(self.staged), side, get_sim_time(unit="ns")))
+        elif write and address == regs.CMD and strobe & 1 and data & regs.CMD_FLUSH:
+            self.flush(get_sim_time(unit="ns"))
         elif not write and address in RUN_REGISTERS:
             side = RUN_REGISTERS[address]
             end = (data >> 16 & 0xFF, data >> 24 & 0xF)
             if end != self.last_end[side]:
                 self.job_end(side, *end)
 
+    # AXI
+    def write_answered(self, ident, address, beats, response, handed):
+        """A write burst answered by the memory. A done record in it marks its job's done."""
+        side = END_RING_IDS.get(ident)
+        if side is None or response != 0 or self.read_word is None:
+            return
+        offset = 0
+        while offset < beats:
+            header = record_header(self.read_word(address + 8 * offset))
+            if header is None:
+                return
+            if header.kind == TYPE_DONE:
+                self.done_answered(side, header.tag, handed)
+            offset += header.length
+
+    def done_answered(self, side, tag, handed):
+        now = get_sim_time(unit="ns")
+        jobs = [job for job in self.side_jobs(side) if job.done_answered is None]
+        tags = [job.tag for job in jobs]
+        if tag not in tags:
+            return
+        index = tags.index(tag)
+        if jobs[index].doubtful and tag in tags[index + 1 :]:
+            return  # either of them may have ended
+        for ended in jobs[:index]:
+            # ended before it without a done record
+            ended.done_answered = ended.done_handed = now
+        job = jobs[index]
+        job.done_answered = now
+
+        async def hand_over():
+            await handed()
+            job.done_handed = get_sim_time(unit="ns")
+
+        cocotb.start_soon(hand_over())
+
+    # FLUSH
+    def flush(self, now):
+        kept = []
+        last = {SWEEP: None, PULSE: None}  # latest job of each side that started or may have
+        blocked = False  # a job that surely waited: nothing behind it started
+        doubt = False  # a job that may have waited
+        head_ready = 0.0
+        for job in self.queue:
+            previous = last[job.side]
+            if job.done_answered is not None:
+                kept.append(job)
+                last[job.side] = job
+                head_ready = job.pushed
+                continue
+            if blocked or previous is not None and previous.done_answered is None:
+                blocked = True
+                continue
+            ready = max(job.pushed, head_ready)
+            if previous is not None:
+                ready = None if previous.done_handed is None else max(ready, previous.done_handed)
+            if doubt or ready is None or now - ready < self.settle_ns:
+                job.doubtful = True
+                doubt = True
+            kept.append(job)
+            last[job.side] = job
+            head_ready = job.pushed if ready is None else ready
+        self.queue = kept
+
+    # JOB ENDS
     def ring_records(self, ring, records):
         side = END_RINGS.get(ring)
         if side is None:
@@ -101,14 +206,19 @@ class JobMonitor:
 
     def job_end(self, side, tag, status):
         self.last_end[side] = (tag, status)
-        jobs = self.pushed[side]
-        for index, words in enumerate(jobs):
-            if words[0] >> 8 & 0xFF == tag:
-                del jobs[: index + 1]
-                sample_job_end(words[0] & 3, status)
-                if side == SWEEP and status != STATUS_DESCRIPTOR:
-                    sample_sweep_job(sweep_descriptor(words))
+        jobs = self.side_jobs(side)
+        for index, job in enumerate(jobs):
+            if job.tag != tag:
+                continue
+            for ended in jobs[: index + 1]:
+                self.queue.remove(ended)
+            if job.doubtful and job.done_answered is None and any(later.tag == tag for later in jobs[index + 1 :]):
+                self.unattributed += 1
                 return
+            sample_job_end(job.words[0] & 3, status)
+            if side == SWEEP and status != STATUS_DESCRIPTOR:
+                sample_sweep_job(sweep_descriptor(job.words))
+            return
 
 
 # APB

@@ -54,10 +54,11 @@ class LurioEnv(uvm_env):
         self.feedline = Feedline(sample_rate=self.build.sample_rate, seed=seed)
         self.loop = SampleLoop(self.dut, self.build, self.feedline)
         self.host = Host(self.apb, self.memory, self.build)
-        self.jobs = coverage.JobMonitor()
-        self.apb.listeners.append(lambda write, address, data, error: coverage.sample_apb(write, coverage.register_group(address), error))
+        self.jobs = coverage.JobMonitor(self.memory.word, CLOCK_NS)
+        self.apb.listeners.append(lambda write, address, data, error, strobe: coverage.sample_apb(write, coverage.register_group(address), error))
         self.apb.listeners.append(self.jobs.apb_access)
         self.memory.listeners.append(coverage.sample_axi)
+        self.memory.write_listeners.append(self.jobs.write_answered)
         self.host.listeners.append(self.jobs.ring_records)
 
     async def run_phase(self):

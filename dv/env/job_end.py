@@ -27,12 +27,19 @@ class WriteBurst:
         """The first word read as a record header, or None when it cannot be one."""
         if not self.words:
             return None
-        header = Header.from_word(self.words[0])
-        if header.kind in FIXED_LENGTH and header.length != FIXED_LENGTH[header.kind]:
-            return None
-        if header.kind not in FIXED_LENGTH and header.kind not in (0x01, TYPE_SHOT):
-            return None
-        return header
+        return record_header(self.words[0])
+
+
+def record_header(word):
+    """A word read as a record header, or None when it cannot be one."""
+    header = Header.from_word(word)
+    if header.kind in FIXED_LENGTH and header.length != FIXED_LENGTH[header.kind]:
+        return None
+    if header.kind not in FIXED_LENGTH and header.kind not in (0x01, TYPE_SHOT):
+        return None
+    if header.length == 0:
+        return None
+    return header
 
 
 class WriteWatch:

@@ -365,6 +365,67 @@ class PulseAbnormalEnds(AbnormalEndTest):
         await self.bus_fault(sequence_job(0x54), "pulse", "sequence bus fault")
 
 
+# JOB MONITOR
+@test(timeout_time=20, timeout_unit="ms")
+class FlushedTagReused(LurioTest):
+    """A queued job is flushed behind a running one, and a job of the same tag with another
+    descriptor is pushed after the flush. Then a job staged with a partial-strobe write.
+    The job monitor must give each end the descriptor that ran."""
+
+    async def body(self):
+        board = self.scoreboard
+        await self.host.setup_rings()
+
+        # FLUSH BEHIND A RUNNING JOB
+        running = Descriptor(tag=0x61, points=32, dwell=1024, settle=64, trace=False)
+        flushed = Descriptor(tag=0x62, points=16, dwell=16, trace=False)
+        reused = Descriptor(tag=0x62, points=48, dwell=64, repeats_log2=1, trace=False)
+        await self.host.push(running)
+        await ClockCycles(self.dut.clk, 200)
+        await self.host.push(flushed)
+        await ClockCycles(self.dut.clk, 200)
+        await self.apb.write(regs.CMD, regs.CMD_FLUSH)
+        status = await self.host.status()
+        board.check(status & 0x1F == 0 and status & regs.STATUS_SWEEP_ACTIVE, f"after the flush: STATUS {status:#x}, expected an empty queue and the sweep side active")
+        await self.host.push(reused)
+
+        # PARTIAL STROBES: only byte 2 of DESC1 (points 7:0) is written
+        staged = Descriptor(tag=0x63, points=32, dwell=16, trace=False)
+        partial = Descriptor(tag=0x63, points=40, dwell=16, trace=False)
+        for index, word in enumerate(staged.words()):
+            await self.apb.write(regs.DESC + 4 * index, word)
+        await self.apb.write(regs.DESC + 4, partial.words()[1] & 0x00FF0000 | 0xA500C3C3, strobe=0b0100)
+        await self.apb.write(regs.PUSH, 1)
+
+        await self.host.wait_sweep_idle(200_000)
+        records = await self.host.collect(regs.RING_REPORT)
+        for job in (running, reused, partial):
+            check_job_end(board, [record for record in records if record.header.tag == job.tag], job.tag, 0, job.points, f"job {job.tag:#x}")
+        done_tags = [record.header.tag for record in records if record.kind == TYPE_DONE]
+        board.check(done_tags == [0x61, 0x62, 0x63], f"done records of jobs {[hex(tag) for tag in done_tags]}, expected 0x61, 0x62 and 0x63")
+
+        # MONITOR SAMPLES
+        fields = ("tag", "points", "dwell", "repeats_log2")
+        seen = [tuple(getattr(job, name) for name in fields) for job in self.sampled]
+        expected = [tuple(getattr(job, name) for name in fields) for job in (running, reused, partial)]
+        board.check(seen == expected, f"monitor sampled (tag, points, dwell, repeats_log2) {seen}, expected {expected}")
+
+    async def run_phase(self):
+        # Record what the monitor samples, through the module function that it calls.
+        self.sampled = []
+        original = coverage.sample_sweep_job
+
+        def record(job):
+            self.sampled.append(job)
+            original(job)
+
+        coverage.sample_sweep_job = record
+        try:
+            await super().run_phase()
+        finally:
+            coverage.sample_sweep_job = original
+
+
 @pytest.mark.parametrize(
     "case",
     [
@@ -375,6 +436,7 @@ class PulseAbnormalEnds(AbnormalEndTest):
         "UnalignedMemoryWindow",
         "TrackAbnormalEnds",
         "PulseAbnormalEnds",
+        "FlushedTagReused",
     ],
 )
 @pytest.mark.parametrize("small", [0, 1])
