@@ -419,11 +419,15 @@ reason.
   one measured run, and the items added since take about two and a half
   more (*CI time*). A two-core machine that is slower than this one, or a
   few more top-level items, would miss it.
-- The job monitor of the testbench matches a job end to a pushed
-  descriptor by side and tag. A flushed job followed by a job of the same
-  side and tag would be matched to the flushed descriptor, and a
-  descriptor word written with partial strobes is taken whole, because the
-  APB listener sees no strobes.
+- The job monitor of the testbench decides at a flush which queued jobs had
+  started by replaying the dispatch from the pushes and the answered writes
+  of done records. A job that ends without a done record (bus fault,
+  second abort, the watchdog's second limit) leaves its side busy in that
+  replay until its end is read from `RUN`, so a flush after it can drop a
+  job that had started. An end near a flush that could belong to two jobs
+  of the same tag is not sampled, and accesses driven by hand with
+  `raw_access` pass the monitor by. A job end read from `RUN` and later
+  collected from the ring as a done record is counted twice.
 - 5 of the 149 cover point bins cannot be reached under the register map
   and the interface specification, and are listed with their reasons in
   `dv/cover_waivers.tsv`. The DAC clip point flag is reached on the large
