@@ -42,7 +42,7 @@ async def load_slot_table(test, select, rows, slots):
     async def access(address, data):
         nonlocal refused
         _, error, _ = await raw_access(test.dut, True, address, data)
-        apb._note(True, address, data, bool(error))
+        apb._note(True, address, data, bool(error), 0xF)
         refused += error
 
     await access(regs.MEM_SELECT, select)
