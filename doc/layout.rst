@@ -114,6 +114,8 @@ Constraints and settings
      - 3.125 ns maximum (0.3 of the period), 0.4 ns minimum, driven by ``sg13g2_buf_4``
    * - Output delay
      - 3.125 ns maximum, -0.3 ns minimum (a 0.3 ns hold time at the receiver), 0.02 pF load
+   * - Delay reference
+     - The ``CLK`` pin of one of the unit's flops (``-reference_pin``)
    * - Corners
      - ``slow`` (1.08 V, 125 C) and ``fast`` (1.32 V, -40 C, macros at -55 C)
    * - Hold repair margin
@@ -124,6 +126,13 @@ Constraints and settings
      - Core aspect ratio 0.5, because the single-port macros are 784 um wide
    * - Fill
      - ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because decap cells break rule M1.b
+
+At the top level the units share one balanced clock tree, so a
+neighbouring unit's registers see the clock when this unit's own registers
+do. The port delays therefore count from the clock's arrival at one of the
+unit's flops. Before the clock tree is built that is the clock port itself,
+and in synthesis from RTL, where there is no flop yet, they count from the
+clock port.
 
 The constraints hold no exception. The layout reads ``syn/constraints.sdc``
 alone, so the reset is timed as any other input. ``syn/synthesis.sdc`` adds a
@@ -146,98 +155,100 @@ make line sets the wrapper's ``NUM_SLOTS`` for one run, and
 ``UNIT_SLOTS_<build>_<unit>`` in ``syn/units.mk`` sets it for ``make pnr``.
 The lane count stays that of the build. Every unit laid out so far reached
 a routed layout at full size, so no reduced size is set. The largest, the
-demodulator of the large build (556,233 cells), was routed 42 minutes after
-its start on two cores, synthesis included.
+demodulator of the large build (550,727 cells), was routed 19 minutes after
+its start by ``make pnr-demod BUILD=0 PNR_CORES=2``, synthesis included.
 
 Results
 -------
 
 Each row was measured by ``make pnr-UNIT BUILD=0`` (large) or ``BUILD=1``
-(small) with ``PNR_CORES=2``, and printed by ``python3 syn/layout_table.py
-build/pnr``. Two layouts ran at once on six cores of a shared eight-core
-machine. Its load average was between 5 and 20, so the wall times
-(synthesis, layout and equivalence check together) are only a guide. Slack
+(small) with ``PNR_CORES=2`` on the RTL and constraints of commit dd4cf9d,
+where port delays count from the clock at one of the unit's own flops, and
+printed by ``python3 syn/layout_table.py build/pnr``. The machine has eight
+cores and was shared with other work throughout. The smaller units ran two
+at a time, one on cores 2 and 3 and one on cores 4 and 5. The large tone
+generator, readout engine and demodulator each ran alone on cores 2 and 3.
+The load average was between 4 and 15, so the wall times (synthesis, layout
+and equivalence check together) are only a guide. Slack
 is in ns, cells are those of the routed netlist without fill, and
 Equivalence is the exit code of the check.
 
-The rows of the error monitor, register file, sweep sequencer and readout
-engine were measured on the RTL of commit ab5474d. The other rows were
-measured on the RTL of commit abc4800, and the files of their units are the
-same in both.
+==========  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+Unit        Build  Slots  Cells              Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
+==========  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+err_mon     small  8      4,205              397 x 397    0 / 0           +2.293      +0.541     +3.297      +0.196     exit 0       2 min
+err_mon     large  16     4,198              397 x 397    0 / 0           +2.259      +0.540     +3.283      +0.196     exit 0       3 min
+fb_seq      small  8      3,476 (1 SRAM)     884 x 459    0 / 0           +2.237      +0.237     +3.268      +0.163     exit 0       2 min
+fb_seq      large  16     3,772 (1 SRAM)     888 x 461    0 / 0           +2.045      +0.263     +3.277      +0.175     exit 0       2 min
+track       small  8      24,757             971 x 971    0 / 0           +2.143      +0.387     +3.239      +0.184     exit 0       5 min
+track       large  16     37,428             1186 x 1186  0 / 0           +1.728      +0.364     +3.063      +0.178     exit 0       4 min
+sweep_seq   small  8      19,735 (2 SRAM)    1551 x 793   0 / 0           +1.698      +0.167     +3.042      +0.184     exit 0       3 min
+sweep_seq   large  16     27,980 (2 SRAM)    1719 x 877   0 / 0           +2.073      +0.255     +3.205      +0.179     exit 0       3 min
+regs        small  8      56,492             1409 x 1409  0 / 0           +1.874      +0.567     +3.124      +0.166     exit 0       4 min
+regs        large  16     70,401             1585 x 1585  0 / 0           +1.358      +0.531     +2.903      +0.173     exit 0       5 min
+dma         small  8      76,219             1695 x 1695  0 / 0           +0.915      +0.514     +2.757      +0.191     exit 0       7 min
+dma         large  16     76,234             1697 x 1697  0 / 0           +0.970      +0.492     +2.759      +0.177     exit 0       6 min
+normalizer  small  8      75,198 (7 SRAM)    2807 x 1421  0 / 0           +1.601      +0.424     +3.004      +0.133     exit 0       9 min
+normalizer  large  16     75,198 (7 SRAM)    2807 x 1421  0 / 0           +1.601      +0.424     +3.004      +0.133     exit 0       9 min
+tone_gen    small  8      113,917            2011 x 2011  0 / 0           +3.776      +0.489     +5.803      +0.168     exit 0       11 min
+readout     small  8      202,752 (16 SRAM)  4649 x 2342  0 / 0           +2.203      +0.421     +3.291      +0.164     exit 0       18 min
+demod       small  8      164,333            2419 x 2419  0 / 0           +3.378      +0.424     +5.738      +0.130     exit 0       9 min
+tone_gen    large  16     452,798            3969 x 3969  0 / 0           +2.514      +0.414     +5.219      +0.117     exit 0       24 min
+readout     large  16     398,243 (32 SRAM)  6538 x 3287  0 / 0           +1.509      +0.393     +2.950      +0.093     exit 0       32 min
+demod       large  16     550,727            4380 x 4380  0 / 0           +2.490      +0.235     +5.381      +0.092     exit 0       25 min
+==========  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
 
-============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
-Unit          Build  Slots  Cells              Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
-============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
-deriv_filter  small  8      71,560 (2 SRAM)    2554 x 1294  0 / 0           +0.795      +0.321     +2.676      +0.167     exit 0       12 min
-deriv_filter  large  16     98,792 (4 SRAM)    3101 x 1568  0 / 0           +1.014      +0.268     +2.743      +0.160     exit 0       21 min
-normalizer    small  8      75,908 (7 SRAM)    2807 x 1421  0 / 0           +0.615      +0.451     +2.578      +0.157     exit 0       17 min
-normalizer    large  16     75,908 (7 SRAM)    2807 x 1421  0 / 0           +0.615      +0.451     +2.578      +0.157     exit 0       19 min
-demod         small  8      164,623            2419 x 2419  0 / 0           +3.572      +0.317     +5.711      +0.136     exit 0       26 min
-demod         large  16     556,233            4380 x 4380  0 / 0           +2.191      +0.120     +5.219      +0.106     exit 0       50 min
-tone_gen      small  8      113,382            2011 x 2011  0 / 0           +3.539      +0.379     +5.871      +0.165     exit 0       16 min
-tone_gen      large  16     451,519            3969 x 3969  0 / 0           +1.082      +0.459     +4.681      +0.138     exit 0       35 min
-track         large  16     37,650             1186 x 1186  0 / 0           +2.469      +0.230     +3.381      +0.188     exit 0       4 min
-dma           large  16     76,254             1697 x 1697  0 / 0           +1.226      +0.291     +2.875      +0.180     exit 0       8 min
-bin_assign    large  16     129,152            2088 x 2088  0 / 0           +1.035      +0.175     +3.150      +0.173     exit 0       19 min
-dip_detect    large  16     242,489            3064 x 3064  0 / 0           +1.086      +0.013     +2.750      +0.098     exit 0       15 min
-dip_detect    small  8      171,864            2569 x 2569  0 / 0           +1.066      +0.177     +2.788      +0.150     exit 0       9 min
-bin_assign    small  8      118,702            2015 x 2015  0 / 0           +1.105      +0.491     +2.963      +0.171     exit 0       16 min
-track         small  8      24,775             971 x 971    0 / 0           +2.707      +0.345     +3.490      +0.184     exit 0       3 min
-dma           small  8      75,872             1695 x 1695  0 / 0           +1.570      +0.338     +3.008      +0.168     exit 0       6 min
-fb_seq        small  8      3,455 (1 SRAM)     884 x 459    0 / 0           +2.514      +0.182     +3.386      +0.166     exit 0       2 min
-fb_seq        large  16     3,725 (1 SRAM)     888 x 461    0 / 0           +1.960      +0.176     +3.370      +0.201     exit 0       2 min
-err_mon       small  8      4,079              397 x 397    0 / 0           +2.887      +0.237     +3.546      +0.179     exit 0       2 min
-err_mon       large  16     4,096              397 x 397    0 / 0           +2.695      +0.211     +3.542      +0.191     exit 0       1 min
-sweep_seq     small  8      19,868 (2 SRAM)    1551 x 793   0 / 0           +2.568      +0.250     +3.448      +0.178     exit 0       3 min
-sweep_seq     large  16     28,559 (2 SRAM)    1719 x 877   0 / 0           +1.277      +0.148     +2.861      +0.179     exit 0       3 min
-regs          small  8      55,123             1409 x 1409  0 / 0           +1.470      +0.420     +2.960      +0.144     exit 0       4 min
-regs          large  16     67,484             1585 x 1585  0 / 0           +0.907      +0.342     +2.726      +0.179     exit 0       5 min
-readout       small  8      212,679 (16 SRAM)  4649 x 2342  0 / 0           +0.025      +0.514     +2.433      +0.162     exit 0       16 min
-readout       large  16     417,477 (32 SRAM)  6538 x 3287  0 / 0           -0.226      +0.188     +2.623      +0.103     exit 0       31 min
-============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+The dip detector, bin assigner and derivative filter of both builds have not
+yet been laid out on these constraints.
 
-Every unit in the table is routed with no DRC violation. Every unit but the
-large readout engine has no negative slack at either corner and its routed
-netlist is proved equal to its RTL. The smallest margin that is met is the
-setup slack of the small readout engine at the slow corner (+0.025 ns). Its worst path runs from the
-``rst_n`` input, which is timed as any other input, through about 5.5 ns of
-hold delay cells and the reset's buffer tree to a synchronously reset
-register of the weight memory's forwarding logic. The hold repair puts those
-delay cells on the input because the clock tree's insertion delay (2.3 ns at
-the slow corner) is far above the 0.4 ns minimum input delay. The figure is
-met as it stands, and no exception was added for it.
+Every unit in the table is routed with no DRC violation, has no negative
+setup or hold slack at either corner, and its routed netlist is proved equal
+to its RTL. The equivalence check ran inside every make call. The largest
+resident memory of one run, summed over its processes, was 11.3 GiB, in the
+large tone generator, and the large readout engine and demodulator stayed
+below 5.2 GiB. The figures were sampled every 3 seconds.
 
-The setup slack of the large sweep sequencer at the slow corner fell from
-+2.353 ns on the older RTL to +1.277 ns. Its worst path runs from the
-``job_desc`` input through the wrapper's combinational logic to the
-``demod_exp_adjust`` output, with 1.2 ns of hold delay cells on the input.
+The smallest setup margin is that of the DMA engine at the slow corner
+(+0.915 ns in the small build, +0.970 ns in the large one). In the small
+build the worst path starts at the ``csr_ring_base`` input, runs through
+about 5.4 ns of logic (the first ring's address adder, some 30 gates deep)
+and one hold delay cell of 0.59 ns, and ends at bit 31 of the ring's
+``pad_addr`` register. Its input delay counts from the clock at
+``u_dma.bus_fault``, 0.85 ns after the clock port, and the capturing flop
+sees the clock at 1.28 ns. In the large build the worst path runs from the
+``track_records_valid`` input through the report multiplexer
+(``u_report_mux``) to the ``sweep_end_records_ready`` output, with 3.0 ns of
+logic against the 4.0 ns that the two port delays and the uncertainty leave
+such a path.
+
+The large readout engine, whose setup failed on the former constraints, now
+has +1.509 ns at the slow corner. Its worst path runs from the
+``cmd_acquire`` input to the ``busy[1]`` output and carries 0.95 ns of hold
+delay cells. Both port delays count from the clock at
+``u_readout.angle_cos[0]``, which the clock tree reaches 2.53 ns after the
+clock port.
+
+The smallest hold margins are at the fast corner, in the large demodulator
+(+0.092 ns), readout engine (+0.093 ns) and tone generator (+0.117 ns). In
+the demodulator and the tone generator the path runs from a flop through
+its output buffer alone to an output (``acq_result_q[641]`` from
+``acc_q[641]``, and ``dac_q[16]`` from the second lane's quadrature sum,
+where that buffer is a delay cell). Their minimum output delay counts from
+the clock at another flop of the unit
+(``u_demod.acc_i[0]`` and ``u_tone_gen.amp[0]``), which sees the clock 0.77
+and 0.76 ns after the port, about as late as the launching flop. In the
+readout engine the path runs from bit 9 of ``rotated_im`` in the fourteenth
+rotator (``g_rotate[13]``) through two gates to a bit of the record queue.
+Both flops see the clock about 1.2 ns after the port, and the data arrives
+0.24 ns after the launching edge, against the 0.15 ns uncertainty.
+
+The hold repair aims at 0.2 ns (``HOLD_SLACK_MARGIN``), but it runs before
+detailed routing, and every unit in the table ends with less than that at
+the fast corner, the error monitor (+0.196 ns) being the nearest. No
+exception was added and the clock was not relaxed.
 
 The normalizer has no slot or lane parameter that changes its logic, so both
-builds give the same netlist and the same layout. The bin assigner's check,
-which had ended undecided after its budget of 3,600 seconds on RTL older
-than the keep rule, now passes in about 10 minutes in both builds. The
-tracker, DMA engine, feedback sequencer and sweep sequencer of the small
-build, and the last two of the large one, had been laid out before on the
-same RTL and gave the same figures again.
-
-The large readout engine fails. Its setup slack at the slow corner is
--0.226 ns on one endpoint, the address pin ``A_ADD`` of the third envelope
-SRAM bank. The path starts at the ``job_halt`` input and carries about
-5.2 ns of hold delay cells and a chain of buffers across the 6.5 mm die. As
-in the small build, the hold repair adds the delay cells because the clock
-tree's insertion delay exceeds the 0.4 ns minimum input delay, and here the
-wires are longer. Its routed netlist is proved equal to its RTL. That check was
-run alone by the equivalence step of ``make pnr-readout BUILD=0
-PNR_CORES=2`` (its make target is in ``tools/flow.mk``), with ``BUILD_DIR`` set to a folder that links to the layout's netlists, once the
-routed netlist was written, while the layout was still writing its GDS, and
-passed in 379 seconds. The wall time is that of the layout alone. ``make pnr`` does not
-pass until this path is mended. No exception was added and the clock was
-not relaxed.
-
-The small readout engine's equivalence check was stopped once and rerun
-alone by the same equivalence step with ``BUILD=1``, where it passed
-in 219 seconds. Its wall time is the layout's 12 minutes and that run
-together.
+builds give the same netlist and the same layout.
 
 Gate-level test
 ---------------
@@ -264,4 +275,4 @@ cycles after the reset (208 cycles in 26 minutes of wall time).
 ``IdentificationAndResetValues`` passed on a second run, in 42 minutes. The
 large build was not run, because the small one already takes most of an
 hour on the shared machine. Neither test has been run on the netlist of the
-RTL of commit ab5474d.
+RTL of the table above.
