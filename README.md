@@ -274,9 +274,10 @@ The two-core run was made once, on a fresh clone of commit 9be0dc9 with
 `taskset -c 0,1`, `JOBS=2`, `CI=true` and an empty `HOME`, while other work
 (layouts, synthesis and simulations) ran on the other six cores at a load
 average of 9 to 13. It passed and met the 100-minute budget with under four
-minutes to spare. The four top-level items added after it (the retune
-commit tests of `test_track_limits`, both builds) took about 280 seconds of
-simulation together, which adds some two and a half minutes on two cores,
+minutes to spare. The eight top-level items added after it (the retune
+commit tests of `test_track_limits`, the host commit test of `test_pulse`
+and the flushed-tag test of `test_cover`, both builds) took about 350
+seconds of simulation together, which adds some three minutes on two cores,
 so the budget is met by little (estimate, not measured).
 
 Every pytest item runs under a wall-clock limit of 900 seconds (times
@@ -416,8 +417,8 @@ reason.
   in simulation. Its induction invariants name the sequencer's internal
   state, so a change to that state needs the harness updated.
 - CI meets its two-core budget of 100 minutes by under four minutes in its
-  one measured run, and the items added since take about two and a half
-  more (*CI time*). A two-core machine that is slower than this one, or a
+  one measured run, and the items added since take about three more
+  (*CI time*). A two-core machine that is slower than this one, or a
   few more top-level items, would miss it.
 - The job monitor of the testbench decides at a flush which queued jobs had
   started by replaying the dispatch from the pushes and the answered writes
