@@ -173,33 +173,43 @@ and equivalence check together) are only a guide. Slack
 is in ns, cells are those of the routed netlist without fill, and
 Equivalence is the exit code of the check.
 
-==========  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
-Unit        Build  Slots  Cells              Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
-==========  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
-err_mon     small  8      4,205              397 x 397    0 / 0           +2.293      +0.541     +3.297      +0.196     exit 0       2 min
-err_mon     large  16     4,198              397 x 397    0 / 0           +2.259      +0.540     +3.283      +0.196     exit 0       3 min
-fb_seq      small  8      3,476 (1 SRAM)     884 x 459    0 / 0           +2.237      +0.237     +3.268      +0.163     exit 0       2 min
-fb_seq      large  16     3,772 (1 SRAM)     888 x 461    0 / 0           +2.045      +0.263     +3.277      +0.175     exit 0       2 min
-track       small  8      24,757             971 x 971    0 / 0           +2.143      +0.387     +3.239      +0.184     exit 0       5 min
-track       large  16     37,428             1186 x 1186  0 / 0           +1.728      +0.364     +3.063      +0.178     exit 0       4 min
-sweep_seq   small  8      19,735 (2 SRAM)    1551 x 793   0 / 0           +1.698      +0.167     +3.042      +0.184     exit 0       3 min
-sweep_seq   large  16     27,980 (2 SRAM)    1719 x 877   0 / 0           +2.073      +0.255     +3.205      +0.179     exit 0       3 min
-regs        small  8      56,492             1409 x 1409  0 / 0           +1.874      +0.567     +3.124      +0.166     exit 0       4 min
-regs        large  16     70,401             1585 x 1585  0 / 0           +1.358      +0.531     +2.903      +0.173     exit 0       5 min
-dma         small  8      76,219             1695 x 1695  0 / 0           +0.915      +0.514     +2.757      +0.191     exit 0       7 min
-dma         large  16     76,234             1697 x 1697  0 / 0           +0.970      +0.492     +2.759      +0.177     exit 0       6 min
-normalizer  small  8      75,198 (7 SRAM)    2807 x 1421  0 / 0           +1.601      +0.424     +3.004      +0.133     exit 0       9 min
-normalizer  large  16     75,198 (7 SRAM)    2807 x 1421  0 / 0           +1.601      +0.424     +3.004      +0.133     exit 0       9 min
-tone_gen    small  8      113,917            2011 x 2011  0 / 0           +3.776      +0.489     +5.803      +0.168     exit 0       11 min
-readout     small  8      202,752 (16 SRAM)  4649 x 2342  0 / 0           +2.203      +0.421     +3.291      +0.164     exit 0       18 min
-demod       small  8      164,333            2419 x 2419  0 / 0           +3.378      +0.424     +5.738      +0.130     exit 0       9 min
-tone_gen    large  16     452,798            3969 x 3969  0 / 0           +2.514      +0.414     +5.219      +0.117     exit 0       24 min
-readout     large  16     398,243 (32 SRAM)  6538 x 3287  0 / 0           +1.509      +0.393     +2.950      +0.093     exit 0       32 min
-demod       large  16     550,727            4380 x 4380  0 / 0           +2.490      +0.235     +5.381      +0.092     exit 0       25 min
-==========  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+Unit          Build  Slots  Cells              Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
+============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+err_mon       small  8      4,205              397 x 397    0 / 0           +2.293      +0.541     +3.297      +0.196     exit 0       2 min
+err_mon       large  16     4,198              397 x 397    0 / 0           +2.259      +0.540     +3.283      +0.196     exit 0       3 min
+fb_seq        small  8      3,476 (1 SRAM)     884 x 459    0 / 0           +2.237      +0.237     +3.268      +0.163     exit 0       2 min
+fb_seq        large  16     3,772 (1 SRAM)     888 x 461    0 / 0           +2.045      +0.263     +3.277      +0.175     exit 0       2 min
+track         small  8      24,757             971 x 971    0 / 0           +2.143      +0.387     +3.239      +0.184     exit 0       5 min
+track         large  16     37,428             1186 x 1186  0 / 0           +1.728      +0.364     +3.063      +0.178     exit 0       4 min
+sweep_seq     small  8      19,735 (2 SRAM)    1551 x 793   0 / 0           +1.698      +0.167     +3.042      +0.184     exit 0       3 min
+sweep_seq     large  16     27,980 (2 SRAM)    1719 x 877   0 / 0           +2.073      +0.255     +3.205      +0.179     exit 0       3 min
+regs          small  8      56,492             1409 x 1409  0 / 0           +1.874      +0.567     +3.124      +0.166     exit 0       4 min
+regs          large  16     70,401             1585 x 1585  0 / 0           +1.358      +0.531     +2.903      +0.173     exit 0       5 min
+dma           small  8      76,219             1695 x 1695  0 / 0           +0.915      +0.514     +2.757      +0.191     exit 0       7 min
+dma           large  16     76,234             1697 x 1697  0 / 0           +0.970      +0.492     +2.759      +0.177     exit 0       6 min
+normalizer    small  8      75,198 (7 SRAM)    2807 x 1421  0 / 0           +1.601      +0.424     +3.004      +0.133     exit 0       9 min
+normalizer    large  16     75,198 (7 SRAM)    2807 x 1421  0 / 0           +1.601      +0.424     +3.004      +0.133     exit 0       9 min
+tone_gen      small  8      113,917            2011 x 2011  0 / 0           +3.776      +0.489     +5.803      +0.168     exit 0       11 min
+readout       small  8      202,752 (16 SRAM)  4649 x 2342  0 / 0           +2.203      +0.421     +3.291      +0.164     exit 0       18 min
+demod         small  8      164,333            2419 x 2419  0 / 0           +3.378      +0.424     +5.738      +0.130     exit 0       9 min
+tone_gen      large  16     452,798            3969 x 3969  0 / 0           +2.514      +0.414     +5.219      +0.117     exit 0       24 min
+readout       large  16     398,243 (32 SRAM)  6538 x 3287  0 / 0           +1.509      +0.393     +2.950      +0.093     exit 0       32 min
+demod         large  16     550,727            4380 x 4380  0 / 0           +2.490      +0.235     +5.381      +0.092     exit 0       25 min
+bin_assign    small  8      119,313            2020 x 2020  0 / 0           +1.283      +0.333     +3.283      +0.168     exit 0       15 min
+bin_assign    large  16     130,274            2093 x 2093  0 / 0           +0.981      +0.352     +3.114      +0.180     exit 0       18 min
+deriv_filter  small  8      70,907 (2 SRAM)    2554 x 1294  0 / 0           +1.434      +0.206     +2.931      +0.159     exit 0       6 min
+deriv_filter  large  16     98,151 (4 SRAM)    3101 x 1568  0 / 0           +1.541      +0.439     +2.967      +0.138     exit 0       9 min
+dip_detect    small  8      170,367            2567 x 2567  0 / 0           +1.519      +0.382     +2.968      +0.151     exit 0       10 min
+dip_detect    large  16     246,594            3065 x 3065  0 / 0           +1.543      +0.360     +2.984      +0.133     exit 0       15 min
+============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
 
-The dip detector, bin assigner and derivative filter of both builds have not
-yet been laid out on these constraints.
+The last six rows (bin assigner, derivative filter and dip detector) were
+measured in the same way on the RTL of commit b3034c7, which adds the
+registered pipeline advance of the dip detector and the bin assigner's
+multipliers and record walk fetch cycle. They ran one at a time on cores 4
+and 5, and their largest single process took 2.5 GB. The files of every
+other unit are the same in both commits.
 
 Every unit in the table is routed with no DRC violation, has no negative
 setup or hold slack at either corner, and its routed netlist is proved equal
