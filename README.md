@@ -195,44 +195,44 @@ named with it. The targets are the requirements' figures.
 | Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | met: +0.39 ns (large) and +0.51 ns (small), no failing endpoint. Static timing of the unplaced netlist with ideal clocks, the netlist built for a 7.0 ns period and the clock in the constraints unchanged. The large build's worst path runs from the acquisition state to a weight SRAM address, the small build's from `paddr` to `pslverr` | `make synth` |
 | Cells after synthesis | none given | 1,855,325 (large), 906,606 (small) | `make synth` |
-| Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | missed: all 26 unit layouts were run on the landed RTL and 25 meet every figure (table below). The large readout engine misses setup at the slow corner by 0.226 ns on one SRAM address path from the `job_halt` input, which hold repair loaded with about 5.2 ns of delay cells | `make pnr-UNIT` |
-| Routed netlist equal to its RTL | every unit | 26 of 26 proved equal (exit 0), the bin assigners included | `make pnr-UNIT` |
+| Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | met: all 26 unit layouts (13 units, both builds, full size) pass every figure (table below). Least margins: setup +0.915 ns (small DMA engine, slow corner), hold +0.092 ns (large demodulator, fast corner). Each unit was run by its own make call, so `make pnr` was not run as one command | `make pnr-UNIT` |
+| Routed netlist equal to its RTL | every unit | 26 of 26 proved equal (exit 0) | `make pnr-UNIT` |
 | Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on the netlist of the current RTL: all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed (run alone after an out-of-memory stop beside the layouts). The large build was not run | `make gates BUILD=1` |
 | Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The bin assigner's ownership proof is by induction at 8 slots (16 slots not proved, *Known issues*). In the run of `.ci/run` on the landed tree the proofs took 6 minutes 11 seconds beside the simulations on eight cores. In the two-core run of `.ci/run` (*CI time*) they took 12 minutes 39 seconds beside the simulations | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the run of `.ci/run` on the landed tree 24 rows were killed, m003, m012, m017 and m026 were accepted on their recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 108 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | CI's subset of 66 items: 98.6% of 4,463 lines and 96.9% of 11,135 branches over both builds, in the run of `.ci/run` on the landed tree. Every item at commit 560dd31, the repeats included: 99.2% of 4,449 lines and 98.4% of 14,268 branches, with two items stopped at the wall-clock limit under a heavy load (*Test plan*, section *Line and branch coverage*) | `make coverage` (subset), `make coverage COVERAGE_TESTS=` over every item at 560dd31 |
 | Cover points of the test plan | every bin at its goal | 144 of 149 bins at their goal and the 5 unreachable ones listed with reasons, none failing, both in the subset of the landed tree and over every item at 560dd31. The subset must reach every bin that the run of every item reached | `make coverage` |
 
-The unit layouts on the landed RTL, two at a time on a shared machine (*Layout*, section *Results*). Slack is in nanoseconds. Every unit is routed with no unrouted net and no DRC violation.
+The unit layouts on the current constraints, two at a time on a shared machine (*Layout*, section *Results*), the dip detector, bin assigner and derivative filter on the current RTL and the other units on the RTL of an earlier commit whose files of those units are the same. Slack is in nanoseconds. Every unit is routed with no unrouted net and no DRC violation.
 
 | Unit | Build | Cells | Die (um) | Setup slow | Hold slow | Setup fast | Hold fast | Equal to RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| deriv_filter | small | 71,560 and 2 SRAMs | 2554 x 1294 | +0.795 | +0.321 | +2.676 | +0.167 | yes |
-| deriv_filter | large | 98,792 and 4 SRAMs | 3101 x 1568 | +1.014 | +0.268 | +2.743 | +0.160 | yes |
-| normalizer | small | 75,908 and 7 SRAMs | 2807 x 1421 | +0.615 | +0.451 | +2.578 | +0.157 | yes |
-| normalizer | large | 75,908 and 7 SRAMs | 2807 x 1421 | +0.615 | +0.451 | +2.578 | +0.157 | yes |
-| demod | small | 164,623 | 2419 x 2419 | +3.572 | +0.317 | +5.711 | +0.136 | yes |
-| demod | large | 556,233 | 4380 x 4380 | +2.191 | +0.120 | +5.219 | +0.106 | yes |
-| tone_gen | small | 113,382 | 2011 x 2011 | +3.539 | +0.379 | +5.871 | +0.165 | yes |
-| tone_gen | large | 451,519 | 3969 x 3969 | +1.082 | +0.459 | +4.681 | +0.138 | yes |
-| track | large | 37,650 | 1186 x 1186 | +2.469 | +0.230 | +3.381 | +0.188 | yes |
-| dma | large | 76,254 | 1697 x 1697 | +1.226 | +0.291 | +2.875 | +0.180 | yes |
-| bin_assign | large | 129,152 | 2088 x 2088 | +1.035 | +0.175 | +3.150 | +0.173 | yes |
-| dip_detect | large | 242,489 | 3064 x 3064 | +1.086 | +0.013 | +2.750 | +0.098 | yes |
-| dip_detect | small | 171,864 | 2569 x 2569 | +1.066 | +0.177 | +2.788 | +0.150 | yes |
-| bin_assign | small | 118,702 | 2015 x 2015 | +1.105 | +0.491 | +2.963 | +0.171 | yes |
-| track | small | 24,775 | 971 x 971 | +2.707 | +0.345 | +3.490 | +0.184 | yes |
-| dma | small | 75,872 | 1695 x 1695 | +1.570 | +0.338 | +3.008 | +0.168 | yes |
-| fb_seq | small | 3,455 and 1 SRAM | 884 x 459 | +2.514 | +0.182 | +3.386 | +0.166 | yes |
-| fb_seq | large | 3,725 and 1 SRAM | 888 x 461 | +1.960 | +0.176 | +3.370 | +0.201 | yes |
-| err_mon | small | 4,079 | 397 x 397 | +2.887 | +0.237 | +3.546 | +0.179 | yes |
-| err_mon | large | 4,096 | 397 x 397 | +2.695 | +0.211 | +3.542 | +0.191 | yes |
-| sweep_seq | small | 19,868 and 2 SRAMs | 1551 x 793 | +2.568 | +0.250 | +3.448 | +0.178 | yes |
-| sweep_seq | large | 28,559 and 2 SRAMs | 1719 x 877 | +1.277 | +0.148 | +2.861 | +0.179 | yes |
-| regs | small | 55,123 | 1409 x 1409 | +1.470 | +0.420 | +2.960 | +0.144 | yes |
-| regs | large | 67,484 | 1585 x 1585 | +0.907 | +0.342 | +2.726 | +0.179 | yes |
-| readout | small | 212,679 and 16 SRAMs | 4649 x 2342 | +0.025 | +0.514 | +2.433 | +0.162 | yes |
-| readout | large | 417,477 and 32 SRAMs | 6538 x 3287 | -0.226 | +0.188 | +2.623 | +0.103 | yes |
+| err_mon | small | 4,205 | 397 x 397 | +2.293 | +0.541 | +3.297 | +0.196 | yes |
+| err_mon | large | 4,198 | 397 x 397 | +2.259 | +0.540 | +3.283 | +0.196 | yes |
+| fb_seq | small | 3,476 and 1 SRAM | 884 x 459 | +2.237 | +0.237 | +3.268 | +0.163 | yes |
+| fb_seq | large | 3,772 and 1 SRAM | 888 x 461 | +2.045 | +0.263 | +3.277 | +0.175 | yes |
+| track | small | 24,757 | 971 x 971 | +2.143 | +0.387 | +3.239 | +0.184 | yes |
+| track | large | 37,428 | 1186 x 1186 | +1.728 | +0.364 | +3.063 | +0.178 | yes |
+| sweep_seq | small | 19,735 and 2 SRAMs | 1551 x 793 | +1.698 | +0.167 | +3.042 | +0.184 | yes |
+| sweep_seq | large | 27,980 and 2 SRAMs | 1719 x 877 | +2.073 | +0.255 | +3.205 | +0.179 | yes |
+| regs | small | 56,492 | 1409 x 1409 | +1.874 | +0.567 | +3.124 | +0.166 | yes |
+| regs | large | 70,401 | 1585 x 1585 | +1.358 | +0.531 | +2.903 | +0.173 | yes |
+| dma | small | 76,219 | 1695 x 1695 | +0.915 | +0.514 | +2.757 | +0.191 | yes |
+| dma | large | 76,234 | 1697 x 1697 | +0.970 | +0.492 | +2.759 | +0.177 | yes |
+| normalizer | small | 75,198 and 7 SRAMs | 2807 x 1421 | +1.601 | +0.424 | +3.004 | +0.133 | yes |
+| normalizer | large | 75,198 and 7 SRAMs | 2807 x 1421 | +1.601 | +0.424 | +3.004 | +0.133 | yes |
+| tone_gen | small | 113,917 | 2011 x 2011 | +3.776 | +0.489 | +5.803 | +0.168 | yes |
+| readout | small | 202,752 and 16 SRAMs | 4649 x 2342 | +2.203 | +0.421 | +3.291 | +0.164 | yes |
+| demod | small | 164,333 | 2419 x 2419 | +3.378 | +0.424 | +5.738 | +0.130 | yes |
+| tone_gen | large | 452,798 | 3969 x 3969 | +2.514 | +0.414 | +5.219 | +0.117 | yes |
+| readout | large | 398,243 and 32 SRAMs | 6538 x 3287 | +1.509 | +0.393 | +2.950 | +0.093 | yes |
+| demod | large | 550,727 | 4380 x 4380 | +2.490 | +0.235 | +5.381 | +0.092 | yes |
+| bin_assign | small | 119,313 | 2020 x 2020 | +1.283 | +0.333 | +3.283 | +0.168 | yes |
+| bin_assign | large | 130,274 | 2093 x 2093 | +0.981 | +0.352 | +3.114 | +0.180 | yes |
+| deriv_filter | small | 70,907 and 2 SRAMs | 2554 x 1294 | +1.434 | +0.206 | +2.931 | +0.159 | yes |
+| deriv_filter | large | 98,151 and 4 SRAMs | 3101 x 1568 | +1.541 | +0.439 | +2.967 | +0.138 | yes |
+| dip_detect | small | 170,367 | 2567 x 2567 | +1.519 | +0.382 | +2.968 | +0.151 | yes |
+| dip_detect | large | 246,594 | 3065 x 3065 | +1.543 | +0.360 | +2.984 | +0.133 | yes |
 
 `make test` runs the 431 pytest items of the per-landing set (both
 builds). In the run of `.ci/run` above, 426 passed and 5 failed as
@@ -291,18 +291,10 @@ busier machine can fail CI on time alone.
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
 
-- `make pnr` does not pass. All 26 unit layouts were run on the landed RTL
-  and proved equal to it, and 25 meet every figure. The large readout
-  engine misses setup at the slow corner by 0.226 ns on one path from the
-  `job_halt` input to an envelope SRAM address: the hold repair puts about
-  5.2 ns of delay cells on the input, because the clock tree's insertion
-  delay (2.3 ns at the slow corner) is far above the 0.4 ns minimum input
-  delay of the constraints. The small readout engine meets setup by only
-  0.025 ns for the same reason on its `rst_n` path, and the large dip
-  detector meets hold at the slow corner by only 0.013 ns. The wrappers'
-  input delays were not changed and no exception was added. The whole
-  block has not been run at gate level on the landed RTL (*Layout*,
-  section *Gate-level test*).
+- `make pnr` has not been run as one command. Each of the 26 unit layouts
+  was run by its own `make pnr-UNIT` call and passes. Every unit ends its
+  hold repair below the 0.2 ns margin the flow aims for at the fast corner
+  (least +0.092 ns, large demodulator), though none is negative.
 - Synthesis meets the clock with little room in the large build (+0.39 ns,
   small build +0.51 ns), and its own layout estimate misses the 7.0 ns
   build period by 0.20 ns (large) and 0.34 ns (small), on the feedback
