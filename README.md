@@ -234,17 +234,19 @@ The unit layouts on the current constraints, two at a time on a shared machine (
 | dip_detect | small | 170,367 | 2567 x 2567 | +1.519 | +0.382 | +2.968 | +0.151 | yes |
 | dip_detect | large | 246,594 | 3065 x 3065 | +1.543 | +0.360 | +2.984 | +0.133 | yes |
 
-`make test` runs the 431 pytest items of the per-landing set (both
-builds). In the run of `.ci/run` above, 426 passed and 5 failed as
-expected (the near-noise detection measurement and the level beside deep
-dips in the dip detector's test, each of both builds, and `test_unattended`
-NoiseLevelsSpan20dB of the small build, listed in *Test plan*, section
-*Known failures*). The 31 items that only
-`make regress` runs were run on their own on the landed tree: 26 passed and
-4 failed as expected (the 6 and 10 dB detection rows of both builds). `make
-regress` itself, every item under the simulator followed by the full
-coverage run, has not been run as one command. The full coverage run of
-every item was made at an earlier commit (below).
+`make test` runs the 441 pytest items of the per-landing set (both
+builds). In the last run of `.ci/run`, on a fresh clone with `JOBS=4` on
+four cores of this machine while unit layouts ran on others, 436 passed and
+5 failed as expected (the near-noise detection measurement and the level
+beside deep dips in the dip detector's test, each of both builds, and
+`test_unattended` NoiseLevelsSpan20dB of the small build, listed in *Test
+plan*, section *Known failures*), in 36 minutes 39 seconds. The 31 items
+that only `make regress` runs were run on their own on an earlier tree,
+where every one passed but the 6 and 10 dB detection rows of both builds,
+which fail as expected. `make regress` itself, every item under the
+simulator followed by the full coverage run, has not been run as one
+command. The full coverage run of every item was made at an earlier commit
+(below).
 
 ## CI time
 
