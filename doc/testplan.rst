@@ -649,6 +649,18 @@ numbers across all jobs of a run.
        readout-job case also pass on the design before the memory loader
        held a waiting word, so the load of this cycle does not meet a row
        read at the top, and that meeting is not reached here
+   * - Halt of a search in its tone table commits, with a track job queued
+     - ``test_halt_commit`` HaltInCommits
+     - A comb over every slot with one resonance per sub-band and no design
+       list commits every slot. A probe run reads the lowest slot's active
+       entry every two cycles and a second run from reset pins its first
+       commit with one read. Four runs from reset then abort the search in
+       that cycle and one to three cycles after it. Every commit lands, the
+       ASSIGN records in memory are a prefix of the model's, the search ends
+       with status 1 and the abort cause, the ``irq`` of its done and the
+       track job's first window beat come after the last commit shows, and
+       the track job's windows and TRACK records
+       follow the tracking model on the entries left by the search
    * - Candidates beyond the list's 64 places in a search
      - ``test_end_limits`` AssignCandidatesDropped
      - 66 resonances 4 steps apart in a search of 288 points without a
@@ -1548,6 +1560,11 @@ Not covered yet
   their end only, because the pulse model feeds their tones to the feedline
   at one fixed word.
 
+- A readout job on the slots that a halted search committed has no top
+  test. Tried after ``test_halt_commit`` HaltInCommits, the pulse model
+  differed from the DAC port on 192 beats and from every shot record on both
+  builds, and the cause (the model's phases of slots that the comb ran, or
+  the design) was not looked into.
 - The keep rule's ties and a re-search candidate meeting a list of
   re-search entries only are checked in the assigner model's own tests, not
   at the top.
