@@ -1,11 +1,13 @@
 import dataclasses
 
 import cocotb
+import numpy as np
 import pytest
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from pyuvm import test
 
 from env.env import LurioTest
+from env.pulse import PulseJob
 from env.research import check_assign_search, check_tone_table, compare_assign, fmt_entry, read_active, stage_entries, watchdog_cycles, write_assign_config
 from env.scenario import drain_until_idle
 from env.sweep_check import check_job_end
@@ -14,17 +16,55 @@ from env.windows import JobPlan, WindowStep, key_of
 from model import registers as regs
 from model.assign import TYPE_ASSIGN, Assigner, Candidate
 from model.nco import to_signed
+from model.readout import MEM_ENVELOPE, MEM_WEIGHT, TYPE_SHOT, ShotRecord, ToneEntry, state
 from model.records import CAUSE_ABORT, STATUS_ABORT, TYPE_DIP
+from tests.top.pulse_common import PulseTest, flat_top, load_slot_table, readout_descriptor
 from tests.top.search_common import STEP_HZ, comb, hz_to_word, prepare, quiet_feedline, resonator_at
 from tests.top.test_pulse_limits import timed_access
 from tests.top.test_tracking import track_descriptor
 from tests.top.top_runner import run_top
+from tests.top.track_pulse_common import ShotResetPulseTracker
 
 SWEEP_AMPLITUDE = 1500  # every slot of the comb sounds at once, so the sum stays below full scale
 COMB_POINTS = 64
 COMB_DWELL = 32  # at 16 the tones of a full comb cancel on every lane but the first
 READ_CYCLES = 2  # a hand-driven read every two cycles
-COMMIT_TO_READ = 2  # a commit shows in the active entry two cycles later with the slot idle
+SCAN = 16  # earliest abort tried, cycles before the first commit shows
+LATER = 3  # second abort, cycles after the earliest one that keeps the commits
+ALL, NONE, PART = "all", "none", "part"
+READOUT_LENGTH = 48
+READOUT_SHOTS = 8
+READOUT_PERIOD = 120
+READOUT_WEIGHT = 6000
+
+
+class FirstBeatPulseTracker(ShotResetPulseTracker):
+    """Sweep-aware pulse model for pulse jobs after the sweep side has ended.
+
+    A job's first DAC beat is already a play of a slot with an unknown phase. The job is
+    anchored on that beat, and the phase search runs only beside a placed job, so the job
+    is placed before the search looks at the beat.
+
+    With no sweep job left, nothing but the pulse side's own word moves a slot's phase, so
+    the phases found at a slot's first play are kept through the gaps between its plays
+    and every later play must follow from them.
+    """
+
+    def _find_phases(self, cycle, dac_i, dac_q):
+        kept = dict(self.solutions)
+        super()._find_phases(cycle, dac_i, dac_q)
+        for slot, solution in kept.items():
+            self.solutions.setdefault(slot, solution)
+
+    def observe(self, cycle, dac_i, dac_q, advance=True):
+        sounding = np.any(np.asarray(dac_i)) or np.any(np.asarray(dac_q))
+        free = self.current is None or self._job_over(self.current, cycle)
+        if self.tracked and self.queue and free and sounding and self.queue[0].anchor == "dac":
+            job = self._try_anchor(cycle, False, 0, 0)
+            job.sequencer.run_to(cycle)
+            self._schedule_states(job, cycle)
+            self._replay(job.start, cycle)
+        return super().observe(cycle, dac_i, dac_q, advance)
 
 
 @dataclasses.dataclass
@@ -36,9 +76,10 @@ class HaltRun:
     done_irq: int = None  # first cycle with irq high after the push
     track_start: int = None  # first DAC beat of the track job's windows
     dips: tuple = None
-    landed: bool = None  # every commit of the halted search landed
+    outcome: str = None  # ALL, NONE or PART of the halted search's commits landed
     commits: list = None
     after: dict = None
+    final: dict = None  # model entries after the track job
 
 
 @test(timeout_time=200, timeout_unit="ms")
@@ -46,17 +87,29 @@ class HaltInCommits(LurioTest):
     """A comb search over every slot of the build, with one resonance per sub-band and no
     design list, assigns and commits every slot, and a track job waits behind it.
 
-    A first run finds the first commit from the active entry of the lowest slot, read every
-    two cycles, and a second run pins it with one read in the cycle left open. Four runs
-    then abort the search with the CMD register in that cycle and one to three cycles after
-    it. Every commit of the begun sequence must land, the search must end with status 1
-    after its last commit, and the track job must start on the committed entries. A readout
-    job on committed slots follows the last run.
+    A first run finds the cycle in which the lowest slot's commit shows in its active entry,
+    read every two cycles. The cycles from the assigner's commit to the active entry are
+    not given, so the start of the commit sequence is found by bisection over aborts from
+    SCAN cycles before that cycle up to it, in runs from reset. A halt before the sequence
+    leaves every entry, a halt in or after it leaves every commit, and any other outcome
+    fails. The earliest abort that keeps the commits therefore falls in the sequence's
+    first cycles, and one more run aborts LATER cycles after it. The search must end with
+    status 1 after its last commit, and the track job must start on the entries left.
+
+    Readout jobs on two committed slots follow the last run, one slot each: the lowest,
+    which the track job ran as well, and one that only the comb ran. The sweep side ran
+    their oscillators at words that no port shows, so the pulse model finds each slot's
+    phase again from its first play and checks every later beat and every shot record.
     """
 
-    offsets = (0, 1, 2, 3)
     search_tag = 0x60
     track_tag = 0x61
+    readout_tag = 0x62
+
+    def connect_phase(self):
+        super().connect_phase()
+        self.sweep_tracker = self.loop.tracker
+        self.pulse = None
 
     async def reset(self, cycles=None):
         await super().reset(cycles)
@@ -66,30 +119,48 @@ class HaltInCommits(LurioTest):
         board = self.scoreboard
         name = type(self).__name__
 
-        # FIRST COMMIT, FOUND THEN PINNED
+        # FIRST COMMIT SHOWN
         self.commits = []
         self.last_slot = self.first_slot
         probe = await self.run_once("probe", poll_first=True)
         if not board.check(probe.first_shown is not None and probe.commits, f"{name}: the probe never saw a commit of slot {self.first_slot}"):
             return
-        open_read = probe.first_shown - 1
-        pin = await self.run_once("pin", read_at=open_read)
-        commit = (open_read if pin.first_shown == open_read else probe.first_shown) - COMMIT_TO_READ
-        self.logger.info(f"{name}: first commit in cycle {commit} after the push (probe saw it at {probe.first_shown}, the read at {open_read} saw {'it' if pin.first_shown == open_read else 'the old entry'})")
+        shown = probe.first_shown
 
-        # ABORTS AT AND AFTER THE FIRST COMMIT
-        runs = []
-        for offset in self.offsets:
-            runs.append(await self.run_once(f"abort at first commit {offset:+d}", abort_at=commit + offset))
-        pushes = {run.push for run in [probe, pin] + runs}
+        # START OF THE COMMIT SEQUENCE BY BISECTION
+        runs = {}
+
+        async def abort(offset):
+            if offset not in runs:
+                runs[offset] = await self.run_once(f"abort at shown {offset:+d}", abort_at=shown + offset)
+            return runs[offset]
+
+        low, high = -SCAN, 0
+        while high - low > 1:
+            middle = (low + high) // 2
+            if (await abort(middle)).outcome == NONE:
+                low = middle
+            else:
+                high = middle
+        first = await abort(high)
+        board.check(low in runs, f"{name}: every abort from {-SCAN + 1} cycles before the first commit shows kept the commits, so the sequence's start was not found")
+        board.check(first.outcome == ALL, f"{name}: the earliest abort after one that left every entry, {high:+d}, left {first.outcome} of the commits")
+        later = await abort(high + LATER)
+        board.check(later.outcome == ALL, f"{name}: abort {LATER} cycles after the sequence's start left {later.outcome} of the commits")
+
+        pushes = {run.push for run in [probe] + list(runs.values())}
         board.check(len(pushes) == 1, f"{name}: PUSH access cycles after reset differ between runs: {pushes}")
-        dips = {run.dips for run in [probe, pin] + runs}
+        dips = {run.dips for run in [probe] + list(runs.values())}
         board.check(len(dips) == 1, f"{name}: DIP records differ between runs, so the runs are not the same stimulus")
-        for run in runs:
-            self.logger.info(f"MEASURED {name}: abort {run.abort} (first commit {commit}), every commit landed {run.landed}, last commit shown {run.last_shown}, done irq {run.done_irq}, track windows from {run.track_start}, cycles after the push")
+        for offset, run in sorted(runs.items()):
+            self.logger.info(f"MEASURED {name}: abort {run.abort} ({offset:+d} from the first commit shown in {shown}), {run.outcome} of the commits landed, last commit shown {run.last_shown}, done irq {run.done_irq}, track windows from {run.track_start}, cycles after the push")
+        self.logger.info(f"MEASURED {name}: the commit sequence starts between aborts {low:+d} and {high:+d}, and {(later.last_shown or 0) - later.abort} cycles pass from the abort at {high + LATER:+d} to the last commit shown")
+
+        # READOUT ON COMMITTED SLOTS
+        await self.readout(later.final)
 
     # ONE RUN FROM RESET
-    async def run_once(self, label, poll_first=False, read_at=None, abort_at=None):
+    async def run_once(self, label, poll_first=False, abort_at=None):
         board = self.scoreboard
         build = self.build
         await self.reset(6)
@@ -132,11 +203,6 @@ class HaltInCommits(LurioTest):
         first_freq = regs.TONE_ACTIVE + 0x10 * self.first_slot
         if poll_first:
             run.first_shown = await self.poll_change(first_freq, before[self.first_slot][0], 60_000)
-        elif read_at is not None:
-            await self.wait_access(read_at)
-            access, freq = await timed_access(self, False, first_freq)
-            board.check(access - self.pushed == read_at, f"{label}: read aimed at {read_at} fell in {access - self.pushed}")
-            run.first_shown = read_at if freq != before[self.first_slot][0] else None
         if abort_at is not None:
             await self.wait_access(abort_at)
             access, _ = await timed_access(self, True, regs.CMD, regs.CMD_SWEEP_ABORT)
@@ -169,8 +235,8 @@ class HaltInCommits(LurioTest):
             run.commits = self.check_halted(search, config, f"{label} search", before, search_report, spacing)
             run.after = await read_active(self)
             # the track job has run by now, so its own slots are left to the final check
-            run.landed = self.check_landed(before, run.after, run.commits, label, self.track_slots())
-            if run.landed:
+            run.outcome = self.check_landed(before, run.after, run.commits, label, self.track_slots())
+            if run.outcome == ALL:
                 self.check_order(run, label)
         board.check(run.commits == self.commits, f"{label}: model commits {run.commits} differ from the probe's {self.commits}")
 
@@ -179,7 +245,8 @@ class HaltInCommits(LurioTest):
             await self.track_alone(search, config, thresholds, run.after)
         else:
             start = dict(before)
-            start.update(dict(run.commits))
+            if run.outcome != NONE:
+                start.update(dict(run.commits))
             track_trace = [record for record in trace if record.header.tag == track.tag]
             track_report = [record for record in report if record.header.tag == track.tag]
             board.check(split < len(events), f"{label}: the track job's windows never showed on the DAC port")
@@ -187,8 +254,101 @@ class HaltInCommits(LurioTest):
             final = dict(start)
             final.update(dict(outcome.result.commits))
             check_tone_table(board, final, run.after, [], f"{label} after the track job")
+            run.final = final
         self.logger.info(f"{label}: {run}")
         return run
+
+    # READOUT JOBS
+    def readout_slots(self):
+        return [self.first_slot, self.first_slot + 1]
+
+    async def readout(self, final):
+        """Readout jobs on committed slots once both sweep-side jobs have ended."""
+        board = self.scoreboard
+        build = self.build
+        slots = self.readout_slots()
+        committed = {slot for slot, _ in self.commits}
+        board.check(set(slots) <= committed and self.first_slot + 1 not in self.track_slots(), f"readout slots {slots}, committed {sorted(committed)}, tracked {self.track_slots()}")
+
+        # PULSE MODEL IN PLACE OF THE TONE TRACKER
+        pulse = FirstBeatPulseTracker(self.dut, build, self.loop)
+        for slot, entry in final.items():
+            pulse.table.set_active(slot, ToneEntry(*entry))
+        self.pulse = pulse
+        await self.apb.quiet()
+        self.loop.tracker = pulse
+
+        envelope = flat_top(READOUT_LENGTH)
+        weights = [READOUT_WEIGHT] * READOUT_LENGTH
+        await load_slot_table(self, MEM_ENVELOPE, [[value] * build.num_slots for value in envelope], slots)
+        await load_slot_table(self, MEM_WEIGHT, [[value] * build.num_slots for value in weights], slots)
+        _, error = await self.apb.access(True, regs.RINGDOWN, 0)
+        board.check(not error, "readout: RINGDOWN write refused")
+        for number, slot in enumerate(slots):
+            await self.readout_job(slot, self.readout_tag + number, ToneEntry(*final[slot]))
+
+    async def readout_job(self, slot, tag, entry):
+        board = self.scoreboard
+        pulse = self.pulse
+        name = f"readout of slot {slot}"
+        pulse.tracked = {slot: [entry]}
+        descriptor = readout_descriptor(self.build, tag, [slot], length=READOUT_LENGTH, shots=READOUT_SHOTS, period=READOUT_PERIOD, integrals=True)
+        job = pulse.expect(PulseJob(descriptor, [], 0, "dac", name))
+        await self.host.push(descriptor)
+        job.pushed = self.loop.cycle
+        await self.wait_pulse_idle(40_000)
+        records = await self.host.collect(regs.RING_READOUT)
+        if not board.check(job.sequencer is not None, f"{name}: the job never reached the DAC port"):
+            return
+        PulseTest.check_start(self, job, name)
+        PulseTest.check_end(self, records, tag, 0, READOUT_SHOTS, name)
+
+        # PLAYS FOUND AGAIN ON THE DAC PORT
+        plays = [command for command in job.sequencer.commands if command.kind == "play" and command.accepted]
+        acquisitions = job.sequencer.acquisitions_ended()
+        board.check(len(plays) == len(acquisitions) == len(job.feedback_seen) == READOUT_SHOTS, f"{name}: {len(plays)} plays, {len(acquisitions)} acquisitions and {len(job.feedback_seen)} fb_valid pulses, expected {READOUT_SHOTS}")
+        chosen = {issue: played for played_slot, issue, played in pulse.chosen if played_slot == slot}
+        board.check(sorted(chosen) == [command.issue for command in plays], f"{name}: plays found again {sorted(chosen)}, issued {[command.issue for command in plays]}")
+
+        # SHOT RECORDS OVER THE OPEN PHASES
+        shots = {}
+        for record in records:
+            if record.kind == TYPE_SHOT:
+                shots[ShotRecord.from_record(record).index] = (ShotRecord.from_record(record), record.header.length)
+        board.check(sorted(shots) == list(range(READOUT_SHOTS)), f"{name}: shot records {sorted(shots)}, expected {READOUT_SHOTS}")
+        open_shots = 0
+        for command in acquisitions:
+            expected = job.results[id(command)][2]
+            if expected.index not in shots:
+                continue
+            got, length = shots[expected.index]
+            play_issue = max((play.issue for play in plays if play.issue <= command.issue), default=None)
+            values = pulse.possible_values(slot, play_issue, chosen.get(play_issue), command, entry.angle)
+            open_shots += int(len(values) > 1)
+            # the live model follows the first phase still kept, so only its state is exact
+            states = {state(v_re, entry.threshold) for v_re, _ in values}
+            board.check(states == {(expected.mask >> slot) & 1}, f"{name}: shot {expected.index}: the phases kept for its play give states {sorted(states)}, the live model {(expected.mask >> slot) & 1}")
+            same = (got.tag, got.index, got.mask, got.slots, got.dropped, length) == (expected.tag, expected.index, expected.mask, expected.slots, 0, 3)
+            board.check(same and len(got.values) == 1 and got.values[0] in values, f"{name}: shot {expected.index} record {got}, model {expected} with {len(values)} integrals over the phases kept for its play")
+        self.logger.info(f"MEASURED {name}: entry {entry}, plays issued in {[command.issue for command in plays]}, {open_shots} shots with more than one integral over the kept phases, {len(pulse.mismatches)} DAC beats off the model so far")
+
+    async def wait_pulse_idle(self, limit, poll=100):
+        waited = 0
+        while True:
+            status = await self.host.status()
+            if (status & 0x1F) == 0 and not status & regs.STATUS_PULSE_ACTIVE:
+                return
+            if waited >= limit:
+                raise TimeoutError(f"pulse side still busy after {waited} cycles (STATUS {status:#x})")
+            await ClockCycles(self.dut.clk, poll)
+            waited += poll
+
+    def check_tracker(self):
+        # the sweep side's tone tracker is checked even once the pulse model has taken its place
+        self.loop.tracker = self.sweep_tracker
+        super().check_tracker()
+        if self.pulse is not None:
+            PulseTest.check_tracker(self)
 
     # STIMULUS
     def comb_resonators(self, search):
@@ -281,19 +441,26 @@ class HaltInCommits(LurioTest):
         return expected.commits
 
     def check_landed(self, before, after, commits, label, skip):
-        """Every commit of a sequence that has begun lands, whatever the halt."""
+        """Every commit of a sequence that has begun lands, whatever the halt, and a halt
+        before it leaves every entry. Returns ALL, NONE or PART."""
         full = dict(before)
         full.update(dict(commits))
-        missing = [slot for slot in sorted(full) if slot not in skip and after[slot] != full[slot]]
-        return self.scoreboard.check(not missing, f"{label}: slots {missing} of the halted search differ from the model's commits: {[(slot, fmt_entry(after[slot]), fmt_entry(full[slot])) for slot in missing]}")
+        slots = [slot for slot in sorted(full) if slot not in skip]
+        missing = [slot for slot in slots if after[slot] != full[slot]]
+        if not missing:
+            return ALL
+        if all(after[slot] == before[slot] for slot in slots):
+            return NONE
+        self.scoreboard.fail(f"{label}: slots {missing} of the halted search differ from the model's commits while others changed: {[(slot, fmt_entry(after[slot]), fmt_entry(full[slot])) for slot in missing]}")
+        return PART
 
     def check_order(self, run, label):
         """The search's done and the track job's first window come after its last commit."""
         board = self.scoreboard
         if not board.check(run.last_shown is not None, f"{label}: slot {self.last_slot} never showed its commit after the abort"):
             return
-        # done sets IRQ_STATUS, whose registered OR is irq, and a commit shows two cycles
-        # later, so irq after the read is enough
+        # done sets IRQ_STATUS, whose registered OR is irq, so irq after the read that
+        # shows the last commit is enough
         board.check(run.done_irq is not None and run.done_irq > run.last_shown, f"{label}: search done (irq in cycle {run.done_irq}) not after the last commit (shown in {run.last_shown})")
         board.check(run.track_start is not None and run.track_start > run.last_shown, f"{label}: track job's first window beat in cycle {run.track_start}, the last commit shown in {run.last_shown}")
 
