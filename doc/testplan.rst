@@ -123,6 +123,14 @@ checked on every later beat. Only that phase is taken from the port. The
 frequency, amplitude and envelope of the tracked slot's plays, and every
 beat of the other slots, are predicted.
 
+A pulse job that follows a search or a track job meets the same unknown
+phase, because a slot keeps the phase that the sweep side's last words
+reached (*Interface*, section *Tone generation*). ``test_halt_commit``
+finds each played slot's phase from the first beat of its first play, which
+is also the beat that places the job. No sweep job runs then, so the phases
+found are kept through the gaps between plays, and every later play of the
+slot must follow from them.
+
 Drifts at the exact boundaries of *Tracking decisions* come from start
 candidates. A resonance half a step after a window's first point is reported
 only by the detector's start window, at step ``h - 1`` with no fraction, so
@@ -653,14 +661,24 @@ numbers across all jobs of a run.
      - ``test_halt_commit`` HaltInCommits
      - A comb over every slot with one resonance per sub-band and no design
        list commits every slot. A probe run reads the lowest slot's active
-       entry every two cycles and a second run from reset pins its first
-       commit with one read. Four runs from reset then abort the search in
-       that cycle and one to three cycles after it. Every commit lands, the
-       ASSIGN records in memory are a prefix of the model's, the search ends
-       with status 1 and the abort cause, the ``irq`` of its done and the
-       track job's first window beat come after the last commit shows, and
-       the track job's windows and TRACK records
-       follow the tracking model on the entries left by the search
+       entry every two cycles until its commit shows. The cycles from the
+       assigner's commit to the active entry are not given, so runs from
+       reset abort the search up to 16 cycles before that read and find by
+       bisection the earliest abort that keeps the commits, which halts the
+       assigner in the first cycles of its sequence. One more run aborts
+       three cycles later. An abort leaves either every commit or, before
+       the sequence, no commit, and a part is a failure. The ASSIGN records
+       in memory are a prefix of the model's, the search ends with status 1
+       and the abort cause, after a kept sequence the ``irq`` of its done
+       and the track job's first window beat come after the last commit
+       shows, and the track job's windows and TRACK records follow the
+       tracking model on the entries left by the search. After the last run
+       a readout job of
+       eight shots plays the lowest slot, which the track job also ran, and
+       a second one the next slot, which only the comb ran. Each slot's
+       phase is found from its first play, every later beat and every shot
+       record is as the pulse model, and the shot records' integrals are
+       matched against every phase that the port leaves open
    * - Candidates beyond the list's 64 places in a search
      - ``test_end_limits`` AssignCandidatesDropped
      - 66 resonances 4 steps apart in a search of 288 points without a
@@ -1559,12 +1577,6 @@ Not covered yet
 - The search and track jobs of the random pulse traffic are checked for
   their end only, because the pulse model feeds their tones to the feedline
   at one fixed word.
-
-- A readout job on the slots that a halted search committed has no top
-  test. Tried after ``test_halt_commit`` HaltInCommits, the pulse model
-  differed from the DAC port on 192 beats and from every shot record on both
-  builds, and the cause (the model's phases of slots that the comb ran, or
-  the design) was not looked into.
 - The keep rule's ties and a re-search candidate meeting a list of
   re-search entries only are checked in the assigner model's own tests, not
   at the top.
