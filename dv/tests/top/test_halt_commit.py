@@ -154,7 +154,8 @@ class HaltInCommits(LurioTest):
         board.check(len(dips) == 1, f"{name}: DIP records differ between runs, so the runs are not the same stimulus")
         for offset, run in sorted(runs.items()):
             self.logger.info(f"MEASURED {name}: abort {run.abort} ({offset:+d} from the first commit shown in {shown}), {run.outcome} of the commits landed, last commit shown {run.last_shown}, done irq {run.done_irq}, track windows from {run.track_start}, cycles after the push")
-        self.logger.info(f"MEASURED {name}: the commit sequence starts between aborts {low:+d} and {high:+d}, and {(later.last_shown or 0) - later.abort} cycles pass from the abort at {high + LATER:+d} to the last commit shown")
+        span = later.last_shown - later.abort if later.last_shown is not None else None
+        self.logger.info(f"MEASURED {name}: the commit sequence starts between aborts {low:+d} and {high:+d}, and {span} cycles pass from the abort at {high + LATER:+d} to the last commit shown")
 
         # READOUT ON COMMITTED SLOTS
         await self.readout(later.final)
