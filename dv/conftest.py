@@ -7,6 +7,8 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+from common.runner import item_record, simulator  # noqa: E402
+
 # Expected wall time of each test, used only to start the longest tests first.
 # Verilator runs the tests at other speeds than the default simulator, so a
 # run under SIM=verilator takes its own table where there is one.
@@ -196,8 +198,49 @@ class DurationWriter:
         self.path.write_text("\n".join(lines) + "\n")
 
 
+# ITEM OUTCOMES
+# Every item's outcome goes to its record in the build folder, where make
+# mutants reads it. Under xdist the controller writes the records, from the
+# reports its workers send.
+
+def item_outcome(reports):
+    for report in reports:
+        if report.failed:
+            return "failed" if report.when == "call" else "error"
+    for report in reports:
+        if hasattr(report, "wasxfail"):
+            return "xfailed" if report.skipped else "xpassed"
+        if report.skipped:
+            return "skipped"
+    return "passed"
+
+
+class ItemRecorder:
+    def __init__(self):
+        self.simulator = simulator()
+        self.reports = {}
+
+    def pytest_runtest_logstart(self, nodeid):
+        item_record(nodeid).unlink(missing_ok=True)
+        self.reports[nodeid] = []
+
+    def pytest_runtest_logreport(self, report):
+        reports = self.reports.setdefault(report.nodeid, [])
+        reports.append(report)
+        # xdist reports a crashed worker's item in a phase of its own, with no teardown after it
+        if report.when in ("setup", "call"):
+            return
+        path = item_record(report.nodeid)
+        path.parent.mkdir(parents=True, exist_ok=True)
+        partial = path.with_suffix(".part")
+        partial.write_text(f"outcome {item_outcome(reports)}\nsimulator {self.simulator}\n")
+        partial.replace(path)
+
+
 def pytest_configure(config):
     config.pluginmanager.register(LandingSet(config), "landing-set")
+    if not hasattr(config, "workerinput"):
+        config.pluginmanager.register(ItemRecorder(), "item-recorder")
     path = config.getoption("write_durations")
     if path and not hasattr(config, "workerinput"):
         config.pluginmanager.register(DurationWriter(path), "duration-writer")

@@ -109,11 +109,40 @@ def _fixed_seed(name):
     return int.from_bytes(digest[:4], "little") % 0x7FFFFFFE + 1
 
 
-def _default_build_dir(sim):
-    path, _, name = _node_name().partition("::")
+def item_folder(nodeid, root=None):
+    path, _, name = nodeid.partition("::")
     path = re.sub(r"^(dv/)?tests/", "", path).removesuffix(".py")
     name = re.sub(r"[^A-Za-z0-9_.-]+", "_", name).strip("_")
-    return BUILD_ROOT / path / (name or "run") / sim
+    return (BUILD_ROOT if root is None else Path(root)) / path / (name or "run")
+
+
+def _default_build_dir(sim):
+    return item_folder(_node_name()) / sim
+
+
+# ITEM RECORDS
+# pytest's own outcome of an item and the simulator it ran on, written by
+# dv/conftest.py once the item is over and read by the mutant runner
+
+ITEM_RECORD = "item.txt"
+
+
+def item_record(nodeid, root=None):
+    return item_folder(nodeid, root) / ITEM_RECORD
+
+
+def read_item_record(path):
+    """Fields of a record, or None where it is missing or incomplete."""
+    path = Path(path)
+    if not path.exists():
+        return None
+    fields = {}
+    for line in path.read_text().splitlines():
+        key, _, value = line.partition(" ")
+        fields[key] = value.strip()
+    if not fields.get("outcome") or not fields.get("simulator"):
+        return None
+    return fields
 
 
 # VERILATOR
