@@ -128,7 +128,7 @@ $(addprefix formal-,$(PROOFS)): formal-%:
 formal-faults:
 	$(PYTHON) formal/faults/run.py
 
-# Mutants run after make test, whose outcomes in build/ stand for the
+# Mutants run after make test, whose item records in build/ stand for the
 # unchanged tree. CI takes the recorded result of each survivor's
 # equivalence proof, and mutant-proofs runs every recorded proof again.
 mutants:

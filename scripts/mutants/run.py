@@ -84,36 +84,38 @@ def apply(row, tree):
     return True
 
 
-def simulator():
-    sys.path.insert(0, str(ROOT / "dv"))
-    from common.runner import simulator as chosen
-
-    return chosen()
+sys.path.insert(0, str(ROOT / "dv"))
+from common.runner import BUILD_ROOT, item_record, read_item_record, simulator  # noqa: E402
 
 
 # TEST RUNS
+# A run's outcome is pytest's own outcome of the item, read from its record.
+# A failed item counts as a failure only where its simulations ran and none
+# of them stopped at a build error or at the simulator's wall-clock limit.
 
 class Run:
-    def __init__(self, outcome, outcomes, seconds, log):
-        self.outcome = outcome  # pass, fail, build_error, timeout, no run or error
-        self.outcomes = outcomes  # outcome file relative to the tree -> its text
+    def __init__(self, outcome, simulations, seconds, log):
+        self.outcome = outcome  # pass, fail, build_error, timeout, no run, no record or pytest's word
+        self.simulations = simulations  # outcome of each simulation of the item
         self.seconds = seconds
         self.log = log
 
 
-def worst(outcomes):
-    if not outcomes:
-        return "no run"
-    for outcome in ("build_error", "timeout", "fail"):
-        if outcome in outcomes:
+def classify(item, simulations, returncode):
+    if item is None:
+        return "no record"
+    if item == "passed":
+        return "pass" if returncode == 0 else "error"
+    if item != "failed":
+        return item
+    for outcome in ("build_error", "timeout"):
+        if outcome in simulations:
             return outcome
-    if all(outcome == "pass" for outcome in outcomes):
-        return "pass"
-    return "error"
+    return "fail" if simulations else "no run"
 
 
 def run_test(tree, test, limit=ROW_SECONDS):
-    """Run one pytest node in a tree and classify what its simulations reported."""
+    """Run one pytest item in a tree and classify its outcome."""
     node = test.removeprefix("dv/")
     build = tree / "build"
     if build.exists():
@@ -141,26 +143,20 @@ def run_test(tree, test, limit=ROW_SECONDS):
             returncode = process.wait()
     seconds = time.monotonic() - start
 
-    outcomes = {
-        path.relative_to(tree): path.read_text().strip() for path in build.rglob("outcome.txt")
-    }
+    simulations = [path.read_text().strip() for path in build.rglob("outcome.txt")]
     if timed_out:
-        return Run("timeout", outcomes, seconds, log)
-    outcome = worst(list(outcomes.values()))
-    # Every simulation passed but pytest did not: the log tells why
-    if outcome == "pass" and returncode != 0:
-        outcome = "error"
-    if outcome == "no run" and returncode not in (0, 5):
-        outcome = "error"
-    return Run(outcome, outcomes, seconds, log)
+        return Run("timeout", simulations, seconds, log)
+    record = read_item_record(item_record(node, build / "test"))
+    item = record["outcome"] if record else None
+    return Run(classify(item, simulations, returncode), simulations, seconds, log)
 
 
 # BASELINE
-# A mutant counts only where its test passes on the unchanged tree. CI has
-# just run make test, which leaves each simulation's outcome in this tree's
-# build folder at the same place as the copy's. Those are taken when they
-# are newer than every source and come from the same simulator; otherwise the
-# test runs again on an unchanged copy.
+# A mutant counts only where its item passes on the unchanged tree. CI has
+# just run make test, which leaves pytest's outcome of every item it ran in
+# this tree's build folder. A record is taken when it is newer than every
+# source and comes from the same simulator. Otherwise the item runs again
+# on an unchanged copy.
 
 def newest_source():
     # The mutant tables feed no simulation
@@ -172,19 +168,12 @@ def newest_source():
     return newest
 
 
-def recorded(paths, sim, newest):
-    found = []
-    for relative in paths:
-        path = ROOT / relative
-        if not path.exists() or path.stat().st_mtime < newest:
-            return None
-        outcome = path.read_text().strip()
-        if outcome == "pass":
-            summary = path.parent / "summary.txt"
-            if not summary.exists() or f"simulator {sim}" not in summary.read_text().splitlines():
-                return None
-        found.append(outcome)
-    return worst(found) if found else None
+def recorded(test, sim, newest):
+    path = item_record(test.removeprefix("dv/"), BUILD_ROOT)
+    record = read_item_record(path)
+    if record is None or record["simulator"] != sim or path.stat().st_mtime < newest:
+        return None
+    return {"passed": "pass", "failed": "fail"}.get(record["outcome"], record["outcome"])
 
 
 class Baseline:
@@ -197,7 +186,7 @@ class Baseline:
         self.outcomes = {}
 
     def rerun(self, test):
-        # One run per test, which every row naming it waits for
+        # One run per item, which every row naming it waits for
         with self.lock:
             first = test not in self.started
             if first:
@@ -210,9 +199,9 @@ class Baseline:
         self.started[test].wait()
         return self.outcomes[test]
 
-    def outcome(self, test, mutant):
-        """Outcome of the test on the unchanged tree, and where it came from."""
-        taken = recorded(mutant.outcomes, self.sim, self.newest) if mutant.outcomes else None
+    def outcome(self, test):
+        """Outcome of the item on the unchanged tree, and where it came from."""
+        taken = recorded(test, self.sim, self.newest)
         if taken is not None:
             return taken, "make test"
         return self.rerun(test), "rerun"
@@ -226,7 +215,7 @@ def run_row(row, baseline):
     if not apply(row, tree):
         return row["id"], (None, None)
     run = run_test(tree, row["test"], baseline.limit)
-    return row["id"], (run, baseline.outcome(row["test"], run))
+    return row["id"], (run, baseline.outcome(row["test"]))
 
 
 def read_seconds(path):
@@ -307,18 +296,26 @@ def main():
             results[ident] = ("line gone", f"{row['old']} not found in {row['file']}", None)
             continue
         before, source = unchanged
-        if before in ("no run", "error"):
-            results[ident] = (f"baseline {before}", f"{row['test']} on the unchanged tree ({source})", run.seconds)
-            continue
         if before != "pass":
-            results[ident] = ("skipped", f"{row['test']} gives {before} on the unchanged tree ({source})", run.seconds)
+            results[ident] = (
+                f"baseline {before}",
+                f"{row['test']} does not pass on the unchanged tree ({source}), so the row proves nothing",
+                run.seconds,
+            )
             continue
         status = {"fail": "killed", "pass": "survived", "build_error": "build error"}.get(run.outcome, run.outcome)
+        log = run.log.relative_to(ROOT)
         detail = f"baseline from {source}"
-        if status == "timeout":
-            detail = f"wall-clock limit reached, which is no kill, see {run.log.relative_to(ROOT)}"
-        elif status in ("no run", "error"):
-            detail = f"see {run.log.relative_to(ROOT)}"
+        if status == "killed" and all(outcome == "pass" for outcome in run.simulations):
+            detail += ", failed in Python after its simulations passed"
+        elif status not in ("killed", "survived"):
+            reason = {
+                "timeout": "wall-clock limit reached",
+                "build error": "a simulation did not build",
+                "no run": "failed before any simulation ran",
+                "no record": "pytest left no outcome of the item",
+            }.get(status, f"pytest gave {status}")
+            detail = f"{reason}, which is no kill, see {log}"
         results[ident] = (status, detail, run.seconds)
 
     # A row listed as gone must neither apply nor build
@@ -328,7 +325,7 @@ def main():
         status, detail, seconds = results[ident]
         if status in ("line gone", "build error"):
             results[ident] = ("gone", f"{status}: {reason}", seconds)
-        elif status != "skipped":
+        elif not status.startswith("baseline"):
             results[ident] = ("listed as gone", f"but {status}", seconds)
 
     # A survivor with an equivalence proof is accepted when the proof passes
@@ -356,7 +353,7 @@ def main():
     for row in rows:
         ident = row["id"]
         status, detail, seconds = results[ident]
-        ok = status in ACCEPTED or status in ("gone", "skipped")
+        ok = status in ACCEPTED or status == "gone"
         failures += not ok
         counts[status] = counts.get(status, 0) + 1
         shown = "" if seconds is None else f"{seconds:.0f}"
