@@ -1047,25 +1047,52 @@ pytest item (one build) that should catch it. ``make mutants`` applies each
 row to its own copy of the tree under ``build/mutants/<id>`` and runs only
 that item. The design never carries a mutant.
 
-A row is killed when a simulation of its item fails: a scoreboard or model
-check, a bound assertion or the testbench's cycle watchdog. The DMA unit
-tests stop at a cycle watchdog set to ten to fifty times the cycles they
-take on the unchanged design, and every wait of theirs fails at its own
-limit. A build error, a run that reaches the runner's wall-clock limit
-of 15 minutes and an item that runs no simulation are no kill and fail the
-target. So does a row whose line is no longer found, unless it is listed
-with its reason in ``dv/mutants/gone.tsv`` (empty now). A row that
+A row is killed when pytest reports its item failed: a scoreboard or model
+check, a bound assertion, the testbench's cycle watchdog or a check in
+Python after the simulations. The DMA unit tests stop at a cycle watchdog
+set to ten to fifty times the cycles they take on the unchanged design, and
+every wait of theirs fails at its own limit. A failed item is no kill where
+one of its simulations did not build or reached the simulator's wall-clock
+limit, or where it failed before any simulation ran. Such a row fails the
+target, and so does a run that reaches the runner's limit of 15 minutes,
+an item that pytest reports as an error or skipped, and a run that leaves
+no outcome. So does a row whose line is no longer found, unless it is
+listed with its reason in ``dv/mutants/gone.tsv`` (empty now). A row that
 survives is accepted only with a passing equivalence proof recorded in
 ``formal/mutants/proofs.tsv`` (*Formal proofs*, section *Surviving
 mutants*) or as one of at most two waivers in ``dv/mutants/waivers.tsv``.
 
 A kill means something only where the same item passes on the unchanged
-tree. The target reads that outcome from the simulation folders that
-``make test`` left in ``build/``, at the same places the mutant's run wrote
-its own, when they are newer than every file of ``rtl/``, ``dv/`` (the mutant tables
-left out) and ``tools/`` and come from the same simulator. Otherwise it runs the item on
-an unchanged copy. The rows of an item that fails there are printed as
-skipped with the reason.
+tree. Every pytest run in ``dv/`` records pytest's outcome of each item it
+runs (passed, failed, error, skipped, xfailed or xpassed) and the simulator
+in ``item.txt``, in the item's folder under ``build/test/``. Under
+pytest-xdist the controller writes the records from its workers' reports,
+once the item's teardown is reported, and removes an item's old record
+when the item starts, so an interrupted item leaves none. The target takes
+the record that ``make test`` left for the row's item when it is newer than
+every file of ``rtl/``, ``dv/`` (the mutant tables left out) and ``tools/``
+and names the same simulator. Otherwise it runs the item on an unchanged
+copy. A row whose item does not pass on the unchanged tree is printed as
+``baseline`` with the outcome and its source, and fails the target. This
+covers a unit whose own test fails in ``make test``, so both targets fail
+then.
+
+We checked the runner on rows m004 (waived), m012 (recorded proof), m013
+and m016 (killed) after ``make test`` had run only their items, with every
+unchanged outcome taken from the records, and again with the records older
+than a source, when the items ran on unchanged copies. Three checks used
+deliberate test bugs on copies only:
+
+- a row on a copy of ``test_fifo.py`` that asserts after the simulation of
+  ``test_fifo[16-3]`` was read as killed, with every simulation passing,
+- a row that breaks the syntax of ``lr_fifo.sv`` was read as a build error
+  and failed the target,
+- on a copy of the tree whose ``test_fifo[16-3]`` has the same assertion,
+  ``make test`` failed the item and row m016 was read as ``baseline fail``,
+  both from the record and from a rerun, and failed the target.
+
+The runner before the item records took that last baseline from the
+simulation's outcome, as a pass, and counted m016 as killed.
 
 Rows run longest first, in the order of ``dv/mutants/seconds.tsv``. Every
 run leaves that file in ``build/mutants/``, and ``--write-seconds`` writes

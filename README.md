@@ -134,18 +134,22 @@ not part of CI.
 
 `make mutants` applies each deliberate test bug of `dv/mutants/mutants.tsv`
 to its own copy of the tree and runs only the pytest item named in its row.
-It runs after `make test`, because it takes the unchanged tree's outcome of
-each item from the simulations that `make test` left in `build/`. Where
-none is found, it runs the item again on an unchanged copy. A mutant is
-killed only by a failing simulation, the testbenches' cycle watchdogs
-included. A build error or the runner's wall-clock limit fails the target.
-A surviving mutant is accepted when its equivalence proof is recorded as
+Every pytest run in `dv/` writes pytest's own outcome of each item to
+`item.txt` in the item's folder under `build/test/`, together with the
+simulator. `make mutants` runs after `make test`, because it takes the
+unchanged tree's outcome of each item from these records. Where a record is
+missing, older than a source or from another simulator, it runs the item
+again on an unchanged copy. A mutant is killed only when pytest reports the
+item failed, after a failing simulation (the testbenches' cycle watchdogs
+included) or a failing check in Python. A build error, the wall-clock limit
+and a failure before any simulation are no kill and fail the target. A
+surviving mutant is accepted when its equivalence proof is recorded as
 passed in `formal/mutants/proofs.tsv`, or when it is one of the two waived
 in `dv/mutants/waivers.tsv`. The target takes the recorded proof results,
 because one proof runs for over an hour, and `make mutant-proofs` runs
-every recorded proof again. The rows of a unit whose own test fails are
-printed as skipped and do not fail the target, since `make test` fails
-already.
+every recorded proof again. A row whose item does not pass on the unchanged
+tree fails the target, with its outcome and where it came from. Where
+`make test` failed that item, both targets fail.
 
 `make coverage` runs the items of `scripts/coverage_subset.txt` under
 Verilator for line and branch coverage, and checks the cover points against
