@@ -441,9 +441,6 @@ reason.
 - Each mutant row runs one pytest item, so a fault is tried on one build
   only. The dip detector's rows m005 and m008 survive on the small build
   and are killed on the large one.
-- `make mutants` reads the unchanged tree's outcome per simulation, not per
-  pytest item. An item that failed in Python after its simulations passed
-  would count as passing.
 - Some mutant rows name a line whose text stands more than once in its file
   (m019, m021, m022), so a row applies only at its recorded line, and an
   edit above it must be followed by hand.
