@@ -19,6 +19,7 @@ common/lr_fifo.sv
 common/lr_pacer.sv
 common/lr_stream_fork.sv
 common/lr_mul.sv
+top/lr_top_glue.sv
 tone/lr_qtable.sv
 tone/lr_qsine.sv
 tone/lr_nco_lane.sv

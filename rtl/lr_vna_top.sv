@@ -78,23 +78,10 @@ module lr_vna_top
     output logic                 irq
 );
 
-  // SYNCHRONIZERS
+  // SYNCHRONIZED INPUTS
+  // The synchronizers sit in u_glue with the search and track hand-off.
   logic lo_locked;
   logic trigger_seen;
-
-  lr_sync u_lo_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (lo_lock),
-      .q    (lo_locked)
-  );
-
-  lr_sync u_trigger_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (trigger_in),
-      .q    (trigger_seen)
-  );
 
   // INTERFACES
   lr_job_if sweep_job ();
@@ -144,7 +131,6 @@ module lr_vna_top
   logic        dip_chain_done;
   logic        assign_done;
   logic        track_done;
-  logic        sweep_is_track;
 
   logic        pulse_desc_error;
   logic        pulse_chain_done;
@@ -153,25 +139,43 @@ module lr_vna_top
   prog_error_t pulse_program_cause;
 
   // SEARCH AND TRACK HAND-OFF
-  // Tracking owns the window requests and the end of the chain in track
-  // jobs, the bin assigner in search jobs.
-  assign sweep_is_track = (sweep_job.desc.kind == JOB_TRACK);
-  assign windows.valid = sweep_is_track ? track_windows.valid : research_windows.valid;
-  assign windows.data = sweep_is_track ? track_windows.data : research_windows.data;
-  assign track_windows.ready = sweep_is_track && windows.ready;
-  assign research_windows.ready = !sweep_is_track && windows.ready;
   assign track_windows.windows_on = windows.windows_on;
   assign research_windows.windows_on = windows.windows_on;
-  assign sweep_chain_done = sweep_is_track ? track_done : assign_done;
-
   assign assign_table.active = tone_table.active;
   assign assign_table.pending = tone_table.pending;
   assign track_table.active = tone_table.active;
   assign track_table.pending = tone_table.pending;
-  assign tone_table.commit = sweep_is_track ? track_table.commit : assign_table.commit;
-  assign tone_table.commit_slot = sweep_is_track ? track_table.commit_slot : assign_table.commit_slot;
-  assign tone_table.commit_entry = sweep_is_track ? track_table.commit_entry : assign_table.commit_entry;
 
+  lr_top_glue u_glue (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lo_lock              (lo_lock),
+      .trigger_in           (trigger_in),
+      .lo_locked            (lo_locked),
+      .trigger_seen         (trigger_seen),
+      .sweep_kind           (sweep_job.desc.kind),
+      .track_window_valid   (track_windows.valid),
+      .track_window_ready   (track_windows.ready),
+      .track_window_data    (track_windows.data),
+      .research_window_valid(research_windows.valid),
+      .research_window_ready(research_windows.ready),
+      .research_window_data (research_windows.data),
+      .window_valid         (windows.valid),
+      .window_ready         (windows.ready),
+      .window_data          (windows.data),
+      .track_done           (track_done),
+      .assign_done          (assign_done),
+      .sweep_chain_done     (sweep_chain_done),
+      .track_commit         (track_table.commit),
+      .track_commit_slot    (track_table.commit_slot),
+      .track_commit_entry   (track_table.commit_entry),
+      .assign_commit        (assign_table.commit),
+      .assign_commit_slot   (assign_table.commit_slot),
+      .assign_commit_entry  (assign_table.commit_entry),
+      .commit               (tone_table.commit),
+      .commit_slot          (tone_table.commit_slot),
+      .commit_entry         (tone_table.commit_entry)
+  );
 
   // REGISTERS AND JOB QUEUE
   logic        host_mem_wr;
