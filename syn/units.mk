@@ -1,6 +1,6 @@
 # Units that are laid out one by one, each behind its wrapper in wrappers/
 PNR_UNITS := err_mon fb_seq regs dip_detect bin_assign dma sweep_seq track deriv_filter \
-  normalizer readout demod tone_gen
+  normalizer readout demod tone_gen top_glue
 
 # Units with a lane count of their own
 LANE_UNITS := regs tone_gen demod sweep_seq

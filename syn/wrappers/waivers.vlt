@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
 // The job port abort matches a C library name, which only renames it in the
 // lint model
 lint_off -rule SYMRSVDWORD -file "*rtl/err/lr_err_side.sv" -match "*abort*"
+
+// The flow gives every wrapper a slot count, which the top's glue does not use
+lint_off -rule UNUSEDPARAM -file "*syn/wrappers/lr_top_glue_wrap.sv" -match "*NUM_SLOTS*"
