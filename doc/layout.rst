@@ -20,10 +20,16 @@ The tools that run each step are listed in ``tools/README.rst``.
 Units
 -----
 
-The small glue of the top level goes with the unit that it feeds. The two
-input synchronizers (four flops) and the multiplexers of the window and
-tone table hand-off between the tracker and the bin assigner are not laid
-out.
+The small glue of the top level goes with the unit that it feeds. The rest
+of the top's own logic feeds several units, so it sits in one module of its
+own, ``lr_top_glue``, which is laid out as the unit ``top_glue``. It holds the
+two input synchronizers of ``lo_lock`` and ``trigger_in`` (four flops) and
+the multiplexers of the search and track hand-off, which give the sweep
+sequencer's window requests, the end of the chain and the tone table commit
+to the tracker in track jobs and to the bin assigner in search jobs. The
+commit multiplexer is combinational, as it was in the top. What is left in
+the top is wiring between the units, so every flop of the block is in one of
+the units below.
 
 .. list-table::
    :header-rows: 1
@@ -71,6 +77,17 @@ out.
    * - ``tone_gen``
      - ``lr_tone_gen_wrap``
      - Tone generator
+   * - ``top_glue``
+     - ``lr_top_glue_wrap``
+     - Input synchronizers and the search and track hand-off of the top level
+
+The glue already has flat ports, so its wrapper only passes them on. It
+takes ``NUM_SLOTS`` as every wrapper does, but nothing in the glue depends
+on it, so both builds give the same netlist. Its core follows from the 35%
+utilization like that of any other unit, and no die size is set for it. The
+glue has 515 port bits and only about 400 cells, so the buffers that the
+flow puts on its ports double the cell area, and the placer raises its
+target density from 0.6 to 0.7 by itself.
 
 Flow
 ----
