@@ -1,3 +1,4 @@
+from bisect import insort
 from collections import deque
 
 import numpy as np
@@ -124,6 +125,7 @@ class SampleLoop:
         else:
             self.in_reset = False
             clip = self.tracker.observe(cycle, dac_i, dac_q, advance=False)
+            self.revise(cycle, getattr(self.tracker, "rewound", ()))
             self.pipe.append(self.tracker.contributions())
             self.tracker.advance()
         if clip:
@@ -136,6 +138,24 @@ class SampleLoop:
         self.log_valid.append(valid)
         self.log_lock.append(lock)
         self.log_clip.append(clip)
+
+    def revise(self, cycle, rewound):
+        """Clip flags and feedline tones of earlier beats that the tracker has dated anew.
+
+        The tones of a beat up to L - 1 cycles back still wait in the pipe, while older ones
+        have already reached the ADC port.
+        """
+        for earlier, clip, tones in rewound:
+            index = earlier - self.cycle_base
+            if clip != self.log_clip[index]:
+                self.log_clip[index] = clip
+                if clip:
+                    insort(self.dac_clip_cycles, earlier)
+                else:
+                    self.dac_clip_cycles.remove(earlier)
+            back = cycle - earlier
+            if back < len(self.pipe):
+                self.pipe[len(self.pipe) - back] = tones
 
     async def run(self):
         dut = self.dut

@@ -1,4 +1,5 @@
 from bisect import bisect_right
+from collections import deque
 from dataclasses import dataclass
 
 import numpy as np
@@ -10,6 +11,10 @@ SEARCH_LIMIT = 200_000
 
 # Up to this many sounding slots a beat is predicted with plain integers, which is faster
 SCALAR_SLOTS = 4
+
+# Beats searched back for the first beat of new settings. A small frequency step can
+# round to the old beat for a few beats, most of all with two lanes.
+REWIND_BEATS = 64
 
 
 def as_list(values):
@@ -54,6 +59,9 @@ class ToneTracker:
         self.offset_event = None
         self._sounding = None
         self._beat_contributions = None
+        self.history = deque(maxlen=REWIND_BEATS)  # beats since the last event, as matched
+        self.alternatives = []  # other starts of the last event that explained its beats as well
+        self.rewound = []  # (cycle, clip, contributions) of earlier beats that the last beat re-explained
 
     # PREDICTION
     def phases(self, base, word):
@@ -92,26 +100,43 @@ class ToneTracker:
         """Per-slot complex lane values in DAC counts before the final rounding."""
         if self._beat_contributions is not None:
             return self._beat_contributions
+        return self._contributions_of(self.base, self.word, self.amp, self.atten)
+
+    def _contributions_of(self, base, word, amp, atten):
         result = []
-        for slot in np.nonzero(self.amp)[0]:
-            slot_base = int(self.base[slot])
-            slot_word = int(self.word[slot]) & PHASE_MASK
-            scale = (int(self.amp[slot]) << (3 - int(self.atten[slot]))) / 2**18
+        for slot in np.nonzero(amp)[0]:
+            slot_base = int(base[slot])
+            slot_word = int(word[slot]) & PHASE_MASK
+            scale = (int(amp[slot]) << (3 - int(atten[slot]))) / 2**18
             values = []
             for lane in range(self.lanes):
                 cosine, sine = phasor_int((slot_base + lane * slot_word) & PHASE_MASK)
                 values.append(complex(scale * cosine, scale * sine))
-            result.append((int(self.word[slot]), values))
+            result.append((int(word[slot]), values))
         return result
 
     # ONE BEAT
     def observe(self, cycle, dac_i, dac_q, advance=True):
-        """Match one DAC beat. Returns the DAC clip flag of the beat."""
+        """Match one DAC beat. Returns the DAC clip flag of the beat.
+
+        When the beat dates new settings to an earlier beat, self.rewound lists the
+        earlier beats with their clip flags and contributions under those settings.
+        """
+        self.rewound = []
         clip = self._observe_current(dac_i, dac_q)
         if clip is None:
+            clip = self._try_alternatives(cycle, dac_i, dac_q)
+        if clip is None:
             clip = self._try_offsets(dac_i, dac_q)
-            if clip is None:
+            if clip is not None:
+                self.history.clear()
+                self.alternatives = []
+            else:
                 clip = self._relock(cycle, dac_i, dac_q)
+        else:
+            if len(self.history) == REWIND_BEATS:
+                self.alternatives = []  # they are checked against every beat since the event only
+            self.history.append((cycle, as_list(dac_i), as_list(dac_q), self.base.copy()))
         if advance:
             self.advance()
         return clip
@@ -202,12 +227,51 @@ class ToneTracker:
                 options.append((word, amp, atten, label))
         return options
 
+    def _fits(self, beats, base, word, amp, atten):
+        """Clip flags of consecutive beats from base with these settings, None if any beat differs.
+
+        The last beat is tried first, because a wrong start shows most there.
+        """
+        last = len(beats) - 1
+        order = [last] + list(range(last))
+        clips = [False] * len(beats)
+        for index in order:
+            _, beat_i, beat_q, _ = beats[index]
+            phase = (base + index * self.lanes * word) & PHASE_MASK
+            out_i, out_q, clip = self.predict(phase, word, amp, atten)
+            if as_list(out_i) != beat_i or as_list(out_q) != beat_q:
+                return None
+            clips[index] = clip
+        return clips
+
     def _relock(self, cycle, dac_i, dac_q):
+        """New settings from this beat, or from an earlier beat that the old ones also explained.
+
+        Every start that explains all beats from it on is kept. The latest is taken, and the
+        others stay as alternatives until a later beat tells them apart.
+        """
+        beats = list(self.history) + [(cycle, as_list(dac_i), as_list(dac_q), self.base.copy())]
+        starts = np.array([beat[3] for beat in beats[::-1]])  # start base per number of beats back
+        backs = np.arange(len(beats), dtype=np.int64)
+        lanes = np.arange(self.lanes, dtype=np.int64)
+        found = []
         for word, amp, atten, label in self._candidates():
-            out_i, out_q, clip = self.predict(self.base, word, amp, atten)
-            if np.array_equal(out_i, dac_i) and np.array_equal(out_q, dac_q):
-                self._take(cycle, self.base, word, amp, atten, label)
-                return clip
+            # This beat alone for every start at once, then every beat for the starts it leaves
+            bases = (starts + backs[:, None] * self.lanes * word[None, :]) & PHASE_MASK
+            phases = (bases[:, :, None] + lanes[None, None, :] * (word[None, :, None] & PHASE_MASK)) & PHASE_MASK
+            shape = (len(beats), self.slots)
+            out_i, out_q, _ = tone_sum(phases, np.broadcast_to(amp, shape), np.broadcast_to(atten, shape))
+            hits = np.nonzero((out_i == dac_i).all(axis=1) & (out_q == dac_q).all(axis=1))[0]
+            for back in hits.tolist():
+                first = len(beats) - 1 - back
+                clips = self._fits(beats[first:], beats[first][3], word, amp, atten)
+                if clips is not None:
+                    found.append((back, beats[first:], word, amp, atten, label, clips))
+        found = [item[1:] for item in sorted(found, key=lambda item: item[0])]
+        if found:
+            self.alternatives = [(span[0][0], span[0][3], word, amp, atten, label) for span, word, amp, atten, label, _ in found[1:]]
+            return self._take_span(*found[0])
+        self.history.clear()
         if not self.amp.any():
             found = self._search_silence(cycle, dac_i, dac_q)
             if found is not None:
@@ -216,8 +280,48 @@ class ToneTracker:
             found = self._search_silence(cycle, dac_i, dac_q, new_slots_only=True)
             if found is not None:
                 return found
-        self.mismatches.append((cycle, dac_i.tolist(), dac_q.tolist(), self.label))
+        self.mismatches.append((cycle, as_list(dac_i), as_list(dac_q), self.label))
+        self.alternatives = []
         return False
+
+    def _take_span(self, span, word, amp, atten, label, clips):
+        """Take settings that began on the first beat of span, which ends with this beat."""
+        alternatives = self.alternatives
+        start_base = span[0][3]
+        self._take(span[0][0], start_base, word, amp, atten, label)
+        self.alternatives = alternatives
+        for index, (cycle, _, _, _) in enumerate(span[:-1]):
+            base = (start_base + index * self.lanes * word) & PHASE_MASK
+            self.rewound.append((cycle, clips[index], self._contributions_of(base, word, amp, atten)))
+        self.base = (start_base + (len(span) - 1) * self.lanes * word) & PHASE_MASK
+        return clips[-1]
+
+    def _try_alternatives(self, cycle, dac_i, dac_q):
+        """Another start of the last event that explains every beat since it, which then replaces it."""
+        if not self.alternatives:
+            return None
+        event = self.events[-1]
+        beats = list(self.history) + [(cycle, as_list(dac_i), as_list(dac_q), None)]
+        for start_cycle, start_base, word, amp, atten, label in self.alternatives:
+            base = (start_base + (beats[0][0] - start_cycle) * self.lanes * word) & PHASE_MASK
+            clips = self._fits(beats, base, word, amp, atten)
+            if clips is None:
+                continue
+            self.alternatives = [item for item in self.alternatives if item[0] != start_cycle or item[5] != label]
+            event.cycle, event.base, event.label = start_cycle, start_base.copy(), label
+            event.word, event.amp, event.atten = word.copy(), amp.copy(), atten.copy()
+            self.word, self.amp, self.atten, self.label = word.copy(), amp.copy(), atten.copy(), label
+            self.base = (start_base + (cycle - start_cycle) * self.lanes * word) & PHASE_MASK
+            rebased = [(when, beat_i, beat_q, (start_base + (when - start_cycle) * self.lanes * word) & PHASE_MASK) for when, beat_i, beat_q, _ in self.history]
+            self.history = deque(rebased, maxlen=REWIND_BEATS)
+            self._sounding = None
+            self._beat_contributions = None
+            for earlier in range(start_cycle, cycle):
+                base = (start_base + (earlier - start_cycle) * self.lanes * word) & PHASE_MASK
+                _, _, clip = self.predict(base, word, amp, atten)
+                self.rewound.append((earlier, clip, self._contributions_of(base, word, amp, atten)))
+            return clips[-1]
+        return None
 
     def _search_silence(self, cycle, dac_i, dac_q, new_slots_only=False):
         """A tone after silence: find the cycle in which the slots took their new words.
@@ -281,6 +385,8 @@ class ToneTracker:
         return trials
 
     def _take(self, cycle, base, word, amp, atten, label):
+        self.history.clear()
+        self.alternatives = []
         self.base = base.copy()
         self.word = word.copy()
         self.amp = amp.copy()
