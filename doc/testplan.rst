@@ -31,6 +31,18 @@ between tones instead of assuming none. The model mixes the ADC beat of cycle
 c with the phasor of the DAC beat of cycle c, as *Interface specification*
 requires.
 
+New settings are dated to their first beat on the DAC port, because the
+model's phasors and step windows start there. A small frequency step can give
+the same DAC samples as the old word for a beat or more. On the small build a
+step of 2\ :sup:`18` turns lane 1 of its first beat by 2\ :sup:`18` only, often
+less than one count of the sum, while lane 0 is unchanged. So when the current
+settings fail, the tracker looks up to 64 beats back (since the last change)
+for every start from which the next settings explain all beats up to the
+current one, and dates the change to the latest such start. The other starts
+are kept until a later beat rules them out, and one that outlasts the taken
+start replaces it. The clip flags and feedline tones of the re-dated beats are
+corrected where the feedline has not used them yet.
+
 The model groups the tracker's step events into segment attempts, applies
 the verdict table, converts the released accumulators to block floating
 point and predicts the trace records, segment words, flags and the job's end
@@ -52,10 +64,12 @@ is reset with the block.
 
 Model self-tests in ``dv/model/tests`` check the tone tables against their
 formulas, the tracker against a reference tone generator (single tone with
-an unknown amplitude, comb with a retry), the loop's log against absolute
-cycles, descriptor rules, block floating point, ring walking, the
-Savitzky-Golay coefficients against SciPy and the float dip detector against
-``find_peaks``. The assignment and tracking models are
+an unknown amplitude, comb with a retry, a small-build comb with steps of
+2\ :sup:`18` whose every step must be dated to its first beat, and the same
+comb with lane 1 taking each new word one beat late, which must be
+reported), the loop's log against absolute cycles, descriptor rules, block
+floating point, ring walking, the Savitzky-Golay coefficients against SciPy
+and the float dip detector against ``find_peaks``. The assignment and tracking models are
 checked against independent arithmetic: the angle correction against a
 floating-point phase, the candidate frequency word against exact fractions,
 and the re-search grid index against NumPy rounding. Hand-worked cases cover
@@ -1402,9 +1416,9 @@ records and commits with the assigner model.
        bit for bit, every design index matched, and ASSIGN records and
        commits as the model
    * - DoneCountPast255
-     - A comb of 2,048 points (128 per sub-band with a dwell of 64 on the
-       large build, 256 with a dwell of 32 on the small one, steps of
-       2\ :sup:`19` either way) on a feedline of noise only, with noise multiples 0
+     - A comb of 2,048 points (128 per sub-band on the large build and 256
+       on the small one, with a dwell of 64, so steps of 2\ :sup:`19` and
+       2\ :sup:`18`) on a feedline of noise only, with noise multiples 0
        and 0x10 and magnitudes near 2\ :sup:`10`, so that nearly every noise
        crossing is a candidate. More than 255 candidates, DIP records bit
        for bit, the done record's header count equal to the model's, its
@@ -1551,11 +1565,14 @@ Not covered yet
 - The keep rule's ties and a re-search candidate meeting a list of
   re-search entries only are checked in the assigner model's own tests, not
   at the top.
-- A small-build comb of 256 points per sub-band with a dwell of 64 (steps
-  of 2\ :sup:`18`) lost the tone tracker after its eighth step, with every
-  later DAC beat a mismatch, while its DIP records matched the integer
-  model. The cause, in the tracker or the design, was not looked into, and
-  ``test_reset_search`` DoneCountPast255 keeps to steps of 2\ :sup:`19`.
+- The tone tracker dates new settings at most 64 beats back. A step so small
+  that the DAC samples keep rounding to those of the old word for longer is
+  still lost, with every later beat a mismatch. Against the reference tone
+  generator, a small-build comb of 8 slots at an amplitude of 300 per slot
+  was lost in four of four runs with steps of 2\ :sup:`14` and in three of
+  four with steps of 2\ :sup:`15`, and followed with steps of 2\ :sup:`16`
+  and 2\ :sup:`17`. At amplitudes of 1,500 and 6,000 every run was followed
+  down to steps of 2\ :sup:`14`.
 
 The ``test_track`` tests compute every decision from the DIP and SEGMENT
 records of the job with the rules of *Interface specification*, section

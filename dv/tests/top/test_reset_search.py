@@ -326,8 +326,9 @@ class DoneCountPast255(ResetSearchTest):
         self.setup_line(2200)
         await self.host.setup_rings(report_size=0x4000)
         points = 2048 // build.num_slots
-        # Steps of 2^19 keep consecutive tones apart on the DAC port for the tone tracker
-        descriptor = comb(build, 0x63, build.num_slots, points=points, dwell=(1 << 13) // points, divide=True, trace_normalized=True)
+        # Steps of 2^18 on the small build, where the first beat of a step often rounds to
+        # the DAC samples of the step before
+        descriptor = comb(build, 0x63, build.num_slots, points=points, dwell=64, divide=True, trace_normalized=True)
         descriptor.reference_base = REFERENCE_BASE
         amplitude = self.amplitude[build.num_slots]
         self.feedline.resonators = []
