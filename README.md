@@ -318,8 +318,6 @@ reason.
   large netlist is twice its size. The gate-level runs start the clock
   1 ns after time 0, so that the tie cells drive their constants before the
   SRAM models check their enables.
-- The two input synchronizers and the hand-off multiplexers between the
-  tracker and the bin assigner are in no unit layout.
 - The block is large (see the cell counts above), mostly the dip detector's
   history flops, the multipliers and pipeline registers. The history stays
   in flops because every point compares all 32 entries of its slot at once,
@@ -456,10 +454,12 @@ reason.
   `test_corners` HaltWithSegmentRecordWaiting through the sequencer
   checker's idle rule after a halt. The halt comes before the record's first
   beat, not between its two beats.
-- A comb on the small build with steps of 2^18 lost the testbench's
-  tone tracker after its seventh step while its DIP records still matched
-  the model, so `test_reset_search` DoneCountPast255 uses steps of
-  2^19. The cause was not looked into.
+- The testbench's tone tracker dates a tone step whose first beats round to
+  the old word's DAC samples by looking back at most 64 beats. A step that
+  keeps rounding to the old samples for longer is lost (on the small build
+  at amplitude 300 per slot, steps of 2^14 and 2^15 in the model's
+  self-test), and a fault that moves such a step by a beat is not visible
+  at the DAC port (*Test plan*).
 - About seven magnitudes of a comb lie within the normalizer's error of a
   rounding edge, and the testbench's DIP record matcher tries both
   roundings for at most ten of them, so a timing change could give a
