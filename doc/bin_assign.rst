@@ -50,6 +50,11 @@ Ports
      - output
      - One-cycle pulse per candidate dropped by the keep rule, driven onto
        ``err_events.cand_overflow`` by the top level
+   * - ``idle``
+     - output
+     - Registered. High when the unit is in no pass, walk or commit
+       sequence and its committer has nothing in flight, so that no tone
+       table commit can come from it before the next start
 
 End of a search
 ---------------

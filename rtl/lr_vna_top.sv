@@ -143,6 +143,7 @@ module lr_vna_top
   logic        sweep_chain_done;
   logic        dip_chain_done;
   logic        assign_done;
+  logic        assign_idle;
   logic        track_done;
   logic        sweep_is_track;
 
@@ -223,6 +224,7 @@ module lr_vna_top
       .cands           (cands),
       .sweep_desc_error(sweep_desc_error),
       .sweep_chain_done(sweep_chain_done),
+      .sweep_units_idle(assign_idle),
       .ring_idle       (dma_csr.ring_idle),
       .ring_size       (dma_csr.ring_size),
 
@@ -383,7 +385,8 @@ module lr_vna_top
       .tone_table    (assign_table),
       .records       (assign_records),
       .assign_done   (assign_done),
-      .cand_drop     (err_events.cand_overflow)
+      .cand_drop     (err_events.cand_overflow),
+      .idle          (assign_idle)
   );
 
 

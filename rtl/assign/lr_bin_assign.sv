@@ -19,7 +19,8 @@ module lr_bin_assign
            lr_tone_table_if.writer        tone_table,
            lr_stream_if.source            records,
     output logic                          assign_done,
-    output logic                          cand_drop
+    output logic                          cand_drop,
+    output logic                          idle
 );
 
   localparam int unsigned IDX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -795,6 +796,18 @@ module lr_bin_assign
           default: state <= STATE_IDLE;
         endcase
       end
+    end
+  end
+
+  // IDLE
+  // Registered, so it rises one cycle after the unit and its committer go
+  // quiet. Only a start leaves STATE_IDLE, and it clears the flag in the
+  // same edge as the state moves.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle <= 1'b1;
+    end else begin
+      idle <= (state == STATE_IDLE) && !committer_busy && !job.start;
     end
   end
 

@@ -17,6 +17,7 @@ module lr_err_mon
 
     input logic                 sweep_desc_error,
     input logic                 sweep_chain_done,
+    input logic                 sweep_units_idle,  // no tone table commit left to land
     input logic [NUM_RINGS-1:0] ring_idle,
     input logic [NUM_RINGS-1:0][23:0] ring_size,
 
@@ -179,7 +180,7 @@ module lr_err_mon
 
   // UNUSED
   logic unused_inputs;
-  assign unused_inputs = ^{pulse_halted, point, cands.data, segment.index, segment.atten, pulse_job.cfg, sweep_job.cfg,
+  assign unused_inputs = ^{sweep_units_idle, pulse_halted, point, cands.data, segment.index, segment.atten, pulse_job.cfg, sweep_job.cfg,
                            sweep_job.desc, pulse_job.desc};
 
 endmodule

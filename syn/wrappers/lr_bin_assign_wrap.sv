@@ -13,6 +13,7 @@ module lr_bin_assign_wrap
     input logic [31:0] host_mem_wdata,
     output logic assign_done,
     output logic cand_drop,
+    output logic idle,
 
     input logic  job_start,
     input logic  job_active,
@@ -89,7 +90,8 @@ module lr_bin_assign_wrap
       .tone_table(tone_table_if),
       .records(records_if),
       .assign_done(assign_done),
-      .cand_drop(cand_drop)
+      .cand_drop(cand_drop),
+      .idle(idle)
   );
 
 endmodule

@@ -33,7 +33,8 @@ module lr_bin_assign_tb
     input  logic                                     records_ready,
     output logic [            $bits(rec_beat_t)-1:0] records_data,
     output logic                                     assign_done,
-    output logic                                     cand_drop
+    output logic                                     cand_drop,
+    output logic                                     idle
 );
 
   lr_job_if job ();
@@ -90,7 +91,8 @@ module lr_bin_assign_tb
       .tone_table    (tone_table.writer),
       .records       (records.source),
       .assign_done   (assign_done),
-      .cand_drop     (cand_drop)
+      .cand_drop     (cand_drop),
+      .idle          (idle)
   );
 
 endmodule

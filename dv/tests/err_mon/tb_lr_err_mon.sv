@@ -115,6 +115,7 @@ module tb_lr_err_mon
       .cands              (cands.monitor),
       .sweep_desc_error   (1'b0),
       .sweep_chain_done   (sweep_chain_done),
+      .sweep_units_idle   (1'b1),
       .ring_idle          ('1),
       .ring_size          ({NUM_RINGS{RING_BYTES}}),
       .pulse_desc_error   (1'b0),
