@@ -41,6 +41,10 @@ Ports
    * - ``sweep_chain_done``
      - input, pulse
      - Every candidate of the last point was accepted downstream
+   * - ``sweep_units_idle``
+     - input, registered
+     - The bin assigner's ``idle``, so no tone table commit of the sweep
+       job can still come
    * - ``pulse_desc_error``
      - input, pulse
      - The feedback sequencer refused the descriptor
@@ -127,10 +131,72 @@ same cycle the status is taken from the first in this list:
      - ``abort`` from the dispatcher
 
 The monitor asserts ``halt`` for one cycle, in the cycle after the cause is
-seen (for the watchdog, ``W + 1`` cycles after the start cycle). Every unit
-of the side then has 16 cycles to drop its state. After those 16 cycles the
-monitor waits for idle rings and writes the records exactly as for a normal
-end, with the cause in the done record's status.
+seen (for the watchdog, ``W + 1`` cycles after the start cycle). The drain
+that follows ends when at least 16 cycles have passed and the side's units
+report idle. The monitor then waits for idle rings and writes the records
+exactly as for a normal end, with the cause in the done record's status.
+The same drain follows ``sweep_chain_done`` on a normal end.
+
+Draining units
+~~~~~~~~~~~~~~
+
+A unit either reports idle to the monitor or drops its state within a
+bound that the 16-cycle guard covers. Each bound is counted in cycles after
+the halt cycle, during which the unit's outputs to the rest of the side
+must already be quiet, and the top level's checker asserts it until the
+next start of the side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Unit
+     - Drain
+     - Outputs that must be quiet
+   * - Bin assigner
+     - ``idle``, up to 23 cycles at 16 slots
+     - Tone table commits
+   * - Bin assigner records
+     - 0
+     - ASSIGN records, re-search windows, ``assign_done``
+   * - Tracker
+     - 0
+     - Retune commits, TRACK records, windows, ``done``
+   * - Sample path
+     - 0
+     - Dumps
+   * - Sweep sequencer
+     - 0
+     - Points, SEG records, reference plans, verdict requests
+   * - Normalizer
+     - 0
+     - Normalized points and both copies of them
+   * - Derivative filter
+     - 0
+     - Filtered points
+   * - Dip detector
+     - 0
+     - Candidates, ``chain_done``
+   * - Record units
+     - 0
+     - DIP and TRACE records
+   * - DMA, sweep side
+     - rings' ``idle``
+     - Reference entries within 0 cycles, records by ``ring_idle``
+   * - Feedback sequencer
+     - 0
+     - Play and acquisition commands, ``pulse_chain_done``
+   * - Readout engine
+     - 0
+     - Results and shot records
+
+The tracker and the bin assigner hand their commits to the tone table
+through a multiplexer without registers, so the hand-off adds no cycle.
+The record merges ahead of each ring carry the monitor's own end records
+too, so they have no bound of their own. Their inputs are bounded above.
+The assigner is the only unit that keeps acting after a halt, because a
+commit sequence that has begun runs to its end (*Bin assigner*). The
+pulse side has no unit that reports idle, so its drain is the guard alone.
 
 A host abort is taken in every state of the job. While the job runs, or
 after ``sweep_chain_done`` up to the cycle before the error record's header
@@ -176,7 +242,13 @@ counted from the start cycle:
 
 A host abort to a job that has halted, or from the first record beat on,
 ends the job in the same way as the second case, with status 1 unless an
-abnormal status is set.
+abnormal status is set. If it comes in the drain while a unit of the side
+is still busy, the monitor asserts ``halt`` in the next cycle as usual but
+holds ``done`` until the units are idle, so no tone table commit of the job
+follows its ``done``. That holds the end back by at most 23 cycles at 16
+slots. The late end at ``2 W`` is never held, because the halt at ``W``
+leaves the units the ``W`` cycles until then, and no search reaches its
+commit sequence within 23 cycles of its start.
 
 So with ``W`` not zero, ``done`` comes at most ``2 W + 1`` cycles after the
 start cycle. The second case covers a bus that stalls a burst without a bus
@@ -288,6 +360,19 @@ Each done record is compared with counts that the test keeps of what it
 drove: the header's information field, bits 15:4 zero, the points, the
 status and the cycles as defined above. One job ends by a host abort, and
 one runs beside a pulse job, whose done record must report no candidates.
+
+Two further sweep jobs are halted by a host abort while
+``sweep_units_idle`` is held low for 40 cycles. In the first, no record
+and no ``done`` may come while it is low, and the error record must follow
+within three cycles of its rise. In the second, a late abort in the drain
+must assert ``halt`` at once and end the job within two cycles of the rise,
+without records.
+
+The side's checker asserts that no end record is presented and no ``done``
+is pulsed while the side's units are busy. The top level's checker asserts
+the drain bounds above, and that no tone table commit of a sweep-side job
+(an assignment or a retune) lands after the job's ``done``, or after the
+next sweep-side start, at which the assigner must be idle.
 
 Limits
 ------

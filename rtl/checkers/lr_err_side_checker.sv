@@ -11,6 +11,7 @@ module lr_err_side_checker
     input logic             done,
     input logic             bus_fault,
     input logic             overdue,
+    input logic             units_idle,
     input logic      [31:0] watchdog,
     input logic             rec_valid,
     input logic             rec_ready,
@@ -91,6 +92,17 @@ module lr_err_side_checker
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cand_accepted |-> cand_count != '1)
   else $error("candidate count of the done record saturated");
 
+  // UNITS
+  // The end records and done wait for the side's units, so no unit of a
+  // job can still act once its end has begun
+  records_after_units :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rec_valid |-> units_idle)
+  else $error("end record while a unit of the side is busy");
+
+  done_after_units :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) done |-> units_idle)
+  else $error("job done while a unit of the side is busy");
+
   // RECORD STREAM
   record_valid_held :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) rec_valid && !rec_ready |=>
@@ -119,6 +131,7 @@ bind lr_err_side lr_err_side_checker u_lr_err_side_checker (
     .done         (done),
     .bus_fault    (bus_fault_level),
     .overdue      (overdue),
+    .units_idle   (units_idle),
     .watchdog     (watchdog),
     .rec_valid    (rec_valid),
     .rec_ready    (rec_ready),

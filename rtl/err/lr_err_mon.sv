@@ -122,6 +122,7 @@ module lr_err_mon
       .program_cause   ('0),
       .rings_idle      (ring_idle[RING_TRACE] && ring_idle[RING_REPORT]),
       .record_ring_idle(ring_idle[RING_REPORT]),
+      .units_idle      (sweep_units_idle),
       .axi_error       (err_events.axi_error[SIDE_SWEEP]),
       .axi_resp        (err_events.axi_resp[SIDE_SWEEP]),
       .axi_addr        (err_events.axi_addr[SIDE_SWEEP]),
@@ -162,6 +163,7 @@ module lr_err_mon
       .program_cause   (pulse_program_cause),
       .rings_idle      (ring_idle[RING_READOUT] && pulse_records_idle),
       .record_ring_idle(ring_idle[RING_READOUT]),
+      .units_idle      (1'b1),
       .axi_error       (err_events.axi_error[SIDE_PULSE]),
       .axi_resp        (err_events.axi_resp[SIDE_PULSE]),
       .axi_addr        (err_events.axi_addr[SIDE_PULSE]),
@@ -180,7 +182,7 @@ module lr_err_mon
 
   // UNUSED
   logic unused_inputs;
-  assign unused_inputs = ^{sweep_units_idle, pulse_halted, point, cands.data, segment.index, segment.atten, pulse_job.cfg, sweep_job.cfg,
+  assign unused_inputs = ^{pulse_halted, point, cands.data, segment.index, segment.atten, pulse_job.cfg, sweep_job.cfg,
                            sweep_job.desc, pulse_job.desc};
 
 endmodule

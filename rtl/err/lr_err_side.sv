@@ -25,6 +25,7 @@ module lr_err_side
     input prog_error_t                  program_cause,
     input logic                         rings_idle,        // every ring the side writes
     input logic                         record_ring_idle,
+    input logic                         units_idle,        // registered, no unit of the side can still act
     input logic                         axi_error,
     input axi_resp_e                    axi_resp,
     input logic        [AXI_ADDR_W-1:0] axi_addr,
@@ -131,6 +132,8 @@ module lr_err_side
   logic        late_zero;  // late_left is zero
   logic        late_end;
   logic        abort_late;
+  logic        abort_held;
+  logic        units_wait;
   logic        give_up;
 
   // The cycle count saturates, so a watchdog of all ones would match again.
@@ -157,7 +160,21 @@ module lr_err_side
   assign watchdog_fired = deadline && collecting && !bus_fault_level;
   assign late_end = overdue && late_zero && (state != STATE_IDLE);
   assign abort_late = abort && (ending || (collecting && halted));
-  assign give_up = late_end || abort_late;
+
+  // A late abort that finds a unit still busy in the drain is held until the
+  // unit is idle, so that no tone table commit of the job follows its done.
+  // The late end at 2 W is not held, because a halt at W leaves the units
+  // far more than their drain time.
+  assign units_wait = (state == STATE_DRAIN) && !units_idle;
+  assign give_up = late_end || ((abort_late || abort_held) && !units_wait);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || give_up) begin
+      abort_held <= 1'b0;
+    end else if (abort_late) begin
+      abort_held <= 1'b1;
+    end
+  end
 
   // END CAUSES
   // Bus fault first, because the DMA can no longer write anything. A host
@@ -233,6 +250,8 @@ module lr_err_side
         status <= cause_status;
         guard  <= GUARD_W'(GUARD_CYCLES);
         state  <= STATE_DRAIN;
+      end else if (abort_late) begin
+        halt <= 1'b1;
       end else begin
         case (state)
           STATE_IDLE: begin
@@ -249,7 +268,7 @@ module lr_err_side
             end
           end
           STATE_DRAIN: begin
-            if (guard_done) begin
+            if (guard_done && units_idle) begin
               state <= STATE_WAIT_RINGS;
             end
           end

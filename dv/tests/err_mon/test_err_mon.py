@@ -17,6 +17,8 @@ STATUS_OK = 0
 STATUS_HOST_ABORT = 1
 COUNT_MAX = 0xFFFF
 RECORD_TIMEOUT = 2000  # cycles from the end of the traffic to done
+GUARD_CYCLES = 16
+UNITS_BUSY = 40  # cycles with a unit busy after the halt, well past the guard
 CLOCK_NS = 10
 
 # Interface specification, section Records and rings: a slot's data of n
@@ -122,6 +124,7 @@ async def reset(dut):
                  "pulse_tag", "point_valid", "point_ready", "cand_valid", "cand_ready", "sweep_chain_done",
                  "pulse_chain_done", "pulse_result", "sweep_rec_ready", "pulse_rec_ready"):
         getattr(dut, name).value = 0
+    dut.sweep_units_idle.value = 1
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 4)
     await FallingEdge(dut.clk)
@@ -245,6 +248,97 @@ async def done_record_counts_every_candidate(dut):
     # A host abort keeps the count, and a pulse job beside the sweep reports no candidates
     await sweep_job(dut, random.randrange(256, 2048), abort=True)
     await sweep_job(dut, random.randrange(256, 2048), pulse_results=random.randrange(1, 300))
+
+
+async def watch_quiet(dut, cycles):
+    """Count sweep record beats presented and done pulses over the given cycles."""
+    seen = {"records": 0, "done": 0, "halt": 0}
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        seen["records"] += int(dut.sweep_rec_valid.value)
+        seen["done"] += int(dut.sweep_done.value)
+        seen["halt"] += int(dut.sweep_halt.value)
+    return seen
+
+
+async def wait_done(dut, limit):
+    """Cycles until the sweep side's done, then drop active as the dispatcher does."""
+    for cycle in range(limit):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.sweep_done.value):
+            await RisingEdge(dut.clk)
+            dut.sweep_active.value = 0
+            return cycle
+    raise AssertionError(f"no done within {limit} cycles")
+
+
+async def halted_sweep_job(dut, late_abort):
+    """A sweep job halted by a host abort while a unit of the side stays busy.
+
+    The end records must wait for the unit, and come once it is idle. With
+    late_abort, a second abort comes while the unit is busy. It halts the side
+    again but ends the job only once the unit is idle, without records.
+    """
+    sweep = Side(dut, "sweep")
+    stop = {"done": False}
+    tag = random.randrange(256)
+
+    await FallingEdge(dut.clk)
+    dut.sweep_start.value = 1
+    dut.sweep_active.value = 1
+    dut.sweep_tag.value = tag
+    await FallingEdge(dut.clk)
+    start_cycle = clock_edges()
+    dut.sweep_start.value = 0
+    await ClockCycles(dut.clk, random.randrange(4, 20), rising=False)
+
+    collector = cocotb.start_soon(collect_records(sweep, stop))
+    dut.sweep_units_idle.value = 0
+    dut.sweep_abort.value = 1
+    await FallingEdge(dut.clk)
+    dut.sweep_abort.value = 0
+
+    if late_abort:
+        await ClockCycles(dut.clk, GUARD_CYCLES // 2, rising=False)
+        dut.sweep_abort.value = 1
+        await FallingEdge(dut.clk)
+        dut.sweep_abort.value = 0
+        assert int(dut.sweep_halt.value) == 1, "no halt after the late abort"
+        busy_left = UNITS_BUSY - GUARD_CYCLES // 2 - 1
+    else:
+        busy_left = UNITS_BUSY
+
+    seen = await watch_quiet(dut, busy_left)
+    assert seen["records"] == 0, f"{seen['records']} end record beats while a unit was busy"
+    assert seen["done"] == 0, "done while a unit was busy"
+
+    await FallingEdge(dut.clk)
+    dut.sweep_units_idle.value = 1
+    cycles = await wait_done(dut, RECORD_TIMEOUT)
+    stop["done"] = True
+    await collector
+
+    if late_abort:
+        assert cycles <= 2, f"late abort ended {cycles} cycles after the unit went idle"
+        assert sweep.beats == [], f"{len(sweep.beats)} record beats after a late abort"
+    else:
+        # The guard is long over, so the records follow the idle unit at once
+        idle_cycle = clock_edges() - cycles - 2
+        assert sweep.first_valid - idle_cycle <= 3, \
+            f"first end record {sweep.first_valid - idle_cycle} cycles after the unit went idle"
+        check_records(sweep, tag, STATUS_HOST_ABORT, 0, 0, start_cycle)
+
+
+@cocotb.test()
+async def drain_waits_for_busy_units(dut):
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    await reset(dut)
+    await halted_sweep_job(dut, late_abort=False)
+    await halted_sweep_job(dut, late_abort=True)
+    # A normal job after them still ends with its records
+    await sweep_job(dut, random.randrange(1, 64))
 
 
 # RUNNER
