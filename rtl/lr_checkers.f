@@ -32,4 +32,5 @@ checkers/formal_props/lr_sweep_seq_end_props.sv
 checkers/formal_props/lr_tone_gen_owner_props.sv
 checkers/lr_readout_checker.sv
 checkers/lr_readout_mem_checker.sv
+checkers/lr_drain_checker.sv
 checkers/lr_vna_top_checker.sv

@@ -1,4 +1,4 @@
-// Handshake checkers on every stream between the units of the top level.
+// Handshake, drain and commit checkers between the units of the top level.
 
 bind lr_vna_top lr_stream_checker #(
     .WIDTH($bits(lr_pkg::dump_t))
@@ -163,4 +163,184 @@ bind lr_vna_top lr_stream_checker #(
     .valid(report_records.valid),
     .ready(report_records.ready),
     .data (report_records.data)
+);
+
+// SWEEP-SIDE COMMITS
+// A tone table commit of a sweep-side job, an assignment or a retune, never
+// lands after that job's done, nor after the next sweep-side start.
+module lr_vna_top_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic done,
+    input logic assign_commit,
+    input logic track_commit,
+    input logic assign_idle
+);
+
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // From the cycle after done up to the next start
+  logic ended;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      ended <= 1'b0;
+    end else if (done) begin
+      ended <= 1'b1;
+    end
+  end
+
+  no_commit_after_done :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ended |-> !assign_commit && !track_commit)
+  else $error("sweep-side tone table commit after the job's done");
+
+  // The tracker drops its state when its job is no longer active, so only
+  // the assigner's committer could carry a commit past the next start.
+  no_commit_after_next_start :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) start |-> assign_idle)
+  else $error("sweep-side job started while the assigner could still commit");
+
+endmodule
+
+bind lr_vna_top lr_vna_top_checker u_sweep_commit_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (sweep_job.start),
+    .done         (sweep_job.done),
+    .assign_commit(assign_table.commit),
+    .track_commit (track_table.commit),
+    .assign_idle  (assign_idle)
+);
+
+// DRAIN BOUNDS
+// Units whose drain the error monitor covers by its 16-cycle guard, each
+// with the cycles it may still act after the halt cycle.
+bind lr_vna_top lr_drain_checker #(
+    .BOUND(0),
+    .UNIT ("sample path")
+) u_sample_path_drain (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .halt (sweep_job.halt),
+    .start(sweep_job.start),
+    .busy (dump.valid)
+);
+
+bind lr_vna_top lr_drain_checker #(
+    .BOUND(0),
+    .UNIT ("sweep sequencer")
+) u_sweep_seq_drain (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .halt (sweep_job.halt),
+    .start(sweep_job.start),
+    .busy (points.valid || seg_records.valid || ref_plan.valid || seg_verdict.req)
+);
+
+bind lr_vna_top lr_drain_checker #(
+    .BOUND(0),
+    .UNIT ("normalizer")
+) u_normalizer_drain (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .halt (sweep_job.halt),
+    .start(sweep_job.start),
+    .busy (norm_points.valid || trace_points.valid || filter_points.valid)
+);
+
+bind lr_vna_top lr_drain_checker #(
+    .BOUND(0),
+    .UNIT ("derivative filter")
+) u_deriv_filter_drain (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .halt (sweep_job.halt),
+    .start(sweep_job.start),
+    .busy (deriv_points.valid)
+);
+
+bind lr_vna_top lr_drain_checker #(
+    .BOUND(0),
+    .UNIT ("dip detector")
+) u_dip_detect_drain (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .halt (sweep_job.halt),
+    .start(sweep_job.start),
+    .busy (cands.valid || dip_chain_done)
+);
+
+bind lr_vna_top lr_drain_checker #(
+    .BOUND(0),
+    .UNIT ("tracker")
+) u_track_drain (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .halt (sweep_job.halt),
+    .start(sweep_job.start),
+    .busy (track_table.commit || track_records.valid || track_windows.valid || track_done)
+);
+
+bind lr_vna_top lr_drain_checker #(
+    .BOUND(0),
+    .UNIT ("bin assigner records")
+) u_bin_assign_drain (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .halt (sweep_job.halt),
+    .start(sweep_job.start),
+    .busy (assign_records.valid || research_windows.valid || assign_done)
+);
+
+bind lr_vna_top lr_drain_checker #(
+    .BOUND(0),
+    .UNIT ("sweep record units")
+) u_sweep_records_drain (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .halt (sweep_job.halt),
+    .start(sweep_job.start),
+    .busy (dip_records.valid || trace_records.valid)
+);
+
+bind lr_vna_top lr_drain_checker #(
+    .BOUND(0),
+    .UNIT ("reference reads")
+) u_ref_read_drain (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .halt (sweep_job.halt),
+    .start(sweep_job.start),
+    .busy (ref_entries.valid)
+);
+
+bind lr_vna_top lr_drain_checker #(
+    .BOUND(0),
+    .UNIT ("feedback sequencer")
+) u_fb_seq_drain (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .halt (pulse_job.halt),
+    .start(pulse_job.start),
+    .busy (pulse_cmd.play || pulse_cmd.acquire || pulse_chain_done)
+);
+
+bind lr_vna_top lr_drain_checker #(
+    .BOUND(0),
+    .UNIT ("readout engine")
+) u_readout_drain (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .halt (pulse_job.halt),
+    .start(pulse_job.start),
+    .busy (shot_records.valid || pulse_cmd.result_valid)
 );
