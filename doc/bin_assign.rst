@@ -79,6 +79,15 @@ the ASSIGN records, which are ahead of the job's end records. A halt drops
 the unit back to idle in any step before the commits, so a halted search
 never pulses ``assign_done``.
 
+A halt in a commit sequence lets the sequence run to its end, which takes
+up to ``NUM_SLOTS`` + 7 cycles (23 at 16 slots, longer than the error
+monitor's 16-cycle guard). ``idle`` covers it. It is a register that is
+high when the unit is in no pass, walk or commit sequence and its committer
+is empty, and it rises one cycle after both hold. The error monitor's
+drain waits for it (*Error monitor*, section *Draining units*), so the
+job's end records and ``done`` follow the last commit. ``idle`` falls in
+the cycle after a start.
+
 Structure
 ---------
 
@@ -250,6 +259,10 @@ Directed cases:
 - a halt while records are being written, then a clean job,
 - a halt at the first commit (every commit must still follow, with no
   ``assign_done``),
+- a halt 0, 1 and 2 cycles into a commit sequence over every slot, where
+  every commit must follow, ``idle`` must stay low until the last commit
+  and rise after it, and no commit may follow its rise (at 16 slots the
+  last commit comes 17 to 19 cycles after the halt),
 - a halt while a re-search window is offered (it must be withdrawn and
   none may follow), then a clean job.
 

@@ -593,6 +593,67 @@ async def halt_and_restart(dut):
     await run_case(bench, job, [], [at_frequency(job.start, job, rng)], label="after halted window")
 
 
+STATE_COMMIT = 6  # lr_bin_assign state_e
+
+
+@cocotb.test()
+async def halt_early_in_commits(dut):
+    """A halt in the first cycles of a commit sequence over every slot.
+
+    Every commit still follows, idle stays low until the last one has left
+    the committer, and no commit comes once idle is high. At 16 slots the
+    sequence outlasts the error monitor's 16-cycle guard.
+    """
+    num_slots = int(dut.NUM_SLOTS.value)
+    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + 13)
+    bench = Bench(dut, num_slots, rng)
+    await bench.start()
+    full_mask = (1 << num_slots) - 1
+
+    for delay in (0, 1, 2):
+        job = random_job(rng, num_slots, slot_mask=full_mask, comb=False, points=1024, expected=0, step=4096)
+        cands = [at_frequency((job.start + (10 + 30 * n) * 4096) & MASK32, job, rng) for n in range(num_slots)]
+        active = random_active(rng, num_slots)
+        model = BinAssignModel(job, num_slots, [], active)
+        for cand in cands:
+            model.add(cand)
+        await bench.begin(job, active)
+        await bench.feed(cands)
+        assert await bench.wait_for(lambda: int(dut.u_dut.state.value) == STATE_COMMIT), "no commit sequence"
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        dut.job_halt.value = 1
+        await RisingEdge(dut.clk)
+        dut.job_halt.value = 0
+
+        # Cycles counted from the one after the halt cycle
+        idle_cycle = None
+        commit_cycles = []
+        for cycle in range(100):
+            await ReadOnly()
+            if dut.commit.value:
+                commit_cycles.append(cycle)
+                assert idle_cycle is None, f"commit {cycle - idle_cycle} cycles after idle rose (delay {delay})"
+            if dut.idle.value and idle_cycle is None:
+                idle_cycle = cycle
+            if idle_cycle is not None:
+                assert dut.idle.value, f"idle fell again without a start (delay {delay})"
+            await RisingEdge(dut.clk)
+
+        outcome = model.finish()
+        assert bench.commits == outcome.commits, f"commits cut by a halt (delay {delay})"
+        assert len(commit_cycles) == num_slots, f"{len(commit_cycles)} commits after the halt (delay {delay})"
+        assert idle_cycle is not None, f"idle never rose after the halt (delay {delay})"
+        assert idle_cycle > commit_cycles[-1], f"idle rose before the last commit (delay {delay})"
+        assert bench.done_count == 0, "assign_done after a halt"
+        if num_slots == 16:
+            assert commit_cycles[-1] >= 16, \
+                f"last commit {commit_cycles[-1]} cycles after the halt, within the guard (delay {delay})"
+        dut._log.info(f"halt {delay} cycles into the commits: last commit at +{commit_cycles[-1]}, "
+                      f"idle at +{idle_cycle}")
+        await bench.end()
+
+
 @cocotb.test()
 async def reset_in_traffic(dut):
     num_slots = int(dut.NUM_SLOTS.value)
