@@ -130,6 +130,7 @@ module lr_vna_top
   logic        sweep_chain_done;
   logic        dip_chain_done;
   logic        assign_done;
+  logic        assign_idle;
   logic        track_done;
 
   logic        pulse_desc_error;
@@ -227,6 +228,7 @@ module lr_vna_top
       .cands           (cands),
       .sweep_desc_error(sweep_desc_error),
       .sweep_chain_done(sweep_chain_done),
+      .sweep_units_idle(assign_idle),
       .ring_idle       (dma_csr.ring_idle),
       .ring_size       (dma_csr.ring_size),
 
@@ -387,7 +389,8 @@ module lr_vna_top
       .tone_table    (assign_table),
       .records       (assign_records),
       .assign_done   (assign_done),
-      .cand_drop     (err_events.cand_overflow)
+      .cand_drop     (err_events.cand_overflow),
+      .idle          (assign_idle)
   );
 
 

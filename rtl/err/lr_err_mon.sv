@@ -17,6 +17,7 @@ module lr_err_mon
 
     input logic                 sweep_desc_error,
     input logic                 sweep_chain_done,
+    input logic                 sweep_units_idle,  // no tone table commit left to land
     input logic [NUM_RINGS-1:0] ring_idle,
     input logic [NUM_RINGS-1:0][23:0] ring_size,
 
@@ -121,6 +122,7 @@ module lr_err_mon
       .program_cause   ('0),
       .rings_idle      (ring_idle[RING_TRACE] && ring_idle[RING_REPORT]),
       .record_ring_idle(ring_idle[RING_REPORT]),
+      .units_idle      (sweep_units_idle),
       .axi_error       (err_events.axi_error[SIDE_SWEEP]),
       .axi_resp        (err_events.axi_resp[SIDE_SWEEP]),
       .axi_addr        (err_events.axi_addr[SIDE_SWEEP]),
@@ -161,6 +163,7 @@ module lr_err_mon
       .program_cause   (pulse_program_cause),
       .rings_idle      (ring_idle[RING_READOUT] && pulse_records_idle),
       .record_ring_idle(ring_idle[RING_READOUT]),
+      .units_idle      (1'b1),
       .axi_error       (err_events.axi_error[SIDE_PULSE]),
       .axi_resp        (err_events.axi_resp[SIDE_PULSE]),
       .axi_addr        (err_events.axi_addr[SIDE_PULSE]),
