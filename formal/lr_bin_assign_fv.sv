@@ -4,7 +4,7 @@ module lr_bin_assign_fv
 #(
     parameter int unsigned NUM_SLOTS = 4,
     parameter int unsigned DEPTH = 4,
-    parameter int unsigned GOAL = 0,  // 1: show that one job commits two slots
+    parameter int unsigned GOAL = 0,  // 1: two slots committed in one job, 2: a commit late after a halt
     parameter bit INVARIANTS = 1'b1  // the induction invariants, off for a search
 ) (
     input logic                        clk,
@@ -51,11 +51,16 @@ module lr_bin_assign_fv
   end
 
   // JOB DISCIPLINE
-  // As in the block, a job starts only after the previous one has ended, and
-  // a halted job ends no sooner than END_GUARD cycles after its halt.
+  // As in the block, a job starts only after the previous one has ended. A
+  // halted job ends once END_GUARD cycles have passed since its halt and the
+  // unit reports idle, and any other job at assign_done. The guard counts
+  // down from END_GUARD and rests at 1 while a halted job waits for idle.
   logic       active;
   logic [4:0] guard;
   logic       assign_done;
+  logic       idle;
+  logic       idle_seen;  // idle since the start of the job
+  logic       late;  // more than END_GUARD cycles since the halt
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -68,9 +73,19 @@ module lr_bin_assign_fv
       guard <= 5'(END_GUARD);
     end else if (guard > 5'd1) begin
       guard <= guard - 1'b1;
-    end else if (guard == 5'd1 || assign_done) begin
+    end else if ((guard == 5'd1 && idle) || (guard == '0 && assign_done)) begin
       guard  <= '0;
       active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      idle_seen <= 1'b0;
+      late      <= 1'b0;
+    end else begin
+      idle_seen <= idle_seen || idle;
+      late      <= late || guard == 5'd1;
     end
   end
 
@@ -162,7 +177,8 @@ module lr_bin_assign_fv
       .windows       (windows.requester),
       .tone_table    (tone_table.writer),
       .records       (records.source),
-      .assign_done   (assign_done)
+      .assign_done   (assign_done),
+      .idle          (idle)
   );
 
   // SLOTS COMMITTED IN THE JOB
@@ -179,10 +195,16 @@ module lr_bin_assign_fv
   end
 
   // A reachability goal shows that the proof is not vacuous.
-  if (GOAL == 1) begin : g_reach
+  if (GOAL == 1) begin : g_reach_two
     always_comb begin
       if (rst_n && !first_cycle) begin
         assert (!(tone_table.commit && committed != '0));
+      end
+    end
+  end else if (GOAL == 2) begin : g_reach_late
+    always_comb begin
+      if (rst_n && !first_cycle) begin
+        assert (!(tone_table.commit && late));
       end
     end
   end else begin : g_prove
@@ -193,6 +215,9 @@ module lr_bin_assign_fv
         assert (!tone_table.commit || job_mask[tone_table.commit_slot[SLOT_INDEX_W-1:0]]);
         assert (!(u_dut.walking && u_dut.item_assigns &&
                   u_dut.slot_used[u_dut.slot_next[SLOT_INDEX_W-1:0]]));
+
+        // nothing lands after the end
+        assert (!tone_table.commit || (active && !idle && !idle_seen));
       end
     end
   end
@@ -245,22 +270,16 @@ module lr_bin_assign_fv
           assert (stage_valid == '0 && !port_commit);
         end
 
-        // a halted commit sequence ends inside the guard time
+        // a halted commit sequence runs on until idle
         if (halted) begin
           assert (unit_state == S_COMMIT || unit_state == S_FINISH);
           assert (guard != '0);
         end
-        if (halted && unit_state == S_COMMIT) begin
-          assert (guard >= 5'd2);
-          assert (!port_commit || guard >= 5'd3);
-          if (commit_walk < (SLOT_W + 1)'(NUM_SLOTS)) begin
-            assert (guard >= 5'(NUM_SLOTS) - 5'(commit_walk) + 5'(STAGES + 3));
-          end
-          for (int stage = 0; stage < STAGES; stage++) begin
-            if (stage_valid[stage]) begin
-              assert (guard >= 5'(STAGES + 3 - stage));
-            end
-          end
+        if (idle || idle_seen) begin
+          assert (unit_state == S_IDLE);
+        end
+        if (unit_state == S_IDLE) begin
+          assert (!halted);
         end
 
         // before the walk: nothing used or committed
