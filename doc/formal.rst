@@ -29,14 +29,19 @@ Results
 
 The times are wall clock on the development machine with other jobs
 running, so they vary by a factor of about two or more. The bin assigner's
-tasks were measured alone and in the run below, the others one at a time
-in earlier runs.
+tasks were measured after the change to its end rule, alone and in one run
+of its five default tasks with ``make -j2 formal-lr_bin_assign``, which
+took 101 s while the machine carried a load of about 13 to 17 on its eight
+cores. A task's time in that run includes its wait for a job slot. The
+others were measured one at a time in earlier runs.
 
 The whole target, run with ``JOBS=2`` on two cores while the machine
 carried a load of about 28 on its eight cores, took 31 minutes of wall
 clock and 16 minutes of processor time. The sweep sequencer's window and
 reachability tasks took most of it. Its tasks run side by side under the
 job server, so a task's wall clock there includes its wait for a slot.
+That run came before the bin assigner's 16-slot tasks, which take about
+90 s more of processor time when run alone.
 
 .. list-table::
    :header-rows: 1
@@ -94,13 +99,37 @@ job server, so a task's wall clock there includes its wait for a slot.
      - ``smtbmc yices``, induction
      - unbounded
      - proved
-     - 14 to 39 s
+     - 3 to 15 s
    * - ``lr_bin_assign`` (``reach_two``)
      - same
      - ``smtbmc yices``
      - 40 cycles
-     - goal reached at cycle 28
-     - 57 to 89 s
+     - goal reached at cycle 32
+     - 23 to 43 s
+   * - ``lr_bin_assign`` (``prove16``)
+     - ``lr_bin_assign``, 16 slots, list of 16
+     - ``smtbmc yices``, induction
+     - unbounded
+     - proved
+     - 5 to 44 s
+   * - ``lr_bin_assign`` (``reach_two16``)
+     - same
+     - ``smtbmc yices``
+     - 40 cycles
+     - goal reached at cycle 32
+     - 25 to 49 s
+   * - ``lr_bin_assign`` (``reach_late16``)
+     - same
+     - ``smtbmc yices``
+     - 45 cycles
+     - goal reached at cycle 37
+     - 59 to 100 s
+   * - ``lr_bin_assign`` (``prove16_list64``), not in ``make formal``
+     - ``lr_bin_assign``, 16 slots, list of 64
+     - ``smtbmc yices``, induction
+     - unbounded
+     - proved
+     - 14 s
    * - ``lr_sweep_seq`` (``track``)
      - ``lr_sweep_seq``, 2 slots, 2 lanes, track job of two windows of
        two segments of two points
@@ -365,37 +394,64 @@ returns a trace to the goal within the bound:
 Bin assigner
 ------------
 
-The harness runs ``lr_bin_assign`` with 8 slots, as in the small build, and
-a list of 8 entries. Every input is free in every cycle except for these
-rules, which the block itself keeps:
+The harness runs ``lr_bin_assign`` at the slot counts of both builds: 8
+slots with a list of 8 entries, and 16 slots with a list of 16. Every input
+is free in every cycle except for these rules, which the block keeps:
 
-- a job starts only when none is active, and it ends with ``assign_done``
-  or ``END_GUARD`` (16) cycles after a halt, as the error monitor's drain
-  guarantees,
+- a job starts only when none is active,
+- a job ends with ``assign_done``, or after a halt once ``END_GUARD`` (16)
+  cycles have passed and the unit's ``idle`` output is high. This is the
+  end rule that the error monitor's drain is to follow, but the monitor of
+  this tree does not use ``idle`` yet (see *What is not proved*),
 - the descriptor and the configuration are taken at the start and held,
 - the step is 256 and the delay 0, so the fraction and angle multipliers
   reduce to wiring. Candidate words, design frequencies, tolerance,
   spacing, mask, expected count and design-list use stay free.
 
-We prove, with no bound on the run length, that no slot is committed twice
-in one job, that every commit goes to a masked slot below ``NUM_SLOTS``,
-and that the record walk never assigns a slot whose used bit is set. The
-task ``reach_two`` expects the engine to find a job that commits two slots,
-which shows that the commit path lies inside the proof.
+The list depth takes part in slot choice only through the entries that the
+walk reads. With 16 entries the walk can fill every one of 16 slots, so
+every set of used slots, and with it every commit sequence, is in reach.
+The chip's list of 64 entries adds only candidates that find no free slot.
+The non-default task ``prove16_list64`` runs the proof with the list of 64.
+
+We prove, with no bound on the run length:
+
+- no slot is committed twice in one job,
+- every commit goes to a masked slot below ``NUM_SLOTS``,
+- the record walk never assigns a slot whose used bit is set,
+- no commit lands once ``idle`` has been high in the job, nor between the
+  end of a job and the next start.
+
+Three bounded tasks show that the goals are in reach. ``reach_two`` and
+``reach_two16`` expect a job that commits two slots, which shows that the
+commit path lies inside the proof. ``reach_late16`` expects a commit that
+lands more than ``END_GUARD`` cycles after its halt, the case that a fixed
+guard of 16 cycles would have cut off.
 
 The engine is induction (``smtbmc yices``, depth 1). As in the sweep proof,
 the harness states how the unit stands to the slots committed so far, as
 assertions that are proved with the properties:
 
-- between jobs, and in the cycle of ``assign_done``, the unit is idle and
-  not halted, and outside the commit sequence its commit pipeline is empty,
+- between jobs, and in the cycle of ``assign_done``, the unit is in its
+  idle state and not halted, and outside the commit sequence its commit
+  pipeline is empty,
 - before the walk no slot is used or committed, and in the walk the used
   slots are off the free slots and, like them, inside the job's mask,
 - in the commit sequence every committed slot and every slot in the
   pipeline lies below the sequence's position, and the pipeline holds used,
   uncommitted slots that fall from its input to the commit port,
-- after a halt in the commit sequence, the guard time left covers the rest
-  of the sequence and the pipeline, so the unit is idle when the job ends.
+- a halted unit is in its commit sequence or its finish step and its job
+  is still active, the unit is never halted in its idle state, and once
+  ``idle`` is high the unit stays in its idle state until the next start.
+
+The same invariants close both sizes. The earlier harness ended a halted
+job after the guard alone, as the error monitor's old fixed drain did, and
+needed an invariant that the guard time left covers the rest of the
+sequence. A halted commit sequence takes up to ``NUM_SLOTS`` + 7 cycles to
+drain, which fits 16 cycles at 8 slots but not at 16, where that
+induction failed (undecided in 4 s). ``reach_late16`` finds such a run: a
+job halted as its commit sequence starts, with slot 11 its only used slot,
+commits 17 cycles after the halt.
 
 The abc ``pdr`` engine closed the bare properties at 4 slots, but took 6
 to 22 minutes on one core, and in one run beside the other proofs it had
@@ -403,12 +459,9 @@ not finished after 10 minutes of processor time (33 minutes of wall clock).
 It has to find these invariants itself through the candidate path, whose
 multipliers and sorted list lie in the cone of the walk's decisions.
 
-The last invariant sets the size. A halted commit sequence takes up to
-``NUM_SLOTS`` + 7 cycles to drain, which fits the guard of 16 cycles at 8
-slots but not at 16, where the induction fails on a halt at slot 5. The
-non-default task ``search`` runs the same harness without the invariants
-(``INVARIANTS=0``) as a bounded search of 60 cycles. It is used to check
-the harness on planted faults.
+The non-default tasks ``search`` and ``search16`` run the same harness
+without the invariants (``INVARIANTS=0``) as bounded searches of 60 cycles
+(``abc bmc3``). They are used to check the harness on planted faults.
 
 Checking the harnesses
 ----------------------
@@ -448,14 +501,27 @@ task fail:
     step past its clipped end at cycle 242,
 - bin assigner, with the rows of ``formal/faults/faults.tsv``, which
   ``make formal-faults`` applies, each to its own copy of ``rtl/``, before
-  it runs the row's ``prove`` and ``search`` tasks on that copy:
+  it runs the row's proof and search tasks on that copy. f001 and f002 name
+  the 8-slot tasks, and we ran them on the 16-slot tasks by hand on the
+  same copies. The times are from single runs on the shared machine:
 
   - f001, a slot handed out without being taken off the free slots. The
-    proof ends undecided after 8 to 20 s and the search finds the walk
-    assigning a used slot at cycle 15 after 20 to 60 s,
+    proof ends undecided after 3 s and the search finds the walk assigning
+    a used slot at cycle 15 after 13 s. At 16 slots the proof ends
+    undecided after 4 s and the search finds the same at cycle 15 after
+    20 s,
   - f002, the finish state going back to the walk, so the commit sequence
-    runs again. The proof ends undecided after 10 to 18 s and the search
-    finds a slot committed twice in one job at cycle 38 after 59 to 223 s.
+    runs again. The proof ends undecided after 3 s and the search finds a
+    slot committed twice in one job at cycle 38 after 50 s, a commit that
+    also lands after the job has ended with ``assign_done``. At 16 slots
+    the proof ends undecided after 5 s and the search finds the second
+    commit at cycle 46 after 153 s,
+  - f003, ``idle`` also raised in the commit sequence whenever the
+    committer is empty, which would let a halted job end before its last
+    commit. Its row names the 16-slot tasks. The proof ends undecided after
+    7 s and the search finds a commit after ``idle`` was high at cycle 26
+    after 49 s. The 8-slot tasks catch it as well (undecided after 4 s, and
+    the same trace at cycle 26 after 20 s).
 
 Surviving mutants
 -----------------
@@ -505,10 +571,16 @@ What is not proved
 - The bin assigner proof leaves out the values of the records, the
   windows and the committed entries. The unit testbench checks them
   against the model.
-- The bin assigner proof runs at 8 slots. At 16 slots a halt in the commit
-  sequence can leave it running past the harness's ``END_GUARD``, so the
-  proof does not say whether the error monitor's end paths of the large
-  build always leave the sequence time to finish before the next job starts.
+- The bin assigner proof holds under its harness's end rule, in which a
+  halted job waits for ``idle``. The error monitor of this tree takes
+  ``idle`` as ``sweep_units_idle`` but does not use it, and still ends a
+  halted job's drain after a fixed 16 cycles. Until it waits for ``idle``,
+  the proof does not say that a commit sequence of the large build, halted
+  near its start, finishes before the next job starts.
+- The harness leaves out the end paths that end a halted job at once: a
+  second host abort and the late end (*Error monitor*, section *Late
+  end*). Such a job ends while its halted commit sequence may still run,
+  and the proof says nothing about those paths.
 - The sweep proof is proved at the sizes of its tasks only: 2 slots, the
   descriptors of the table above, segments of 2 steps (16 in the comb
   task), and windows of up to ``64 * SEGMENT_STEPS`` points on the grid of
