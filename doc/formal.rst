@@ -31,8 +31,8 @@ The times are wall clock on the development machine with other jobs
 running, so they vary by a factor of about two or more. The bin assigner's
 tasks were measured after the change to its end rule, alone and in one run
 of its five default tasks with ``make -j2 formal-lr_bin_assign``, which
-took 101 s while the machine carried a load of about 13 to 17 on its eight
-cores. A task's time in that run includes its wait for a job slot. The
+took 101 s and 104 s in two runs while the machine carried a load of about
+10 to 17 on its eight cores. A task's time in that run includes its wait for a job slot. The
 others were measured one at a time in earlier runs.
 
 The whole target, run with ``JOBS=2`` on two cores while the machine
@@ -99,7 +99,7 @@ That run came before the bin assigner's 16-slot tasks, which take about
      - ``smtbmc yices``, induction
      - unbounded
      - proved
-     - 3 to 15 s
+     - 3 to 18 s
    * - ``lr_bin_assign`` (``reach_two``)
      - same
      - ``smtbmc yices``
@@ -123,13 +123,13 @@ That run came before the bin assigner's 16-slot tasks, which take about
      - ``smtbmc yices``
      - 45 cycles
      - goal reached at cycle 37
-     - 59 to 100 s
+     - 59 to 103 s
    * - ``lr_bin_assign`` (``prove16_list64``), not in ``make formal``
      - ``lr_bin_assign``, 16 slots, list of 64
      - ``smtbmc yices``, induction
      - unbounded
      - proved
-     - 14 s
+     - 14 to 22 s
    * - ``lr_sweep_seq`` (``track``)
      - ``lr_sweep_seq``, 2 slots, 2 lanes, track job of two windows of
        two segments of two points
