@@ -401,8 +401,8 @@ is free in every cycle except for these rules, which the block keeps:
 - a job starts only when none is active,
 - a job ends with ``assign_done``, or after a halt once ``END_GUARD`` (16)
   cycles have passed and the unit's ``idle`` output is high. This is the
-  end rule that the error monitor's drain is to follow, but the monitor of
-  this tree does not use ``idle`` yet (see *What is not proved*),
+  end rule of the error monitor's drain (*Error monitor*, section
+  *Abnormal end*),
 - the descriptor and the configuration are taken at the start and held,
 - the step is 256 and the delay 0, so the fraction and angle multipliers
   reduce to wiring. Candidate words, design frequencies, tolerance,
@@ -571,16 +571,15 @@ What is not proved
 - The bin assigner proof leaves out the values of the records, the
   windows and the committed entries. The unit testbench checks them
   against the model.
-- The bin assigner proof holds under its harness's end rule, in which a
-  halted job waits for ``idle``. The error monitor of this tree takes
-  ``idle`` as ``sweep_units_idle`` but does not use it, and still ends a
-  halted job's drain after a fixed 16 cycles. Until it waits for ``idle``,
-  the proof does not say that a commit sequence of the large build, halted
-  near its start, finishes before the next job starts.
-- The harness leaves out the end paths that end a halted job at once: a
-  second host abort and the late end (*Error monitor*, section *Late
-  end*). Such a job ends while its halted commit sequence may still run,
-  and the proof says nothing about those paths.
+- The harness takes the error monitor's end rule as an assumption. That
+  the monitor keeps it (its drain waits for ``sweep_units_idle``) is
+  asserted by the monitor's checker in simulation, not proved.
+- The harness leaves out the end paths that end a halted job without the
+  drain: a second host abort, which the monitor holds until ``idle``, and
+  the late end at ``2 W``, which comes at least ``W`` cycles after the
+  halt at ``W`` (*Error monitor*, section *Late end*). The top's checker
+  asserts in simulation that no commit of a sweep-side job lands after its
+  ``done``, and the proof says nothing about those paths.
 - The sweep proof is proved at the sizes of its tasks only: 2 slots, the
   descriptors of the table above, segments of 2 steps (16 in the comb
   task), and windows of up to ``64 * SEGMENT_STEPS`` points on the grid of

@@ -202,7 +202,7 @@ named with it. The targets are the requirements' figures.
 | Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | met: all 26 unit layouts (13 units, both builds, full size) pass every figure (table below). Least margins: setup +0.915 ns (small DMA engine, slow corner), hold +0.092 ns (large demodulator, fast corner). Each unit was run by its own make call, so `make pnr` was not run as one command | `make pnr-UNIT` |
 | Routed netlist equal to its RTL | every unit | 26 of 26 proved equal (exit 0) | `make pnr-UNIT` |
 | Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on the netlist of the current RTL: all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed (run alone after an out-of-memory stop beside the layouts). The large build was not run | `make gates BUILD=1` |
-| Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The bin assigner's ownership proof is by induction at 8 and 16 slots, under an end rule on its `idle` output that the error monitor does not use yet (*Known issues*). Its three 16-slot tasks came after the count above and were run on their own, with the assigner's five default tasks taking 101 and 104 seconds on two jobs. In the run of `.ci/run` on the landed tree the proofs took 6 minutes 11 seconds beside the simulations on eight cores. In the two-core run of `.ci/run` (*CI time*) they took 12 minutes 39 seconds beside the simulations | `make formal` |
+| Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The bin assigner's ownership proof is by induction at 8 and 16 slots, under the error monitor's end rule on its `idle` output (*Known issues*). Its three 16-slot tasks came after the count above and were run on their own, with the assigner's five default tasks taking 101 and 104 seconds on two jobs. In the run of `.ci/run` on the landed tree the proofs took 6 minutes 11 seconds beside the simulations on eight cores. In the two-core run of `.ci/run` (*CI time*) they took 12 minutes 39 seconds beside the simulations | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the run of `.ci/run` on the landed tree 24 rows were killed, m003, m012, m017 and m026 were accepted on their recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 108 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | CI's subset of 66 items: 98.6% of 4,472 lines and 96.8% of 11,295 branches over both builds, in the last run of `.ci/run`. Every item at commit 560dd31, the repeats included: 99.2% of 4,449 lines and 98.4% of 14,268 branches, with two items stopped at the wall-clock limit under a heavy load (*Test plan*, section *Line and branch coverage*) | `make coverage` (subset), `make coverage COVERAGE_TESTS=` over every item at 560dd31 |
 | Cover points of the test plan | every bin at its goal | 144 of 149 bins at their goal and the 5 unreachable ones listed with reasons, none failing, both in the subset of the landed tree and over every item at 560dd31. The subset must reach every bin that the run of every item reached | `make coverage` |
@@ -337,15 +337,13 @@ reason.
   dips in `tests/dip_detect` level_beside_dips, against a bound of 1.25.
   Both stay in the suite as expected failures. The dips' flanks stay below
   the estimate's drop limit, and a hold-off tried in the model did not help.
-- The bin assigner's slot ownership proof holds at 8 and 16 slots under the
-  rule that a halted job ends only once 16 cycles have passed and the
-  assigner's `idle` output is high. The error monitor takes `idle` but does
-  not use it yet, and its drain still lasts a fixed 16 cycles, while a
-  commit sequence of the large build halted near its start runs up to 23
-  cycles. So it is not yet shown for the block that no commit of a halted
-  job lands after the next job starts. A second host abort or the late end
-  also ends a halted job at once, which the proof's harness does not model
-  (*Formal proofs*, section *Bin assigner*).
+- The bin assigner's slot ownership proof, at 8 and 16 slots, assumes the
+  error monitor's end rule (a halted job ends only once 16 cycles have
+  passed and the assigner's `idle` output is high). That the monitor keeps
+  the rule, and that no tone-table commit of a sweep-side job lands after
+  its `done` on the paths the harness leaves out (a second host abort, the
+  late end at `2 W`), is asserted by bound checkers in simulation only
+  (*Formal proofs*, section *What is not proved*).
 - In noise mode a slot cannot arm in its first 26 points, so a dip there is
   found only by the start window, which needs twice the prominence
   threshold. A shallow dip within about four linewidths of a deep one is
