@@ -259,3 +259,42 @@ known-issues list of the README.
      - Top ``test_reset_search`` DoneCountPast255 (more than 255
        candidates), and the environment's assignment and tracking checks,
        which compare the header count with the DIP records of every job
+   * - At 16 slots a tone-table commit sequence halted near its start runs
+       up to 23 cycles, while the error monitor's drain lasted a fixed 16
+       cycles. Only the time that the end records took kept the last
+       commits ahead of the job's ``done`` and the next job's start.
+     - high
+     - The bin assigner reports ``idle`` from a register, and the error
+       monitor leaves its drain only when the 16 cycles are over and the
+       sweep side's units are idle. A second host abort that meets a busy
+       unit is held until it is idle. Every other unit's drain bound is
+       given in *Error monitor* and asserted by a bound checker.
+     - The bin assigner's unit test halt_early_in_commits (halts 0 to 2
+       cycles into a 16-slot sequence), the error monitor's unit test
+       drain_waits_for_busy_units, the ownership proof at 16 slots with the
+       monitor's end rule and its reach task for a commit 17 cycles after
+       the halt, the top checker's assertion that no assigner or tracker
+       commit lands after the sweep job's ``done``, and top
+       ``test_halt_commit`` HaltInCommits (an abort in the first commit
+       cycles with a track job queued behind it)
+   * - A comb step whose first beat rounds to the old word's DAC samples
+       (steps of 2\ :sup:`18` on the small build) made the testbench's tone
+       tracker take the step a beat late, so it fell behind in every slot
+       and reported the whole stream as wrong while the DIP records still
+       matched.
+     - medium
+     - The tracker looks back up to 64 beats for the first beat from which
+       the next settings explain every beat, and dates the step there.
+     - Top ``test_reset_search`` DoneCountPast255 on steps of
+       2\ :sup:`18` on the small build, and the tracker's self-tests that a
+       2\ :sup:`18` comb is dated to its first beats and that a lane taking
+       each word a beat late is still reported
+   * - The mutant runner took the unchanged tree's outcome per simulation,
+       so an item failing in Python after its simulations passed counted
+       as passing, and its mutant as killed.
+     - medium
+     - Every pytest run records pytest's own outcome of each item, the
+       runner judges the unchanged tree and every mutant by it, and a row
+       whose item does not pass on the unchanged tree fails the target.
+     - ``make mutants``, and the runner's check on copies in *Test plan*,
+       section *Mutants*
