@@ -701,14 +701,17 @@ module lr_dip_detect
   // The step of a stitch point counts on from the end of its own sub-band
   // and wraps at 2^10, so the distance into the next sub-band is taken
   // modulo 2^10, with the upper half standing for points before its start.
+  // A window is judged by the data it opened in, not by its deciding point.
+  // In sub-bands of under 64+h points a window from the first 32 steps of a
+  // slot's own data is decided by a stitch point, and must still be dropped.
   function automatic logic suppressed(logic [STEP_W-1:0] step);
     logic [STEP_W-1:0] into_next;
     logic              drop;
     into_next = step - sub_band_points;
     if (!stitch_enable) begin
       drop = 1'b0;
-    end else if (e_point.stitch) begin
-      drop = (into_next >= STEP_W'(SUPPRESS_POINTS)) && !into_next[STEP_W-1];
+    end else if (e_point.stitch && !into_next[STEP_W-1]) begin
+      drop = into_next >= STEP_W'(SUPPRESS_POINTS);
     end else begin
       drop = (e_point.slot_pos != '0) && (step < STEP_W'(SUPPRESS_POINTS));
     end

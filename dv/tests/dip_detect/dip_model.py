@@ -483,9 +483,11 @@ class DipDetector:
     def _suppressed(self, window, point):
         if self.stitch_points is None:
             return False
-        if point.stitch:
-            into_next = (window.step - self.stitch_points) & STEP_MASK
-            return SUPPRESS_POINTS <= into_next < (1 << 9)
+        # a window is judged by the data it opened in: a step before the
+        # sub-band's end belongs to the slot's own data, even in a stitch pass
+        into_next = (window.step - self.stitch_points) & STEP_MASK
+        if point.stitch and into_next < (1 << 9):
+            return into_next >= SUPPRESS_POINTS
         return point.slot_pos != 0 and window.step < SUPPRESS_POINTS
 
     def _decide(self, window, point):
