@@ -306,12 +306,24 @@ the pass of slot ``k``. To report it once, windows are dropped at the
 decision as follows (``P`` is ``desc.points``, and a window's step is the
 candidate's step, the step of point ``c-1``):
 
-- In a slot's own data, at position 1 or higher, a window with a step below
-  32 is dropped. It belongs to the stitch pass of the sub-band below.
-- In a stitch pass, a window whose step lies 32 to 511 steps past ``P``
-  (counted modulo 2^10) is dropped. It belongs to the own data of the next
-  sub-band. Windows that opened in the slot's own data and are decided in
-  the stitch pass are kept.
+- A window that opened in a slot's own data, at position 1 or higher, is
+  dropped when its step is below 32, also when a stitch point decides it.
+  It belongs to the stitch pass of the sub-band below.
+- A window that opened in a stitch pass is dropped when its step lies 32 to
+  511 steps past ``P`` (counted modulo 2^10). It belongs to the own data of
+  the next sub-band.
+
+The detector tells the two apart by the step. At a stitch point, a window
+whose step lies before ``P`` (its distance past ``P`` modulo 2^10 in the
+upper half) is taken as opened in the own data. A window that opens at the first stitch centres
+has such a step too, but it is ``P-h-1`` or more and never below 32.
+
+A window is decided at its 32nd point, 32 steps after its own step, and the
+own data of a slot ends with the centre at step ``P-1-h``. When ``P`` is
+below ``64+h`` (64 is the smallest comb), a window of the own data from
+step ``P-32-h`` to 31 is therefore decided by a stitch point, and the
+first rule still drops it. Such a dip is reported once, by the stitch pass
+of the sub-band below.
 
 Dropped windows make no candidate. The
 lowest sub-band drops nothing from its own data. The end of a stitch pass
