@@ -625,6 +625,12 @@ Directed cases, each checked bit for bit as above:
   false candidate (18 boundary dips with 9 reported by a stitch pass, and 10
   with 6). A dip in the first 32 points of the lowest sub-band and one in
   the last 32 points of the top sub-band were found as edge candidates,
+- one dip from step 24 to step 34 of every inner sub-band of a comb of
+  64-point sub-bands, with ``h`` of 2, 3 and 7, so that windows of the own
+  data are decided by stitch points. Every dip was reported exactly once
+  with no false candidate, 54 dips (16 slots) and 45 (8 slots). The
+  detector that judged a window by its deciding point reported a dip at
+  step 30 twice in the first sweeps of both builds (``h = 2``),
 - one dip at every offset from -4 to +4 steps around the split of every
   inner boundary (step 32 of the upper sub-band, plus up to half a step),
   nine sweeps per build with noise drawn as in the seeded run. Every dip

@@ -896,6 +896,63 @@ async def comb_split_offsets(dut):
     dut._log.info("%d dips around the split reported once each, %d by a stitch pass", checked, stitched)
 
 
+SHORT_SUB_BAND = 64  # the smallest comb sub-band
+SHORT_SPLIT_STEPS = range(24, 35)
+SHORT_HALF_TAPS = (2, 3, 7)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def comb_split_short_sub_bands(dut):
+    """Dips from step 24 to 34 of every inner sub-band of a 64-point comb, reported once.
+
+    With 64 points, a window that opens in a sub-band's own data shortly before the split is
+    decided by a point of the stitch pass, and must still be left to the sub-band below.
+    """
+    bench = Bench(dut, seeded(dut, "comb_split_short_sub_bands"))
+    rng = np.random.default_rng(seeded(dut, "comb_split_short_sub_bands"))
+    await bench.reset()
+    mask, slots = comb_mask(bench.num_slots)
+    positions = len(slots)
+    band = positions * SHORT_SUB_BAND
+    sweeps = -(-len(SHORT_SPLIT_STEPS) // (positions - 1))
+    checked = 0
+    stitched = 0
+    for half_taps in SHORT_HALF_TAPS:
+        settings = Settings(half_taps=half_taps, comb=(mask, SHORT_SUB_BAND))
+        for sweep_number in range(sweeps):
+            offsets = [SHORT_SPLIT_STEPS[(sweep_number * (positions - 1) + index) % len(SHORT_SPLIT_STEPS)] for index in range(positions - 1)]
+            centres = [
+                boundary * SHORT_SUB_BAND + offset + float(rng.uniform(0.1, 0.9))
+                for boundary, offset in zip(range(1, positions), offsets)
+            ]
+            notches = [random_notch(rng, centre) for centre in centres]
+            whole = make_sweep(rng, 0, band, notches, NOISE_RANGE[0], gain=0.8)
+            slices = [
+                BandSlice(
+                    slot,
+                    whole.mags[position * SHORT_SUB_BAND : (position + 1) * SHORT_SUB_BAND],
+                    whole.flags[position * SHORT_SUB_BAND : (position + 1) * SHORT_SUB_BAND],
+                )
+                for position, slot in enumerate(slots)
+            ]
+            points = interleave(slices, SHORT_SUB_BAND, START_WORD, STEP_WORD)
+            result = await bench.run_job(points, settings)
+            check_exact(dut, points, settings, result)
+
+            label = f"h = {half_taps}, sweep {sweep_number}"
+            located = locate(result, slots, SHORT_SUB_BAND)
+            for notch in notches:
+                centre = notch.minimum(band)[0]
+                near = [(place, cand) for place, cand in located if abs(place - centre) <= MATCH_STEPS]
+                described = [(cand["slot"], cand["step"], cand["flags"]) for _, cand in near]
+                assert len(near) == 1, f"{label}: dip at {centre:.2f} gave {len(near)} candidates (slot, step, flags) {described}"
+                stitched += bool(near[0][1]["flags"] & CAND_STITCHED)
+                checked += 1
+            unmatched = [place for place, _ in located if all(abs(place - n.minimum(band)[0]) > MATCH_STEPS for n in notches)]
+            assert not unmatched, f"{label}: false candidates at {unmatched}"
+    dut._log.info("%d dips from step %d to %d of 64-point sub-bands reported once each, %d by a stitch pass", checked, SHORT_SPLIT_STEPS[0], SHORT_SPLIT_STEPS[-1], stitched)
+
+
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def track_windows_not_stitched(dut):
     """Windows of a track job are never stitched and suppress nothing, even with the comb bit set."""
