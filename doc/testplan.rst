@@ -201,6 +201,16 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
        is built). In the unit test, one dip at every offset from -4 to +4
        steps around the 32-point split of every inner boundary, each
        reported once and within 0.1 step of the float model
+   * - Dip just below the split of a 64-point comb sub-band
+     - ``test_comb_split`` DipsBeforeSplit, and the dip detector's own
+       comb_split_short_sub_bands
+     - A comb of 64 points over every slot, on a feedline without noise,
+       with one resonance per sub-band spread from step 26.3 to 33.3. Windows
+       of the own data from step 29 on are decided by stitch points. One
+       DIP record per sub-band, each within 0.1 step of the float model. In
+       the unit test, one dip from step 24 to 34 of every inner sub-band
+       with ``h`` of 2, 3 and 7, each reported once, bit for bit against
+       the integer model
    * - Readout job while the pulse side is not built
      - ``test_corners`` PulseJobRefused
      - Descriptor error on the readout ring, ``PULSE_RUN``, interrupt,

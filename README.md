@@ -188,7 +188,7 @@ named with it. The targets are the requirements' figures.
 | Dips 20 dB above the noise, reset thresholds from the noise | 98% found, 1% false (the requirement's figures, applied here) | 627 of 629 found with none false (large), 632 of 632 with 2 of 634 false (small) | `make test` (`tests/dip_detect`, detection_row 20) |
 | Dips 6 and 10 dB above the noise, reset thresholds from the noise | as above | missed: 0 and 0.6% found (large), 0 and 1.6% (small), because the reset prominence multiple is about 6.8 times the noise of one point | `make test` (`tests/dip_detect`, detection_row 6 and 10) |
 | Same thresholds across noise levels spanning 20 dB, dips 20 dB or more above the noise | every dip, no false candidate | 346 of 346 (large) and 397 of 397 (small) found, none false, bit for bit against the model. At the top every dip of both builds is found with no false candidate, bit for bit | `make test` (`tests/dip_detect` noise_thresholds, `test_unattended` NoiseLevelsSpan20dB) |
-| Dip on a comb sub-band boundary reported exactly once | every dip | 81 of 81 (large) and 45 of 45 (small) dips at -4 to +4 steps around the split of every inner boundary, each within 0.1 step of the float model | `make test` (`tests/dip_detect`, comb_split_offsets) |
+| Dip on a comb sub-band boundary reported exactly once | every dip | 81 of 81 (large) and 45 of 45 (small) dips at -4 to +4 steps around the split of every inner boundary, each within 0.1 step of the float model. In 64-point sub-bands, 54 of 54 (large) and 45 of 45 (small) dips from step 24 to 34, and at the top 16 of 16 and 8 of 8 dips from step 26.3 to 33.3 | `make test` (`tests/dip_detect`, comb_split_offsets and comb_split_short_sub_bands, `test_comb_split` DipsBeforeSplit) |
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
 | Tracking retune drops no pulse on another tone | no pulse dropped | no pulse dropped or altered. With the retune's own commit landing during the shots, 150 pulses on 15 other slots (large) and 70 on 7 (small) of a readout job on every slot, and 24 pulses on 3 other slots (both builds), match the pulse model on every DAC beat | `make test` (`test_track_limits` TrackBesidePulsesEverySlot, TrackRetuneBesideReadout) |
