@@ -211,6 +211,12 @@ multipliers and record walk fetch cycle. They ran one at a time on cores 4
 and 5, and their largest single process took 2.5 GB. The files of every
 other unit are the same in both commits.
 
+The dip detector's comb drop rule was changed after these runs (a window
+of a sub-band's first 32 steps is also dropped when a stitch point decides
+it, in ``lr_dip_detect.sv``). The change adds one select on the 10-bit
+step distance in the decision stage, and the two ``dip_detect`` layouts
+have not been run again on it.
+
 Every unit in the table is routed with no DRC violation, has no negative
 setup or hold slack at either corner, and its routed netlist is proved equal
 to its RTL. The equivalence check ran inside every make call. The largest
