@@ -215,6 +215,16 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
        is built). In the unit test, one dip at every offset from -4 to +4
        steps around the 32-point split of every inner boundary, each
        reported once and within 0.1 step of the float model
+   * - Dip just below the split of a 64-point comb sub-band
+     - ``test_comb_split`` DipsBeforeSplit, and the dip detector's own
+       comb_split_short_sub_bands
+     - A comb of 64 points over every slot, on a feedline without noise,
+       with one resonance per sub-band spread from step 26.3 to 33.3. Windows
+       of the own data from step 29 on are decided by stitch points. One
+       DIP record per sub-band, each within 0.1 step of the float model. In
+       the unit test, one dip from step 24 to 34 of every inner sub-band
+       with ``h`` of 2, 3 and 7, each reported once, bit for bit against
+       the integer model
    * - Readout job while the pulse side is not built
      - ``test_corners`` PulseJobRefused
      - Descriptor error on the readout ring, ``PULSE_RUN``, interrupt,
@@ -663,6 +673,18 @@ numbers across all jobs of a run.
        readout-job case also pass on the design before the memory loader
        held a waiting word, so the load of this cycle does not meet a row
        read at the top, and that meeting is not reached here
+   * - Halt of a search in its tone table commits, with a track job queued
+     - ``test_halt_commit`` HaltInCommits
+     - A comb over every slot with one resonance per sub-band and no design
+       list commits every slot. A probe run reads the lowest slot's active
+       entry every two cycles and a second run from reset pins its first
+       commit with one read. Four runs from reset then abort the search in
+       that cycle and one to three cycles after it. Every commit lands, the
+       ASSIGN records in memory are a prefix of the model's, the search ends
+       with status 1 and the abort cause, the ``irq`` of its done and the
+       track job's first window beat come after the last commit shows, and
+       the track job's windows and TRACK records
+       follow the tracking model on the entries left by the search
    * - Candidates beyond the list's 64 places in a search
      - ``test_end_limits`` AssignCandidatesDropped
      - 66 resonances 4 steps apart in a search of 288 points without a
@@ -1589,6 +1611,11 @@ Not covered yet
   their end only, because the pulse model feeds their tones to the feedline
   at one fixed word.
 
+- A readout job on the slots that a halted search committed has no top
+  test. Tried after ``test_halt_commit`` HaltInCommits, the pulse model
+  differed from the DAC port on 192 beats and from every shot record on both
+  builds, and the cause (the model's phases of slots that the comb ran, or
+  the design) was not looked into.
 - The keep rule's ties and a re-search candidate meeting a list of
   re-search entries only are checked in the assigner model's own tests, not
   at the top.
