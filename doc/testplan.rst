@@ -31,6 +31,18 @@ between tones instead of assuming none. The model mixes the ADC beat of cycle
 c with the phasor of the DAC beat of cycle c, as *Interface specification*
 requires.
 
+New settings are dated to their first beat on the DAC port, because the
+model's phasors and step windows start there. A small frequency step can give
+the same DAC samples as the old word for a beat or more. On the small build a
+step of 2\ :sup:`18` turns lane 1 of its first beat by 2\ :sup:`18` only, often
+less than one count of the sum, while lane 0 is unchanged. So when the current
+settings fail, the tracker looks up to 64 beats back (since the last change)
+for every start from which the next settings explain all beats up to the
+current one, and dates the change to the latest such start. The other starts
+are kept until a later beat rules them out, and one that outlasts the taken
+start replaces it. The clip flags and feedline tones of the re-dated beats are
+corrected where the feedline has not used them yet.
+
 The model groups the tracker's step events into segment attempts, applies
 the verdict table, converts the released accumulators to block floating
 point and predicts the trace records, segment words, flags and the job's end
@@ -52,10 +64,12 @@ is reset with the block.
 
 Model self-tests in ``dv/model/tests`` check the tone tables against their
 formulas, the tracker against a reference tone generator (single tone with
-an unknown amplitude, comb with a retry), the loop's log against absolute
-cycles, descriptor rules, block floating point, ring walking, the
-Savitzky-Golay coefficients against SciPy and the float dip detector against
-``find_peaks``. The assignment and tracking models are
+an unknown amplitude, comb with a retry, a small-build comb with steps of
+2\ :sup:`18` whose every step must be dated to its first beat, and the same
+comb with lane 1 taking each new word one beat late, which must be
+reported), the loop's log against absolute cycles, descriptor rules, block
+floating point, ring walking, the Savitzky-Golay coefficients against SciPy
+and the float dip detector against ``find_peaks``. The assignment and tracking models are
 checked against independent arithmetic: the angle correction against a
 floating-point phase, the candidate frequency word against exact fractions,
 and the re-search grid index against NumPy rounding. Hand-worked cases cover
@@ -209,6 +223,16 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
        is built). In the unit test, one dip at every offset from -4 to +4
        steps around the 32-point split of every inner boundary, each
        reported once and within 0.1 step of the float model
+   * - Dip just below the split of a 64-point comb sub-band
+     - ``test_comb_split`` DipsBeforeSplit, and the dip detector's own
+       comb_split_short_sub_bands
+     - A comb of 64 points over every slot, on a feedline without noise,
+       with one resonance per sub-band spread from step 26.3 to 33.3. Windows
+       of the own data from step 29 on are decided by stitch points. One
+       DIP record per sub-band, each within 0.1 step of the float model. In
+       the unit test, one dip from step 24 to 34 of every inner sub-band
+       with ``h`` of 2, 3 and 7, each reported once, bit for bit against
+       the integer model
    * - Readout job while the pulse side is not built
      - ``test_corners`` PulseJobRefused
      - Descriptor error on the readout ring, ``PULSE_RUN``, interrupt,
@@ -1077,25 +1101,52 @@ pytest item (one build) that should catch it. ``make mutants`` applies each
 row to its own copy of the tree under ``build/mutants/<id>`` and runs only
 that item. The design never carries a mutant.
 
-A row is killed when a simulation of its item fails: a scoreboard or model
-check, a bound assertion or the testbench's cycle watchdog. The DMA unit
-tests stop at a cycle watchdog set to ten to fifty times the cycles they
-take on the unchanged design, and every wait of theirs fails at its own
-limit. A build error, a run that reaches the runner's wall-clock limit
-of 15 minutes and an item that runs no simulation are no kill and fail the
-target. So does a row whose line is no longer found, unless it is listed
-with its reason in ``dv/mutants/gone.tsv`` (empty now). A row that
+A row is killed when pytest reports its item failed: a scoreboard or model
+check, a bound assertion, the testbench's cycle watchdog or a check in
+Python after the simulations. The DMA unit tests stop at a cycle watchdog
+set to ten to fifty times the cycles they take on the unchanged design, and
+every wait of theirs fails at its own limit. A failed item is no kill where
+one of its simulations did not build or reached the simulator's wall-clock
+limit, or where it failed before any simulation ran. Such a row fails the
+target, and so does a run that reaches the runner's limit of 15 minutes,
+an item that pytest reports as an error or skipped, and a run that leaves
+no outcome. So does a row whose line is no longer found, unless it is
+listed with its reason in ``dv/mutants/gone.tsv`` (empty now). A row that
 survives is accepted only with a passing equivalence proof recorded in
 ``formal/mutants/proofs.tsv`` (*Formal proofs*, section *Surviving
 mutants*) or as one of at most two waivers in ``dv/mutants/waivers.tsv``.
 
 A kill means something only where the same item passes on the unchanged
-tree. The target reads that outcome from the simulation folders that
-``make test`` left in ``build/``, at the same places the mutant's run wrote
-its own, when they are newer than every file of ``rtl/``, ``dv/`` (the mutant tables
-left out) and ``tools/`` and come from the same simulator. Otherwise it runs the item on
-an unchanged copy. The rows of an item that fails there are printed as
-skipped with the reason.
+tree. Every pytest run in ``dv/`` records pytest's outcome of each item it
+runs (passed, failed, error, skipped, xfailed or xpassed) and the simulator
+in ``item.txt``, in the item's folder under ``build/test/``. Under
+pytest-xdist the controller writes the records from its workers' reports,
+once the item's teardown is reported, and removes an item's old record
+when the item starts, so an interrupted item leaves none. The target takes
+the record that ``make test`` left for the row's item when it is newer than
+every file of ``rtl/``, ``dv/`` (the mutant tables left out) and ``tools/``
+and names the same simulator. Otherwise it runs the item on an unchanged
+copy. A row whose item does not pass on the unchanged tree is printed as
+``baseline`` with the outcome and its source, and fails the target. This
+covers a unit whose own test fails in ``make test``, so both targets fail
+then.
+
+We checked the runner on rows m004 (waived), m012 (recorded proof), m013
+and m016 (killed) after ``make test`` had run only their items, with every
+unchanged outcome taken from the records, and again with the records older
+than a source, when the items ran on unchanged copies. Three checks used
+deliberate test bugs on copies only:
+
+- a row on a copy of ``test_fifo.py`` that asserts after the simulation of
+  ``test_fifo[16-3]`` was read as killed, with every simulation passing,
+- a row that breaks the syntax of ``lr_fifo.sv`` was read as a build error
+  and failed the target,
+- on a copy of the tree whose ``test_fifo[16-3]`` has the same assertion,
+  ``make test`` failed the item and row m016 was read as ``baseline fail``,
+  both from the record and from a rerun, and failed the target.
+
+The runner before the item records took that last baseline from the
+simulation's outcome, as a pass, and counted m016 as killed.
 
 Rows run longest first, in the order of ``dv/mutants/seconds.tsv``. Every
 run leaves that file in ``build/mutants/``, and ``--write-seconds`` writes
@@ -1432,9 +1483,9 @@ records and commits with the assigner model.
        bit for bit, every design index matched, and ASSIGN records and
        commits as the model
    * - DoneCountPast255
-     - A comb of 2,048 points (128 per sub-band with a dwell of 64 on the
-       large build, 256 with a dwell of 32 on the small one, steps of
-       2\ :sup:`19` either way) on a feedline of noise only, with noise multiples 0
+     - A comb of 2,048 points (128 per sub-band on the large build and 256
+       on the small one, with a dwell of 64, so steps of 2\ :sup:`19` and
+       2\ :sup:`18`) on a feedline of noise only, with noise multiples 0
        and 0x10 and magnitudes near 2\ :sup:`10`, so that nearly every noise
        crossing is a candidate. More than 255 candidates, DIP records bit
        for bit, the done record's header count equal to the model's, its
@@ -1580,11 +1631,14 @@ Not covered yet
 - The keep rule's ties and a re-search candidate meeting a list of
   re-search entries only are checked in the assigner model's own tests, not
   at the top.
-- A small-build comb of 256 points per sub-band with a dwell of 64 (steps
-  of 2\ :sup:`18`) lost the tone tracker after its eighth step, with every
-  later DAC beat a mismatch, while its DIP records matched the integer
-  model. The cause, in the tracker or the design, was not looked into, and
-  ``test_reset_search`` DoneCountPast255 keeps to steps of 2\ :sup:`19`.
+- The tone tracker dates new settings at most 64 beats back. A step so small
+  that the DAC samples keep rounding to those of the old word for longer is
+  still lost, with every later beat a mismatch. Against the reference tone
+  generator, a small-build comb of 8 slots at an amplitude of 300 per slot
+  was lost in four of four runs with steps of 2\ :sup:`14` and in three of
+  four with steps of 2\ :sup:`15`, and followed with steps of 2\ :sup:`16`
+  and 2\ :sup:`17`. At amplitudes of 1,500 and 6,000 every run was followed
+  down to steps of 2\ :sup:`14`.
 
 The ``test_track`` tests compute every decision from the DIP and SEGMENT
 records of the job with the rules of *Interface specification*, section

@@ -134,18 +134,22 @@ not part of CI.
 
 `make mutants` applies each deliberate test bug of `dv/mutants/mutants.tsv`
 to its own copy of the tree and runs only the pytest item named in its row.
-It runs after `make test`, because it takes the unchanged tree's outcome of
-each item from the simulations that `make test` left in `build/`. Where
-none is found, it runs the item again on an unchanged copy. A mutant is
-killed only by a failing simulation, the testbenches' cycle watchdogs
-included. A build error or the runner's wall-clock limit fails the target.
-A surviving mutant is accepted when its equivalence proof is recorded as
+Every pytest run in `dv/` writes pytest's own outcome of each item to
+`item.txt` in the item's folder under `build/test/`, together with the
+simulator. `make mutants` runs after `make test`, because it takes the
+unchanged tree's outcome of each item from these records. Where a record is
+missing, older than a source or from another simulator, it runs the item
+again on an unchanged copy. A mutant is killed only when pytest reports the
+item failed, after a failing simulation (the testbenches' cycle watchdogs
+included) or a failing check in Python. A build error, the wall-clock limit
+and a failure before any simulation are no kill and fail the target. A
+surviving mutant is accepted when its equivalence proof is recorded as
 passed in `formal/mutants/proofs.tsv`, or when it is one of the two waived
 in `dv/mutants/waivers.tsv`. The target takes the recorded proof results,
 because one proof runs for over an hour, and `make mutant-proofs` runs
-every recorded proof again. The rows of a unit whose own test fails are
-printed as skipped and do not fail the target, since `make test` fails
-already.
+every recorded proof again. A row whose item does not pass on the unchanged
+tree fails the target, with its outcome and where it came from. Where
+`make test` failed that item, both targets fail.
 
 `make coverage` runs the items of `scripts/coverage_subset.txt` under
 Verilator for line and branch coverage, and checks the cover points against
@@ -188,7 +192,7 @@ named with it. The targets are the requirements' figures.
 | Dips 20 dB above the noise, reset thresholds from the noise | 98% found, 1% false (the requirement's figures, applied here) | 627 of 629 found with none false (large), 632 of 632 with 2 of 634 false (small) | `make test` (`tests/dip_detect`, detection_row 20) |
 | Dips 6 and 10 dB above the noise, reset thresholds from the noise | as above | missed: 0 and 0.6% found (large), 0 and 1.6% (small), because the reset prominence multiple is about 6.8 times the noise of one point | `make test` (`tests/dip_detect`, detection_row 6 and 10) |
 | Same thresholds across noise levels spanning 20 dB, dips 20 dB or more above the noise | every dip, no false candidate | 346 of 346 (large) and 397 of 397 (small) found, none false, bit for bit against the model. At the top every dip of both builds is found with no false candidate, bit for bit | `make test` (`tests/dip_detect` noise_thresholds, `test_unattended` NoiseLevelsSpan20dB) |
-| Dip on a comb sub-band boundary reported exactly once | every dip | 81 of 81 (large) and 45 of 45 (small) dips at -4 to +4 steps around the split of every inner boundary, each within 0.1 step of the float model | `make test` (`tests/dip_detect`, comb_split_offsets) |
+| Dip on a comb sub-band boundary reported exactly once | every dip | 81 of 81 (large) and 45 of 45 (small) dips at -4 to +4 steps around the split of every inner boundary, each within 0.1 step of the float model. In 64-point sub-bands, 54 of 54 (large) and 45 of 45 (small) dips from step 24 to 34, and at the top 16 of 16 and 8 of 8 dips from step 26.3 to 33.3 | `make test` (`tests/dip_detect`, comb_split_offsets and comb_split_short_sub_bands, `test_comb_split` DipsBeforeSplit) |
 | Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
 | Tracking retune drops no pulse on another tone | no pulse dropped | no pulse dropped or altered. With the retune's own commit landing during the shots, 150 pulses on 15 other slots (large) and 70 on 7 (small) of a readout job on every slot, and 24 pulses on 3 other slots (both builds), match the pulse model on every DAC beat | `make test` (`test_track_limits` TrackBesidePulsesEverySlot, TrackRetuneBesideReadout) |
@@ -198,7 +202,7 @@ named with it. The targets are the requirements' figures.
 | Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | met: all 26 unit layouts (13 units, both builds, full size) pass every figure (table below). Least margins: setup +0.915 ns (small DMA engine, slow corner), hold +0.092 ns (large demodulator, fast corner). Each unit was run by its own make call, so `make pnr` was not run as one command | `make pnr-UNIT` |
 | Routed netlist equal to its RTL | every unit | 26 of 26 proved equal (exit 0) | `make pnr-UNIT` |
 | Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on the netlist of the current RTL: all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed (run alone after an out-of-memory stop beside the layouts). The large build was not run | `make gates BUILD=1` |
-| Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The bin assigner's ownership proof is by induction at 8 slots (16 slots not proved, *Known issues*). In the run of `.ci/run` on the landed tree the proofs took 6 minutes 11 seconds beside the simulations on eight cores. In the two-core run of `.ci/run` (*CI time*) they took 12 minutes 39 seconds beside the simulations | `make formal` |
+| Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The bin assigner's ownership proof is by induction at 8 and 16 slots, under the error monitor's end rule on its `idle` output (*Known issues*). Its three 16-slot tasks came after the count above and were run on their own, with the assigner's five default tasks taking 101 and 104 seconds on two jobs. In the run of `.ci/run` on the landed tree the proofs took 6 minutes 11 seconds beside the simulations on eight cores. In the two-core run of `.ci/run` (*CI time*) they took 12 minutes 39 seconds beside the simulations | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the run of `.ci/run` on the landed tree 24 rows were killed, m003, m012, m017 and m026 were accepted on their recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 108 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | CI's subset of 66 items: 98.6% of 4,472 lines and 96.8% of 11,295 branches over both builds, in the last run of `.ci/run`. Every item at commit 560dd31, the repeats included: 99.2% of 4,449 lines and 98.4% of 14,268 branches, with two items stopped at the wall-clock limit under a heavy load (*Test plan*, section *Line and branch coverage*) | `make coverage` (subset), `make coverage COVERAGE_TESTS=` over every item at 560dd31 |
 | Cover points of the test plan | every bin at its goal | 144 of 149 bins at their goal and the 5 unreachable ones listed with reasons, none failing, both in the subset of the landed tree and over every item at 560dd31. The subset must reach every bin that the run of every item reached | `make coverage` |
@@ -314,8 +318,6 @@ reason.
   large netlist is twice its size. The gate-level runs start the clock
   1 ns after time 0, so that the tie cells drive their constants before the
   SRAM models check their enables.
-- The two input synchronizers and the hand-off multiplexers between the
-  tracker and the bin assigner are in no unit layout.
 - The block is large (see the cell counts above), mostly the dip detector's
   history flops, the multipliers and pipeline registers. The history stays
   in flops because every point compares all 32 entries of its slot at once,
@@ -335,12 +337,13 @@ reason.
   dips in `tests/dip_detect` level_beside_dips, against a bound of 1.25.
   Both stay in the suite as expected failures. The dips' flanks stay below
   the estimate's drop limit, and a hold-off tried in the model did not help.
-- The bin assigner's slot ownership proof runs at 8 slots. At 16 slots a
-  commit sequence halted near its start runs up to 23 cycles, longer than
-  the 16 cycles the proof's harness allows between a halt and the job's
-  end, so it is not proved for the large build that no commit of a halted
-  job lands after the next job starts (*Formal proofs*, section *Bin
-  assigner*).
+- The bin assigner's slot ownership proof, at 8 and 16 slots, assumes the
+  error monitor's end rule (a halted job ends only once 16 cycles have
+  passed and the assigner's `idle` output is high). That the monitor keeps
+  the rule, and that no tone-table commit of a sweep-side job lands after
+  its `done` on the paths the harness leaves out (a second host abort, the
+  late end at `2 W`), is asserted by bound checkers in simulation only
+  (*Formal proofs*, section *What is not proved*).
 - In noise mode a slot cannot arm in its first 26 points, so a dip there is
   found only by the start window, which needs twice the prominence
   threshold. A shallow dip within about four linewidths of a deep one is
@@ -437,9 +440,6 @@ reason.
 - Each mutant row runs one pytest item, so a fault is tried on one build
   only. The dip detector's rows m005 and m008 survive on the small build
   and are killed on the large one.
-- `make mutants` reads the unchanged tree's outcome per simulation, not per
-  pytest item. An item that failed in Python after its simulations passed
-  would count as passing.
 - Some mutant rows name a line whose text stands more than once in its file
   (m019, m021, m022), so a row applies only at its recorded line, and an
   edit above it must be followed by hand.
@@ -455,10 +455,12 @@ reason.
   `test_corners` HaltWithSegmentRecordWaiting through the sequencer
   checker's idle rule after a halt. The halt comes before the record's first
   beat, not between its two beats.
-- A comb on the small build with steps of 2^18 lost the testbench's
-  tone tracker after its seventh step while its DIP records still matched
-  the model, so `test_reset_search` DoneCountPast255 uses steps of
-  2^19. The cause was not looked into.
+- The testbench's tone tracker dates a tone step whose first beats round to
+  the old word's DAC samples by looking back at most 64 beats. A step that
+  keeps rounding to the old samples for longer is lost (on the small build
+  at amplitude 300 per slot, steps of 2^14 and 2^15 in the model's
+  self-test), and a fault that moves such a step by a beat is not visible
+  at the DAC port (*Test plan*).
 - About seven magnitudes of a comb lie within the normalizer's error of a
   rounding edge, and the testbench's DIP record matcher tries both
   roundings for at most ten of them, so a timing change could give a
