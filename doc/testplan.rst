@@ -821,19 +821,18 @@ CI runs the per-landing set with ``make test``. It holds, on both builds:
   self-tests,
 - one sweep of each target measurement (``test_targets`` DipTargetsSweep1,
   NormalizationTarget and MaximumDwellFullScale),
-- the dip detector's measurements once each: the near-noise detection, the
-  detection row at 20 dB with the reset settings, the noise threshold span
-  and the level beside deep dips,
+- the dip detector's measurements once each, on the small build: the
+  near-noise detection, the detection row at 20 dB with the reset settings,
+  the noise threshold span and the level beside deep dips,
 - every planted fault of ``tests/dma/test_planted.py`` and every item that a
   row of ``dv/mutants/mutants.tsv`` names,
-- the random traffic of ``test_random`` on seed 11 (RandomSeedA and
-  RandomSeedB).
+- the random traffic of ``test_random`` on seed 11 (RandomSeedA).
 
 ``make formal`` runs beside it. The items left out are repeats of a
 measurement already in the set. They carry the pytest marker ``regress``,
 which ``dv/conftest.py`` sets from the patterns of ``dv/regress.txt`` (a node
 id from ``dv/`` per line, ``*`` standing for any text), so that the list
-lives in one place and not in the test files. The list holds 30 items:
+lives in one place and not in the test files. The list holds 36 items:
 
 .. list-table::
    :header-rows: 1
@@ -845,8 +844,16 @@ lives in one place and not in the test files. The list holds 30 items:
    * - ``test_dip_detect`` detection_row at 6 and 10 dB, 4 items
      - The detection measurement at the reset settings, which the 20 dB
        row makes. Both are expected failures
+   * - ``test_dip_detect`` detection_row at 20 dB, near_noise,
+       noise_thresholds and level_beside_dips of the large build, 4 items
+     - The same measurements of the small build, which differ in the slot
+       count only. They were moved out of CI to keep its two-core run
+       within its budget
    * - ``test_random`` on seed 23, 4 items
      - The random traffic of seed 11 on another seed
+   * - ``test_random`` RandomSeedB on seed 11, 2 items
+     - A second random scenario beside RandomSeedA, moved out of CI for
+       its two-core budget
 
 A full collection (no paths given to pytest) fails when a pattern matches
 no item, so the list cannot go stale, and when it would mark an item that a
