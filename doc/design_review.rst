@@ -298,3 +298,17 @@ known-issues list of the README.
        whose item does not pass on the unchanged tree fails the target.
      - ``make mutants``, and the runner's check on copies in *Test plan*,
        section *Mutants*
+   * - In a comb whose sub-bands end within the filter's reach of step 32
+       (64-point sub-bands with the 7-tap filter), a window opened at steps
+       29 to 31 of a sub-band above the lowest was closed by a point of the
+       stitch pass and kept, while the stitch pass of the sub-band below
+       reported the same dip, so its DIP record came twice. The dip model
+       carried the same rule, so bit-for-bit checks agreed with it.
+     - high
+     - The drop rule is taken from where a window opened: a window reached
+       by a stitch point whose step still lies before the end of its
+       sub-band counts as opened in the slot's own data.
+     - The dip detector's unit test comb_split_short_sub_bands (64-point
+       sub-bands, a dip at every step from 24 to 34, filter half-widths 2,
+       3 and 7), and top ``test_comb_split`` DipsBeforeSplit (every slot,
+       dips from step 26.3 to 33.3), each failing on the old design
