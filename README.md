@@ -93,7 +93,8 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   DECERR, and a bus timeout.
 - One error record and one done record per job, a watchdog, host abort and
   queue flush, program errors of the sequencer, per-side status registers
-  and an interrupt.
+  and an interrupt. A halted job ends only once its units are idle, so no
+  tone-table commit of a job lands after its done record.
 
 ## Documents
 
