@@ -179,67 +179,76 @@ Results
 -------
 
 Each row was measured by ``make pnr-UNIT BUILD=0`` (large) or ``BUILD=1``
-(small) with ``PNR_CORES=2`` on the RTL and constraints of commit dd4cf9d,
-where port delays count from the clock at one of the unit's own flops, and
-printed by ``python3 syn/layout_table.py build/pnr``. The machine has eight
-cores and was shared with other work throughout. The smaller units ran two
-at a time, one on cores 2 and 3 and one on cores 4 and 5. The large tone
-generator, readout engine and demodulator each ran alone on cores 2 and 3.
-The load average was between 4 and 15, so the wall times (synthesis, layout
-and equivalence check together) are only a guide. Slack
-is in ns, cells are those of the routed netlist without fill, and
-Equivalence is the exit code of the check.
+(small) with ``PNR_CORES=2`` and printed by ``python3 syn/layout_table.py``
+from the run folders, in the order the runs ended. ``make pnr`` itself was
+not run as one command: the 28 unit targets ran three or four at a time,
+each on two cores of its own, on work trees of four commits. The release
+tree, commit cfe8041, holds the same files of every unit's hierarchy, its
+wrapper, the constraints and the flow settings as the commit each unit ran
+on (checked with ``git diff`` over ``rtl/`` and ``syn/``):
+
+- the dip detector of the large build and the tone generator, tracker,
+  register file and sweep sequencer of both builds, the small build's
+  feedback sequencer and DMA engine on cfe8041 itself,
+- the dip detector of the small build on 210f91d, which differs from
+  cfe8041 in documents and tests only,
+- the error monitor and the bin assigner of both builds on 6f7106b, which
+  lacks only the dip detector's comb drop rule change,
+- the top's glue of both builds on 25f68f4, and the demodulator, readout
+  engine, derivative filter and normalizer of both builds and the large
+  build's feedback sequencer and DMA engine on 484af7a, which lack the bin
+  assigner's and error monitor's idle wait and the dip detector's change.
+
+The machine has eight cores and was shared throughout with simulations
+on other cores, at a load average of 8 to 14, so the wall times
+(synthesis, layout and equivalence check together) are only a guide. A
+first attempt at several of these runs stopped when the disk filled up, and
+two runs lost their equivalence check's inputs to a cleanup of another
+run. All of those were run again from the start. Slack is in ns, cells are
+those of the routed netlist without fill, and Equivalence is the exit code
+of the check.
 
 ============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
 Unit          Build  Slots  Cells              Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
 ============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
-err_mon       small  8      4,205              397 x 397    0 / 0           +2.293      +0.541     +3.297      +0.196     exit 0       2 min
-err_mon       large  16     4,198              397 x 397    0 / 0           +2.259      +0.540     +3.283      +0.196     exit 0       3 min
-fb_seq        small  8      3,476 (1 SRAM)     884 x 459    0 / 0           +2.237      +0.237     +3.268      +0.163     exit 0       2 min
-fb_seq        large  16     3,772 (1 SRAM)     888 x 461    0 / 0           +2.045      +0.263     +3.277      +0.175     exit 0       2 min
-track         small  8      24,757             971 x 971    0 / 0           +2.143      +0.387     +3.239      +0.184     exit 0       5 min
-track         large  16     37,428             1186 x 1186  0 / 0           +1.728      +0.364     +3.063      +0.178     exit 0       4 min
-sweep_seq     small  8      19,735 (2 SRAM)    1551 x 793   0 / 0           +1.698      +0.167     +3.042      +0.184     exit 0       3 min
-sweep_seq     large  16     27,980 (2 SRAM)    1719 x 877   0 / 0           +2.073      +0.255     +3.205      +0.179     exit 0       3 min
-regs          small  8      56,492             1409 x 1409  0 / 0           +1.874      +0.567     +3.124      +0.166     exit 0       4 min
-regs          large  16     70,401             1585 x 1585  0 / 0           +1.358      +0.531     +2.903      +0.173     exit 0       5 min
-dma           small  8      76,219             1695 x 1695  0 / 0           +0.915      +0.514     +2.757      +0.191     exit 0       7 min
-dma           large  16     76,234             1697 x 1697  0 / 0           +0.970      +0.492     +2.759      +0.177     exit 0       6 min
-normalizer    small  8      75,198 (7 SRAM)    2807 x 1421  0 / 0           +1.601      +0.424     +3.004      +0.133     exit 0       9 min
-normalizer    large  16     75,198 (7 SRAM)    2807 x 1421  0 / 0           +1.601      +0.424     +3.004      +0.133     exit 0       9 min
-tone_gen      small  8      113,917            2011 x 2011  0 / 0           +3.776      +0.489     +5.803      +0.168     exit 0       11 min
-readout       small  8      202,752 (16 SRAM)  4649 x 2342  0 / 0           +2.203      +0.421     +3.291      +0.164     exit 0       18 min
-demod         small  8      164,333            2419 x 2419  0 / 0           +3.378      +0.424     +5.738      +0.130     exit 0       9 min
-tone_gen      large  16     452,798            3969 x 3969  0 / 0           +2.514      +0.414     +5.219      +0.117     exit 0       24 min
-readout       large  16     398,243 (32 SRAM)  6538 x 3287  0 / 0           +1.509      +0.393     +2.950      +0.093     exit 0       32 min
-demod         large  16     550,727            4380 x 4380  0 / 0           +2.490      +0.235     +5.381      +0.092     exit 0       25 min
-bin_assign    small  8      119,313            2020 x 2020  0 / 0           +1.283      +0.333     +3.283      +0.168     exit 0       15 min
-bin_assign    large  16     130,274            2093 x 2093  0 / 0           +0.981      +0.352     +3.114      +0.180     exit 0       18 min
-deriv_filter  small  8      70,907 (2 SRAM)    2554 x 1294  0 / 0           +1.434      +0.206     +2.931      +0.159     exit 0       6 min
-deriv_filter  large  16     98,151 (4 SRAM)    3101 x 1568  0 / 0           +1.541      +0.439     +2.967      +0.138     exit 0       9 min
-dip_detect    small  8      170,367            2567 x 2567  0 / 0           +1.519      +0.382     +2.968      +0.151     exit 0       10 min
-dip_detect    large  16     246,594            3065 x 3065  0 / 0           +1.543      +0.360     +2.984      +0.133     exit 0       15 min
+demod         large  16     550,727            4380 x 4380  0 / 0           +2.490      +0.235     +5.381      +0.092     exit 0       23 min
+readout       large  16     398,243 (32 SRAM)  6538 x 3287  0 / 0           +1.509      +0.393     +2.950      +0.093     exit 0       27 min
+top_glue      small  8      1,087              135 x 135    0 / 0           +2.183      +0.493     +3.251      +0.204     exit 0       1 min
+top_glue      large  16     1,087              135 x 135    0 / 0           +2.183      +0.493     +3.251      +0.204     exit 0       1 min
+readout       small  8      202,752 (16 SRAM)  4649 x 2342  0 / 0           +2.203      +0.421     +3.291      +0.164     exit 0       10 min
+dip_detect    small  8      170,564            2569 x 2569  0 / 0           +1.621      +0.374     +3.017      +0.170     exit 0       5 min
+err_mon       small  8      4,194              398 x 398    0 / 0           +2.310      +0.527     +3.297      +0.194     exit 0       1 min
+err_mon       large  16     4,223              398 x 398    0 / 0           +2.303      +0.549     +3.290      +0.196     exit 0       1 min
+bin_assign    small  8      117,603            2017 x 2017  0 / 0           +1.177      +0.364     +3.369      +0.177     exit 0       8 min
+demod         small  8      164,333            2419 x 2419  0 / 0           +3.378      +0.424     +5.738      +0.130     exit 0       5 min
+deriv_filter  large  16     98,151 (4 SRAM)    3101 x 1568  0 / 0           +1.541      +0.439     +2.967      +0.138     exit 0       5 min
+bin_assign    large  16     129,700            2099 x 2099  0 / 0           +1.288      +0.349     +3.101      +0.148     exit 0       9 min
+deriv_filter  small  8      70,907 (2 SRAM)    2554 x 1294  0 / 0           +1.434      +0.206     +2.931      +0.159     exit 0       4 min
+normalizer    large  16     75,198 (7 SRAM)    2807 x 1421  0 / 0           +1.601      +0.424     +3.004      +0.133     exit 0       4 min
+dma           large  16     76,234             1697 x 1697  0 / 0           +0.970      +0.492     +2.759      +0.177     exit 0       3 min
+normalizer    small  8      75,198 (7 SRAM)    2807 x 1421  0 / 0           +1.601      +0.424     +3.004      +0.133     exit 0       4 min
+fb_seq        large  16     3,772 (1 SRAM)     888 x 461    0 / 0           +2.045      +0.263     +3.277      +0.175     exit 0       1 min
+dip_detect    large  16     243,552            3071 x 3071  0 / 0           +1.544      +0.354     +3.028      +0.161     exit 0       10 min
+tone_gen      small  8      113,917            2011 x 2011  0 / 0           +3.776      +0.489     +5.803      +0.168     exit 0       6 min
+track         large  16     37,428             1186 x 1186  0 / 0           +1.728      +0.364     +3.063      +0.178     exit 0       3 min
+track         small  8      24,757             971 x 971    0 / 0           +2.143      +0.387     +3.239      +0.184     exit 0       2 min
+regs          small  8      56,492             1409 x 1409  0 / 0           +1.874      +0.567     +3.124      +0.166     exit 0       3 min
+fb_seq        small  8      3,476 (1 SRAM)     884 x 459    0 / 0           +2.237      +0.237     +3.268      +0.163     exit 0       1 min
+dma           small  8      76,219             1695 x 1695  0 / 0           +0.915      +0.514     +2.757      +0.191     exit 0       4 min
+sweep_seq     small  8      19,735 (2 SRAM)    1551 x 793   0 / 0           +1.698      +0.167     +3.042      +0.184     exit 0       2 min
+regs          large  16     70,401             1585 x 1585  0 / 0           +1.358      +0.531     +2.903      +0.173     exit 0       3 min
+sweep_seq     large  16     27,980 (2 SRAM)    1719 x 877   0 / 0           +2.073      +0.255     +3.205      +0.179     exit 0       2 min
+tone_gen      large  16     452,798            3969 x 3969  0 / 0           +2.514      +0.414     +5.219      +0.117     exit 0       15 min
 ============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
-
-The last six rows (bin assigner, derivative filter and dip detector) were
-measured in the same way on the RTL of commit b3034c7, which adds the
-registered pipeline advance of the dip detector and the bin assigner's
-multipliers and record walk fetch cycle. They ran one at a time on cores 4
-and 5, and their largest single process took 2.5 GB. The files of every
-other unit are the same in both commits.
-
-The dip detector's comb drop rule was changed after these runs (a window
-of a sub-band's first 32 steps is also dropped when a stitch point decides
-it, in ``lr_dip_detect.sv``). The change adds one select on the 10-bit
-step distance in the decision stage, and the two ``dip_detect`` layouts
-have not been run again on it.
 
 Every unit in the table is routed with no DRC violation, has no negative
 setup or hold slack at either corner, and its routed netlist is proved equal
-to its RTL. The equivalence check ran inside every make call. The largest
+to its RTL. The equivalence check ran inside every make call. In an
+earlier run of the same units, sampled every 3 seconds, the largest
 resident memory of one run, summed over its processes, was 11.3 GiB, in the
 large tone generator, and the large readout engine and demodulator stayed
-below 5.2 GiB. The figures were sampled every 3 seconds.
+below 5.2 GiB. A large unit's run folder holds up to 13 GB of layout
+databases, so runs side by side need room on the disk.
 
 The smallest setup margin is that of the DMA engine at the slow corner
 (+0.915 ns in the small build, +0.970 ns in the large one). In the small
@@ -276,8 +285,9 @@ Both flops see the clock about 1.2 ns after the port, and the data arrives
 0.24 ns after the launching edge, against the 0.15 ns uncertainty.
 
 The hold repair aims at 0.2 ns (``HOLD_SLACK_MARGIN``), but it runs before
-detailed routing, and every unit in the table ends with less than that at
-the fast corner, the error monitor (+0.196 ns) being the nearest. No
+detailed routing, and every unit in the table but the top's glue
+(+0.204 ns) ends with less than that at the fast corner, the error monitor
+(+0.196 ns) being the nearest. No
 exception was added and the clock was not relaxed.
 
 The normalizer has no slot or lane parameter that changes its logic, so both

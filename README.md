@@ -198,24 +198,28 @@ named with it. The targets are the requirements' figures.
 | Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
 | Tracking retune drops no pulse on another tone | no pulse dropped | no pulse dropped or altered. With the retune's own commit landing during the shots, 150 pulses on 15 other slots (large) and 70 on 7 (small) of a readout job on every slot, and 24 pulses on 3 other slots (both builds), match the pulse model on every DAC beat | `make test` (`test_track_limits` TrackBesidePulsesEverySlot, TrackRetuneBesideReadout) |
 | Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
-| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | met: +0.39 ns (large) and +0.51 ns (small), no failing endpoint. Static timing of the unplaced netlist with ideal clocks, the netlist built for a 7.0 ns period and the clock in the constraints unchanged. The large build's worst path runs from the acquisition state to a weight SRAM address, the small build's from `paddr` to `pslverr` | `make synth` |
-| Cells after synthesis | none given | 1,855,325 (large), 906,606 (small) | `make synth` |
-| Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | met: all 26 unit layouts (13 units, both builds, full size) pass every figure (table below). Least margins: setup +0.915 ns (small DMA engine, slow corner), hold +0.092 ns (large demodulator, fast corner). Each unit was run by its own make call, so `make pnr` was not run as one command | `make pnr-UNIT` |
-| Routed netlist equal to its RTL | every unit | 26 of 26 proved equal (exit 0) | `make pnr-UNIT` |
+| Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | met: +0.28 ns (large) and +0.79 ns (small), no failing endpoint, on the release tree (cfe8041). Static timing of the unplaced netlist with ideal clocks, the netlist built for a 7.0 ns period and the clock in the constraints unchanged. The large build's worst path runs through the normalizer's reciprocal error product, the small build's through a readout rotator's sine product | `make synth` |
+| Cells after synthesis | none given | 1,851,792 (large), 910,066 (small), on the release tree | `make synth` |
+| Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | met: all 28 unit layouts (13 units and the top's glue, both builds, full size) pass every figure (table below), on the release tree's files of each unit. Least margins: setup +0.915 ns (small DMA engine, slow corner), hold +0.092 ns (large demodulator, fast corner). Each unit was run by its own make call on one of four commits whose files of that unit equal the release tree's, so `make pnr` was not run as one command (*Layout*, section *Results*) | `make pnr-UNIT` |
+| Routed netlist equal to its RTL | every unit | 28 of 28 proved equal (exit 0) | `make pnr-UNIT` |
 | Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on the netlist of the current RTL: all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed (run alone after an out-of-memory stop beside the layouts). The large build was not run | `make gates BUILD=1` |
 | Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The bin assigner's ownership proof is by induction at 8 and 16 slots, under the error monitor's end rule on its `idle` output (*Known issues*). Its three 16-slot tasks came after the count above and were run on their own, with the assigner's five default tasks taking 101 and 104 seconds on two jobs. In the run of `.ci/run` on the landed tree the proofs took 6 minutes 11 seconds beside the simulations on eight cores. In the two-core run of `.ci/run` (*CI time*) they took 12 minutes 39 seconds beside the simulations | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the run of `.ci/run` on the landed tree 24 rows were killed, m003, m012, m017 and m026 were accepted on their recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 108 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | CI's subset of 66 items: 98.6% of 4,472 lines and 96.8% of 11,295 branches over both builds, in the last run of `.ci/run`. Every item at commit 560dd31, the repeats included: 99.2% of 4,449 lines and 98.4% of 14,268 branches, with two items stopped at the wall-clock limit under a heavy load (*Test plan*, section *Line and branch coverage*) | `make coverage` (subset), `make coverage COVERAGE_TESTS=` over every item at 560dd31 |
 | Cover points of the test plan | every bin at its goal | 144 of 149 bins at their goal and the 5 unreachable ones listed with reasons, none failing, both in the subset of the landed tree and over every item at 560dd31. The subset must reach every bin that the run of every item reached | `make coverage` |
 
-The unit layouts on the current constraints, two at a time on a shared machine (*Layout*, section *Results*), the dip detector, bin assigner and derivative filter on the current RTL and the other units on the RTL of an earlier commit whose files of those units are the same. Slack is in nanoseconds. Every unit is routed with no unrouted net and no DRC violation.
+The unit layouts of the release tree (*Layout*, section *Results*, which
+names the commit each unit ran on). Slack is in nanoseconds. Every unit is
+routed with no unrouted net and no DRC violation.
 
 | Unit | Build | Cells | Die (um) | Setup slow | Hold slow | Setup fast | Hold fast | Equal to RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| err_mon | small | 4,205 | 397 x 397 | +2.293 | +0.541 | +3.297 | +0.196 | yes |
-| err_mon | large | 4,198 | 397 x 397 | +2.259 | +0.540 | +3.283 | +0.196 | yes |
+| err_mon | small | 4,194 | 398 x 398 | +2.310 | +0.527 | +3.297 | +0.194 | yes |
+| err_mon | large | 4,223 | 398 x 398 | +2.303 | +0.549 | +3.290 | +0.196 | yes |
 | fb_seq | small | 3,476 and 1 SRAM | 884 x 459 | +2.237 | +0.237 | +3.268 | +0.163 | yes |
 | fb_seq | large | 3,772 and 1 SRAM | 888 x 461 | +2.045 | +0.263 | +3.277 | +0.175 | yes |
+| top_glue | small | 1,087 | 135 x 135 | +2.183 | +0.493 | +3.251 | +0.204 | yes |
+| top_glue | large | 1,087 | 135 x 135 | +2.183 | +0.493 | +3.251 | +0.204 | yes |
 | track | small | 24,757 | 971 x 971 | +2.143 | +0.387 | +3.239 | +0.184 | yes |
 | track | large | 37,428 | 1186 x 1186 | +1.728 | +0.364 | +3.063 | +0.178 | yes |
 | sweep_seq | small | 19,735 and 2 SRAMs | 1551 x 793 | +1.698 | +0.167 | +3.042 | +0.184 | yes |
@@ -227,17 +231,17 @@ The unit layouts on the current constraints, two at a time on a shared machine (
 | normalizer | small | 75,198 and 7 SRAMs | 2807 x 1421 | +1.601 | +0.424 | +3.004 | +0.133 | yes |
 | normalizer | large | 75,198 and 7 SRAMs | 2807 x 1421 | +1.601 | +0.424 | +3.004 | +0.133 | yes |
 | tone_gen | small | 113,917 | 2011 x 2011 | +3.776 | +0.489 | +5.803 | +0.168 | yes |
-| readout | small | 202,752 and 16 SRAMs | 4649 x 2342 | +2.203 | +0.421 | +3.291 | +0.164 | yes |
-| demod | small | 164,333 | 2419 x 2419 | +3.378 | +0.424 | +5.738 | +0.130 | yes |
 | tone_gen | large | 452,798 | 3969 x 3969 | +2.514 | +0.414 | +5.219 | +0.117 | yes |
+| readout | small | 202,752 and 16 SRAMs | 4649 x 2342 | +2.203 | +0.421 | +3.291 | +0.164 | yes |
 | readout | large | 398,243 and 32 SRAMs | 6538 x 3287 | +1.509 | +0.393 | +2.950 | +0.093 | yes |
+| demod | small | 164,333 | 2419 x 2419 | +3.378 | +0.424 | +5.738 | +0.130 | yes |
 | demod | large | 550,727 | 4380 x 4380 | +2.490 | +0.235 | +5.381 | +0.092 | yes |
-| bin_assign | small | 119,313 | 2020 x 2020 | +1.283 | +0.333 | +3.283 | +0.168 | yes |
-| bin_assign | large | 130,274 | 2093 x 2093 | +0.981 | +0.352 | +3.114 | +0.180 | yes |
+| bin_assign | small | 117,603 | 2017 x 2017 | +1.177 | +0.364 | +3.369 | +0.177 | yes |
+| bin_assign | large | 129,700 | 2099 x 2099 | +1.288 | +0.349 | +3.101 | +0.148 | yes |
 | deriv_filter | small | 70,907 and 2 SRAMs | 2554 x 1294 | +1.434 | +0.206 | +2.931 | +0.159 | yes |
 | deriv_filter | large | 98,151 and 4 SRAMs | 3101 x 1568 | +1.541 | +0.439 | +2.967 | +0.138 | yes |
-| dip_detect | small | 170,367 | 2567 x 2567 | +1.519 | +0.382 | +2.968 | +0.151 | yes |
-| dip_detect | large | 246,594 | 3065 x 3065 | +1.543 | +0.360 | +2.984 | +0.133 | yes |
+| dip_detect | small | 170,564 | 2569 x 2569 | +1.621 | +0.374 | +3.017 | +0.170 | yes |
+| dip_detect | large | 243,552 | 3071 x 3071 | +1.544 | +0.354 | +3.028 | +0.161 | yes |
 
 `make test` runs the 441 pytest items of the per-landing set (both
 builds). In the last run of `.ci/run`, on a fresh clone with `JOBS=4` on
@@ -298,20 +302,21 @@ busier machine can fail CI on time alone.
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
 
-- `make pnr` has not been run as one command. Each of the 26 unit layouts
-  was run by its own `make pnr-UNIT` call and passes. Every unit ends its
-  hold repair below the 0.2 ns margin the flow aims for at the fast corner
-  (least +0.092 ns, large demodulator), though none is negative.
-- Synthesis meets the clock with little room in the large build (+0.39 ns,
-  small build +0.51 ns), and its own layout estimate misses the 7.0 ns
-  build period by 0.20 ns (large) and 0.34 ns (small), on the feedback
-  sequencer's path from the program SRAM output to its state and
-  `free_now`. Earlier runs moved by tenths of a nanosecond between nearly
-  equal designs. Until the dip detector's pipeline advance was registered,
-  synthesis found the build period out of reach in both builds and built
-  the whole design slow, giving -4.78 ns (large) and -4.88 ns (small): at
-  the top level the advance compare drove tens of thousands of enables over
-  the whole die.
+- `make pnr` has not been run as one command. Each of the 28 unit layouts
+  was run by its own `make pnr-UNIT` call, three or four at a time, and
+  passes. Every unit but the top's glue ends its hold repair below the
+  0.2 ns margin the flow aims for at the fast corner (least +0.092 ns,
+  large demodulator), though none is negative.
+- Synthesis meets the clock with little room in the large build (+0.28 ns,
+  small build +0.79 ns, on the release tree), and its own layout estimate
+  misses the 7.0 ns build period by 0.26 ns (large) and 0.10 ns (small), on
+  the feedback sequencer's path from the program SRAM output to its state.
+  Runs of nearly equal designs moved by tenths of a nanosecond (+0.39 and
+  +0.44 ns large on the two trees before). Until the dip detector's
+  pipeline advance was registered, synthesis found the build period out of
+  reach in both builds and built the whole design slow, giving -4.78 ns
+  (large) and -4.88 ns (small): at the top level the advance compare drove
+  tens of thousands of enables over the whole die.
 - The sine tables' 8 by 8 slope product keeps a single stage, because the
   full treatment would add two cycles to the tone latency.
 - The large build was not run from X at gate level. A simulation of the
