@@ -310,13 +310,11 @@ lets the SRAM models' assertions see the test and port B write enables at X
 and fail, which a first run of the register test did.
 
 Measured by ``make gates BUILD=1`` on the netlist of ``make synth`` of the
-current RTL (906,606 cells), on commit b3034c7. ``ControlsKnownAfterReset``
-passed: ``pready``, the AXI valid, ready and last outputs, ``dac_valid``,
-``trigger_out``, ``fb_valid``, ``fb_mask`` and ``irq`` were unknown before
-the first clock edge, and all 13 control outputs were known on every one of
-the 200 cycles after the reset (528 seconds of wall time).
-``IdentificationAndResetValues`` passed in 608 seconds. The two tests first
-ran side by side, and the register test was stopped by the machine running
-out of memory (each simulation of the netlist takes about 9 GB beside the
-layouts that ran then), so it was run again alone with ``PYTEST_ARGS="-k
-test_register_reset_values"``. The large build was not run at gate level.
+release tree (commit cfe8041, 910,066 cells), the two tests one after the
+other. ``ControlsKnownAfterReset`` passed: ``pready``, the AXI valid, ready
+and last outputs, ``dac_valid``, ``trigger_out``, ``fb_valid``, ``fb_mask``
+and ``irq`` were unknown before the first clock edge, and all 13 control
+outputs were known on every one of the 200 cycles after the reset (379
+seconds in the simulator). ``GateIdentificationAndResetValues`` passed in
+453 seconds. The whole target took 14 minutes 41 seconds beside other
+simulations and layouts.
