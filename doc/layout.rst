@@ -318,3 +318,10 @@ outputs were known on every one of the 200 cycles after the reset (379
 seconds in the simulator). ``GateIdentificationAndResetValues`` passed in
 453 seconds. The whole target took 14 minutes 41 seconds beside other
 simulations and layouts.
+
+``make gates BUILD=0`` was tried once on the large build's netlist of the
+same tree (1,851,792 cells), with a memory limit of 16 GiB set on the run so
+that it could not stop other work. Each test grew to the limit and was
+stopped: the reset test at 84 ns of simulated time, just after the reset,
+and the register test at 568 ns, after 24 register reads. The large build
+has therefore not been shown at gate level.

@@ -202,7 +202,7 @@ named with it. The targets are the requirements' figures.
 | Cells after synthesis | none given | 1,851,792 (large), 910,066 (small), on the release tree | `make synth` |
 | Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | met: all 28 unit layouts (13 units and the top's glue, both builds, full size) pass every figure (table below), on the release tree's files of each unit. Least margins: setup +0.915 ns (small DMA engine, slow corner), hold +0.092 ns (large demodulator, fast corner). Each unit was run by its own make call on one of four commits whose files of that unit equal the release tree's, so `make pnr` was not run as one command (*Layout*, section *Results*) | `make pnr-UNIT` |
 | Routed netlist equal to its RTL | every unit | 28 of 28 proved equal (exit 0) | `make pnr-UNIT` |
-| Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on the netlist of the release tree (cfe8041): all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed. The large build: see *Known issues* | `make gates BUILD=1` |
+| Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on the netlist of the release tree (cfe8041): all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed. Large build tried once on the same tree: both tests were stopped at a memory limit of 16 GiB set for the run, the reset test at 84 ns of simulated time (just after reset) and the register test at 568 ns, so the large build is not shown | `make gates BUILD=1`, `make gates BUILD=0` |
 | Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The bin assigner's ownership proof is by induction at 8 and 16 slots, under the error monitor's end rule on its `idle` output (*Known issues*). Its three 16-slot tasks came after the count above and were run on their own, with the assigner's five default tasks taking 101 and 104 seconds on two jobs. In the run of `.ci/run` on the landed tree the proofs took 6 minutes 11 seconds beside the simulations on eight cores. In the two-core run of `.ci/run` (*CI time*) they took 12 minutes 39 seconds beside the simulations | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the run of `.ci/run` on the landed tree 24 rows were killed, m003, m012, m017 and m026 were accepted on their recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 108 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | CI's subset of 66 items: 98.6% of 4,472 lines and 96.8% of 11,295 branches over both builds, in the last run of `.ci/run`. Every item at commit 560dd31, the repeats included: 99.2% of 4,449 lines and 98.4% of 14,268 branches, with two items stopped at the wall-clock limit under a heavy load (*Test plan*, section *Line and branch coverage*) | `make coverage` (subset), `make coverage COVERAGE_TESTS=` over every item at 560dd31 |
@@ -319,11 +319,14 @@ reason.
   tens of thousands of enables over the whole die.
 - The sine tables' 8 by 8 slope product keeps a single stage, because the
   full treatment would add two cycles to the tone latency.
-- The large build was not run from X at gate level. A simulation of the
-  small build's netlist takes about 9 GB and ten minutes per test, and the
-  large netlist is twice its size. The gate-level runs start the clock
-  1 ns after time 0, so that the tie cells drive their constants before the
-  SRAM models check their enables.
+- The large build does not run from X at gate level on this machine. In
+  one try on the release tree, each of its two tests grew to the 16 GiB
+  memory limit set for the run and was stopped, the reset test at 84 ns of
+  simulated time and the register test at 568 ns (27 minutes of wall
+  time). A simulation of the small build's netlist takes about 9 GB and
+  seven minutes per test. The gate-level runs start the clock 1 ns after
+  time 0, so that the tie cells drive their constants before the SRAM
+  models check their enables.
 - The block is large (see the cell counts above), mostly the dip detector's
   history flops, the multipliers and pipeline registers. The history stays
   in flops because every point compares all 32 entries of its slot at once,
