@@ -323,5 +323,5 @@ simulations and layouts.
 same tree (1,851,792 cells), with a memory limit of 16 GiB set on the run so
 that it could not stop other work. Each test grew to the limit and was
 stopped: the reset test at 84 ns of simulated time, just after the reset,
-and the register test at 568 ns, after 24 register reads. The large build
+and the register test at 568 ns, after 23 register reads. The large build
 has therefore not been shown at gate level.
