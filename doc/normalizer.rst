@@ -249,6 +249,14 @@ one cycle, that the output stage never overflows, that ``clamp`` only occurs
 with division, and that every nonzero renormalized result lies in
 [2\ :sup:`22`, 2\ :sup:`23`).
 
+The divisor decides on every cycle, with or without a point, so its clamp
+output is checked only where a point sits at its stage, eight cycles after
+the point was taken, against the divide bit that the point was taken with.
+Between jobs the divisor keeps working on the last word of the reference
+input, and in the first five cycles of a job it still uses the previous
+job's divide bit. Those decisions belong to cycles before the start, when
+the pipeline is empty, so they reach no point.
+
 Verification
 ------------
 

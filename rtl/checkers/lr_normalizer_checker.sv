@@ -39,6 +39,7 @@ module lr_normalizer_checker
   // The clamp threshold square follows the configuration with five register
   // stages, so a point must not arrive sooner after the job starts.
   localparam int unsigned SETTLE_CYCLES = 5;
+  localparam int unsigned CLAMP_CYCLES = 8;  // point taken to the divisor's clamp register
 
   // The checker ignores the simulator's random start state until a reset
   // has been applied. This initial value is for simulation only.
@@ -70,6 +71,8 @@ module lr_normalizer_checker
   assign stream_checking = checking && !reset_past;
   assign stream_flush = halt || halt_past;
   logic [2:0] since_start;
+  logic [CLAMP_CYCLES-1:0] clamp_point;
+  logic [CLAMP_CYCLES-1:0] clamp_divide;
 
   assign accept = points_valid && points_ready;
   assign pop    = out_valid && out_ready;
@@ -80,6 +83,21 @@ module lr_normalizer_checker
     end else if (since_start != 3'(SETTLE_CYCLES)) begin
       since_start <= since_start + 1'b1;
     end
+  end
+
+  // POINT AT THE DIVISOR
+  // The divisor decides on every cycle, points or not, so its clamp output
+  // is checked only with a point at its stage, against the divide bit that
+  // the point was taken with. In the first cycles of a job it still shows
+  // the previous job's divide bit applied to the last reference word, which
+  // reaches no point.
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt) begin
+      clamp_point <= '0;
+    end else begin
+      clamp_point <= {clamp_point[CLAMP_CYCLES-2:0], accept};
+    end
+    clamp_divide <= {clamp_divide[CLAMP_CYCLES-2:0], divide};
   end
 
   // STREAMS
@@ -152,10 +170,9 @@ module lr_normalizer_checker
   else $error("result without a point in flight");
 
   // NUMERIC RANGE
-  // The divisor's copy of the divide bit lags the descriptor, so the check
-  // only holds while a job runs.
   clamp_only_when_dividing :
-  assert property (@(posedge clk) disable iff (!checking || !active) clamp |-> divide)
+  assert property (@(posedge clk) disable iff (!checking)
+      (clamp_point[CLAMP_CYCLES-1] && clamp) |-> clamp_divide[CLAMP_CYCLES-1])
   else $error("clamp flag without division");
 
   renormalized :
