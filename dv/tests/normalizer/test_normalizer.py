@@ -526,6 +526,40 @@ async def exponent_limits(dut):
         assert abs(phase) <= TARGET_DEG, f"phase error {phase} deg"
 
 
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def undivided_after_clamped_reference(dut):
+    """A job without division starts one cycle after a divided job whose last reference was zero.
+
+    The divisor still clamps that reference with the old divide bit for a few cycles after the
+    start. No point of the new job may carry the flag, and the checker must stay quiet.
+    """
+    bench = Bench(dut)
+    rng = np.random.default_rng(23)
+    await bench.reset()
+    total = Scoreboard(dut._log)
+
+    # DIVIDED JOB, LAST REFERENCE CLAMPED
+    cfg, points, refs = make_job(rng, bench.num_slots, 40, True, True)
+    cfg.clamp_mant = cfg.clamp_mant or (1 << 23)
+    refs[-1] = Word(0, 0, 0)
+    await bench.start_job(cfg)
+    await bench.stream(cfg, points, refs, total, 1.0, 1.0, 1.0, rng)
+    await bench.end_job()
+    assert int(dut.ref_data.value) == refs[-1].pack(), "the clamped reference left the reference input"
+
+    # UNDIVIDED JOB
+    # A threshold above one would clamp the unit reference if division were ignored.
+    cfg, points, refs = make_job(rng, bench.num_slots, 40, False, True)
+    cfg.clamp_mant, cfg.clamp_exp = 1 << 23, 0
+    await bench.start_job(cfg)
+    await bench.stream(cfg, points, refs, total, 1.0, 1.0, 1.0, rng)
+    await bench.end_job()
+
+    total.report("undivided_after_clamped_reference")
+    assert not total.errors, total.errors[0]
+    assert total.checked == 80
+
+
 # RUNNER
 
 ROOT = Path(__file__).resolve().parents[3]
