@@ -183,27 +183,30 @@ run side by side and share the `JOBS` slots through make's job server.
 ## Measured results
 
 Every figure below was measured on this repository by the make target
-named with it. The targets are the requirements' figures.
+named with it, on the release tree (commit cfe8041, or the commit a row
+names). The figures of simulations were read from the logs of one
+`make regress` on cfe8041, which runs every item of `make test` and every
+repeat. The targets are the requirements' figures.
 
 | Measure | Target | Result | Target run |
 | --- | --- | --- | --- |
-| Dip frequency within 0.1 step of the floating-point model | 95% of cases | 100% (48 of 48 dips at the top per build in 12 one-sweep items, 313 and 309 in the dip detector's own test) | `make test` (`test_targets` DipTargetsSweep1 to 12, `tests/dip_detect`) |
-| Dips found, 3 dB above the noise | 98% | missed: 17.5% (large) and 15.5% (small) of dips whose depth is 3 dB above the RMS magnitude noise of one point, with thresholds from the noise set for such dips | `make test` (`tests/dip_detect`, detection_near_noise) |
-| False detections, 3 dB above the noise | 1% or fewer | missed: 92.0% of candidates in both builds | `make test` (`tests/dip_detect`, detection_near_noise) |
-| Dips 20 dB above the noise, reset thresholds from the noise | 98% found, 1% false (the requirement's figures, applied here) | 627 of 629 found with none false (large), 632 of 632 with 2 of 634 false (small) | `make test` (`tests/dip_detect`, detection_row 20) |
-| Dips 6 and 10 dB above the noise, reset thresholds from the noise | as above | missed: 0 and 0.6% found (large), 0 and 1.6% (small), because the reset prominence multiple is about 6.8 times the noise of one point | `make test` (`tests/dip_detect`, detection_row 6 and 10) |
-| Same thresholds across noise levels spanning 20 dB, dips 20 dB or more above the noise | every dip, no false candidate | 346 of 346 (large) and 397 of 397 (small) found, none false, bit for bit against the model. At the top every dip of both builds is found with no false candidate, bit for bit | `make test` (`tests/dip_detect` noise_thresholds, `test_unattended` NoiseLevelsSpan20dB) |
-| Dip on a comb sub-band boundary reported exactly once | every dip | 81 of 81 (large) and 45 of 45 (small) dips at -4 to +4 steps around the split of every inner boundary, each within 0.1 step of the float model. In 64-point sub-bands, 54 of 54 (large) and 45 of 45 (small) dips from step 24 to 34, and at the top 16 of 16 and 8 of 8 dips from step 26.3 to 33.3 | `make test` (`tests/dip_detect`, comb_split_offsets and comb_split_short_sub_bands, `test_comb_split` DipsBeforeSplit) |
-| Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make test` (`test_targets` NormalizationTarget, `tests/normalizer`) |
-| Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make test` (`test_corners` ClippedSegmentJoinsNeighbours) |
-| Tracking retune drops no pulse on another tone | no pulse dropped | no pulse dropped or altered. With the retune's own commit landing during the shots, 150 pulses on 15 other slots (large) and 70 on 7 (small) of a readout job on every slot, and 24 pulses on 3 other slots (both builds), match the pulse model on every DAC beat | `make test` (`test_track_limits` TrackBesidePulsesEverySlot, TrackRetuneBesideReadout) |
-| Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make test` (`test_pulse` FeedbackLatency, `test_readout`) |
+| Dip frequency within 0.1 step of the floating-point model | 95% of cases | 100% (48 of 48 dips at the top per build in 12 one-sweep items, 313 and 309 in the dip detector's own test) | `make regress` (`test_targets` DipTargetsSweep1 to 12, `tests/dip_detect`) |
+| Dips found, 3 dB above the noise | 98% | missed: 17.5% (large) and 15.5% (small) of dips whose depth is 3 dB above the RMS magnitude noise of one point, with thresholds from the noise set for such dips | `make regress` (`tests/dip_detect`, detection_near_noise) |
+| False detections, 3 dB above the noise | 1% or fewer | missed: 92.0% of candidates in both builds | `make regress` (`tests/dip_detect`, detection_near_noise) |
+| Dips 20 dB above the noise, reset thresholds from the noise | 98% found, 1% false (the requirement's figures, applied here) | 627 of 629 found with none false (large), 632 of 632 with 2 of 634 false (small) | `make regress` (`tests/dip_detect`, detection_row 20) |
+| Dips 6 and 10 dB above the noise, reset thresholds from the noise | as above | missed: 0 and 0.6% found (large), 0 and 1.6% (small), because the reset prominence multiple is about 6.8 times the noise of one point | `make regress` (`tests/dip_detect`, detection_row 6 and 10) |
+| Same thresholds across noise levels spanning 20 dB, dips 20 dB or more above the noise | every dip, no false candidate | 346 of 346 (large) and 397 of 397 (small) found, none false, bit for bit against the model. At the top every dip of both builds is found with no false candidate, bit for bit | `make regress` (`tests/dip_detect` noise_thresholds, `test_unattended` NoiseLevelsSpan20dB) |
+| Dip on a comb sub-band boundary reported exactly once | every dip | 81 of 81 (large) and 45 of 45 (small) dips at -4 to +4 steps around the split of every inner boundary, each within 0.1 step of the float model. In 64-point sub-bands, 54 of 54 (large) and 45 of 45 (small) dips from step 24 to 34, and at the top 16 of 16 and 8 of 8 dips from step 26.3 to 33.3 | `make regress` (`tests/dip_detect`, comb_split_offsets and comb_split_short_sub_bands, `test_comb_split` DipsBeforeSplit) |
+| Normalization error over 60 dB | 0.05 dB and 0.2 degrees | 0.0001 dB and 0.0070 degrees at the top, 0.00017 dB and 0.0070 degrees in the normalizer's own test | `make regress` (`test_targets` NormalizationTarget, `tests/normalizer`) |
+| Clipped segment recovery | within three retries | joins its neighbours within the normalization target | `make regress` (`test_corners` ClippedSegmentJoinsNeighbours) |
+| Tracking retune drops no pulse on another tone | no pulse dropped | no pulse dropped or altered. With the retune's own commit landing during the shots, 150 pulses on 15 other slots (large) and 70 on 7 (small) of a readout job on every slot, and 24 pulses on 3 other slots (both builds), match the pulse model on every DAC beat | `make regress` (`test_track_limits` TrackBesidePulsesEverySlot, TrackRetuneBesideReadout) |
+| Feedback latency | 24 cycles | 14 cycles from the last ADC beat of the window to `fb_valid`, both builds | `make regress` (`test_pulse` FeedbackLatency, `test_readout`) |
 | Setup slack at 96 MHz, slow corner, after synthesis | no negative slack | met: +0.28 ns (large) and +0.79 ns (small), no failing endpoint, on the release tree (cfe8041). Static timing of the unplaced netlist with ideal clocks, the netlist built for a 7.0 ns period and the clock in the constraints unchanged. The large build's worst path runs through the normalizer's reciprocal error product, the small build's through a readout rotator's sine product | `make synth` |
 | Cells after synthesis | none given | 1,851,792 (large), 910,066 (small), on the release tree | `make synth` |
 | Unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit of both builds | met: all 28 unit layouts (13 units and the top's glue, both builds, full size) pass every figure (table below), on the release tree's files of each unit. Least margins: setup +0.915 ns (small DMA engine, slow corner), hold +0.092 ns (large demodulator, fast corner). Each unit was run by its own make call on one of four commits whose files of that unit equal the release tree's, so `make pnr` was not run as one command (*Layout*, section *Results*) | `make pnr-UNIT` |
 | Routed netlist equal to its RTL | every unit | 28 of 28 proved equal (exit 0) | `make pnr-UNIT` |
 | Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on the netlist of the release tree (cfe8041): all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed. Large build tried once on the same tree: both tests were stopped at a memory limit of 16 GiB set for the run, the reset test at 84 ns of simulated time (just after reset) and the register test at 568 ns, so the large build is not shown | `make gates BUILD=1`, `make gates BUILD=0` |
-| Formal proofs | every proof decided | 21 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and five reachability tasks that reach their goal (*Formal proofs*). The bin assigner's ownership proof is by induction at 8 and 16 slots, under the error monitor's end rule on its `idle` output (*Known issues*). Its three 16-slot tasks came after the count above and were run on their own, with the assigner's five default tasks taking 101 and 104 seconds on two jobs. In the run of `.ci/run` on the landed tree the proofs took 6 minutes 11 seconds beside the simulations on eight cores. In the two-core run of `.ci/run` (*CI time*) they took 12 minutes 39 seconds beside the simulations | `make formal` |
+| Formal proofs | every proof decided | 24 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership at 8 and 16 slots and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and seven reachability tasks that reach their goal (*Formal proofs*). The bin assigner's ownership proof assumes the error monitor's end rule on its `idle` output (*Known issues*). In the two-core run of `.ci/run` on cfe8041 (*CI time*) the proofs took 13 minutes beside the simulations | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the run of `.ci/run` on the landed tree 24 rows were killed, m003, m012, m017 and m026 were accepted on their recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 108 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | CI's subset of 66 items: 98.6% of 4,472 lines and 96.8% of 11,295 branches over both builds, in the last run of `.ci/run`. Every item at commit 560dd31, the repeats included: 99.2% of 4,449 lines and 98.4% of 14,268 branches, with two items stopped at the wall-clock limit under a heavy load (*Test plan*, section *Line and branch coverage*) | `make coverage` (subset), `make coverage COVERAGE_TESTS=` over every item at 560dd31 |
 | Cover points of the test plan | every bin at its goal | 144 of 149 bins at their goal and the 5 unreachable ones listed with reasons, none failing, both in the subset of the landed tree and over every item at 560dd31. The subset must reach every bin that the run of every item reached | `make coverage` |
