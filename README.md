@@ -208,8 +208,8 @@ repeat. The targets are the requirements' figures.
 | Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on the netlist of the release tree (cfe8041): all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed. Large build tried once on the same tree: both tests were stopped at a memory limit of 16 GiB set for the run, the reset test at 84 ns of simulated time (just after reset) and the register test at 568 ns, so the large build is not shown | `make gates BUILD=1`, `make gates BUILD=0` |
 | Formal proofs | every proof decided | 24 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership at 8 and 16 slots and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and seven reachability tasks that reach their goal (*Formal proofs*). The bin assigner's ownership proof assumes the error monitor's end rule on its `idle` output (*Known issues*). In the two-core run of `.ci/run` on cfe8041 (*CI time*) the proofs took 13 minutes beside the simulations | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the run of `.ci/run` on the landed tree 24 rows were killed, m003, m012, m017 and m026 were accepted on their recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 108 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
-| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | CI's subset of 66 items: 98.6% of 4,472 lines and 96.8% of 11,295 branches over both builds, in the last run of `.ci/run`. Every item at commit 560dd31, the repeats included: 99.2% of 4,449 lines and 98.4% of 14,268 branches, with two items stopped at the wall-clock limit under a heavy load (*Test plan*, section *Line and branch coverage*) | `make coverage` (subset), `make coverage COVERAGE_TESTS=` over every item at 560dd31 |
-| Cover points of the test plan | every bin at its goal | 144 of 149 bins at their goal and the 5 unreachable ones listed with reasons, none failing, both in the subset of the landed tree and over every item at 560dd31. The subset must reach every bin that the run of every item reached | `make coverage` |
+| Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | every item on cfe8041 (`make regress`): 99.3% of 4,494 lines and 96.4% of 16,201 branches over both builds, with the one failed item above. CI's subset of 67 items, chosen again from that run by `scripts/coverage_subset.py`: 98.3% of 4,484 lines and 96.9% of 11,309 branches, measured by `make coverage` on cfe8041 with the new subset (*Test plan*, section *Line and branch coverage*) | `make regress`, `make coverage` |
+| Cover points of the test plan | every bin at its goal | 144 of 149 bins at their goal and the 5 unreachable ones listed with reasons, none failing, both over every item and in the subset, on cfe8041. The subset must reach every bin that the run of every item reached | `make regress`, `make coverage` |
 
 The unit layouts of the release tree (*Layout*, section *Results*, which
 names the commit each unit ran on). Slack is in nanoseconds. Every unit is
@@ -247,18 +247,25 @@ routed with no unrouted net and no DRC violation.
 | dip_detect | large | 243,552 | 3071 x 3071 | +1.544 | +0.354 | +3.028 | +0.161 | yes |
 
 `make test` runs the 441 pytest items of the per-landing set (both
-builds). In the last run of `.ci/run`, on a fresh clone with `JOBS=4` on
-four cores of this machine while unit layouts ran on others, 436 passed and
-5 failed as expected (the near-noise detection measurement and the level
-beside deep dips in the dip detector's test, each of both builds, and
-`test_unattended` NoiseLevelsSpan20dB of the small build, listed in *Test
-plan*, section *Known failures*), in 36 minutes 39 seconds. The 31 items
-that only `make regress` runs were run on their own on an earlier tree,
-where every one passed but the 6 and 10 dB detection rows of both builds,
-which fail as expected. `make regress` itself, every item under the
-simulator followed by the full coverage run, has not been run as one
-command. The full coverage run of every item was made at an earlier commit
-(below).
+builds), and `make regress` 477 items: those and the 36 repeats of
+`dv/regress.txt`. One `make regress` ran as one command on a fresh clone of
+cfe8041, with `JOBS=4` on six cores shared with unit layouts and
+`TIMEOUT_SCALE=2`, in 73 minutes. Under the simulator 468 items passed and
+9 failed as expected (the near-noise detection, the 6 and 10 dB detection
+rows and the level beside deep dips of the dip detector's test, each of
+both builds, and `test_unattended` NoiseLevelsSpan20dB of the small build,
+listed in *Test plan*, section *Known failures*). The coverage run of every
+item under Verilator then gave 467 passed, the same 9 expected failures and
+one failure: `test_job_end` AbortAfterCause of the large build stopped on
+the normalizer checker's clamp assertion, so the target failed. The
+assertion was a false alarm of the checker, which compared the divisor's
+clamp decision with the divide bit in cycles that held no point, after an
+aborted job left a reference word below the clamp threshold on the
+divisor's input (the default simulator starts that word at another random
+value). The checker now follows the points themselves (commit b71cbe5,
+*Normalizer*, section *Checker*), and the item was run again alone under
+Verilator with coverage, together with the normalizer's unit test. The
+full run's other figures are in the table above.
 
 ## CI time
 
@@ -443,12 +450,6 @@ reason.
   `dv/cover_waivers.tsv`. The DAC clip point flag is reached on the large
   build only (`test_cover` DacClipEveryLevel), because with two lanes a
   beat the testbench's tone tracker cannot follow a DAC saturated that far.
-- The coverage subset of CI was chosen from the full coverage run of every
-  item at an earlier commit, before the test cuts and the new tests of the
-  reset values, the candidate count and the memory loader, none of which
-  is in the subset. Every `make coverage` measures the subset again and
-  checks it against the 90% floor and the bins that the full run reached,
-  but the full run's own figures were not measured again after the cuts.
 - Each mutant row runs one pytest item, so a fault is tried on one build
   only. The dip detector's rows m005 and m008 survive on the small build
   and are killed on the large one.
