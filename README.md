@@ -478,6 +478,16 @@ reason.
   rounding edge, and the testbench's DIP record matcher tries both
   roundings for at most ten of them, so a timing change could give a
   spurious mismatch.
+- The test runner reuses a Verilator model already built in an item's build
+  folder even after the RTL has changed, so a second local run under
+  `SIM=verilator` in the same tree can run a stale model. CI and
+  `make regress` on a fresh clone are not affected. `make clean` removes
+  the models.
+- `test_halt_commit` HaltInCommits aims its aborts by bisection over the
+  cycles before the first commit shows in the active entry, because the
+  specification gives no figure for when a sweep-side commit shows there
+  (about 11 to 12 cycles in this design). It fails, rather than passes, if
+  no abort of its 16-cycle scan lands before the commit sequence.
 - The sample loop and the dip chain testbench read ports through a private
   call of cocotb 2.1.0 to save time, and the pulse tests' memory loader
   reports its hand-driven APB accesses through a private method of the APB
