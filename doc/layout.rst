@@ -192,7 +192,7 @@ on (checked with ``git diff`` over ``rtl/`` and ``syn/``):
   feedback sequencer and DMA engine on cfe8041 itself,
 - the dip detector of the small build on 210f91d, which differs from
   cfe8041 in documents and tests only,
-- the error monitor and the bin assigner of both builds on 6f7106b, which
+- the error monitor and the bin assigner of both builds on ca2a604, which
   lacks only the dip detector's comb drop rule change,
 - the top's glue of both builds on 25f68f4, and the demodulator, readout
   engine, derivative filter and normalizer of both builds and the large

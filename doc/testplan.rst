@@ -978,21 +978,22 @@ branches over both builds, with every test of the suite then, 327 tests
 passing and the two near-noise measurements failing as expected under
 Verilator. Its tests took 16 minutes 13 seconds on eight cores.
 
-The committed subset comes from a full coverage run of every item at
-commit 560dd31 (433 items, repeats included) on the shared machine with
-seven workers, which took 2 hours 4 minutes at a load average of 15 to 45.
-lcov counted 99.2% of 4,449 lines and 98.4% of 14,268 branches, and the
-cover point check found 144 of the 149 bins at their goal, the other 5
-listed as unreachable, none failing. The script, which counts branches
-without lcov's duplicates, gives 99.2% of 4,449 lines and 98.5% of 11,120
-branches for the same data. Two items of that run reached the runner's
-wall-clock limit (``test_track`` LostAndWide of the large build and
-``test_targets`` MaximumDwellFullScale of the small one, section *CI time*)
-and are left out of the choice. The subset holds 66 items, 4,075 seconds
-of Verilator run time in that run and four models, and by the script's
-count reaches 98.6% of the lines, 96.9% of the branches and every one of
-the 144 bins. The test cuts and new tests that came after that commit are
-not in the data, so every ``make coverage`` measures the subset again.
+The committed subset comes from the full coverage run of every item that
+``make regress`` made on a fresh clone of commit cfe8041 (477 items,
+repeats included), with four workers on six cores shared with unit
+layouts. That half of the target took about 37 minutes. lcov counted 99.3%
+of 4,494 lines and 96.4% of 16,201 branches, and the cover point check found
+144 of the 149 bins at their goal, the other 5 listed as unreachable, none
+failing. The script, which counts branches without lcov's duplicates, gives
+99.2% of 4,494 lines and 98.5% of 11,358 branches for the same data. One
+item failed (``test_job_end`` AbortAfterCause of the large build, on a false
+alarm of the normalizer's checker that was fixed after the run) and is left
+out of the choice. The subset holds 67 items, 912 seconds of Verilator run
+time in that run and four models, and by the script's count reaches 98.3%
+of the lines, 96.9% of the branches and every one of the 144 bins.
+``make coverage`` of the new subset on cfe8041 measured 98.3% of 4,484
+lines and 96.9% of 11,309 branches and 144 of the 149 bins, with 66 items
+passing and one failing as expected, in 6 minutes with four jobs.
 
 The table below is from the full run before the last one, one commit
 before the error monitor's late-end count was changed, with the same totals

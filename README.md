@@ -1,5 +1,7 @@
 # Lurio-VNA
 
+Version 1.0.
+
 Lurio-VNA is a multiplexed superconducting-qubit readout subsystem in
 SystemVerilog. It sweeps tones across a feedline, measures each resonator's
 transmission, normalizes it against a through reference and finds the
@@ -95,6 +97,27 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   queue flush, program errors of the sequencer, per-side status registers
   and an interrupt. A halted job ends only once its units are idle, so no
   tone-table commit of a job lands after its done record.
+
+## Release 1.0
+
+Release 1.0 holds every feature listed above. Its figures were measured on
+the release tree, commit cfe8041, or on the later commit a figure names.
+The commits after cfe8041 change the documents, the coverage subset, one
+mutant row's line number and the normalizer's bound checker with a unit
+test of its own. No design file changed after cfe8041.
+
+| Run | Commit | Outcome |
+| --- | --- | --- |
+| `make regress` | cfe8041 | 477 items under the simulator: 468 passed, 9 expected failures. Coverage of every item: 99.3% of lines, 96.4% of branches, 144 of 149 cover point bins, one item failed on a false alarm of the normalizer's checker, fixed in b71cbe5 and run again alone (*Measured results*) |
+| `make coverage` with the subset chosen again | cfe8041 | 67 items: 98.3% of lines, 96.9% of branches, 144 of 149 bins |
+| `.ci/run` on two cores | 79185e3 | passed in 67 minutes 47 seconds: 441 items (438 passed, 3 expected failures), 30 mutant rows accepted, coverage subset 98.3% of lines and 96.9% of branches with 144 of 149 bins, 24 proof tasks decided as expected (*CI time*) |
+| `make pnr-UNIT`, 28 unit layouts | cfe8041 and three earlier commits with the same files of each unit | every net routed, no DRC violation, no negative setup or hold slack at either corner, every routed netlist proved equal to its RTL |
+| `make synth` | cfe8041 | met at 96 MHz: +0.28 ns (large), +0.79 ns (small) |
+| `make gates BUILD=1` | cfe8041 | every control output known after reset, the register test passed |
+| `make gates BUILD=0` | cfe8041 | stopped at a 16 GiB memory limit, not shown |
+
+The figures in full are in *Measured results*, and what is missed or not
+shown is in *Known issues*.
 
 ## Documents
 
@@ -207,7 +230,7 @@ repeat. The targets are the requirements' figures.
 | Routed netlist equal to its RTL | every unit | 28 of 28 proved equal (exit 0) | `make pnr-UNIT` |
 | Synthesized netlist from X | every control output known after reset, one top-level test passes | small build, on the netlist of the release tree (cfe8041): all 13 control outputs known on each of the 200 cycles after reset, and the top-level register test passed. Large build tried once on the same tree: both tests were stopped at a memory limit of 16 GiB set for the run, the reset test at 84 ns of simulated time (just after reset) and the register test at 568 ns, so the large build is not shown | `make gates BUILD=1`, `make gates BUILD=0` |
 | Formal proofs | every proof decided | 24 tasks decided as expected: tone phase continuity, pacer spacing, FIFO order, fork, record merge, the bin assigner's slot ownership at 8 and 16 slots and the sweep sequencer's point fate (no point lost, repeated, reordered or released with stale data across retries, segments, halts, track windows and re-search windows, on a track job of 2 slots, a single-tone search and a 64-point comb over 2 slots) proved unboundedly, and seven reachability tasks that reach their goal (*Formal proofs*). The bin assigner's ownership proof assumes the error monitor's end rule on its `idle` output (*Known issues*). In the two-core run of `.ci/run` on cfe8041 (*CI time*) the proofs took 13 minutes beside the simulations | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item. In the run of `.ci/run` on the landed tree 24 rows were killed, m003, m012, m017 and m026 were accepted on their recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 108 seconds with 8 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows, one to six per unit, deliberate test bugs applied to copies, each run against one pytest item and judged by pytest's own outcome of it. In the two-core run of `.ci/run` on 79185e3, 24 rows were killed, m003, m012, m017 and m026 were accepted on their recorded passing proofs (eqy, and Yosys induction for m012), and m004 and m029 survived waived with reasons. None was skipped, timed out or gone. The target took 248 seconds with 2 jobs after `make test` (*Test plan*, section *Mutants*) | `make mutants` |
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | every item on cfe8041 (`make regress`): 99.3% of 4,494 lines and 96.4% of 16,201 branches over both builds, with the one failed item above. CI's subset of 67 items, chosen again from that run by `scripts/coverage_subset.py`: 98.3% of 4,484 lines and 96.9% of 11,309 branches, measured by `make coverage` on cfe8041 with the new subset (*Test plan*, section *Line and branch coverage*) | `make regress`, `make coverage` |
 | Cover points of the test plan | every bin at its goal | 144 of 149 bins at their goal and the 5 unreachable ones listed with reasons, none failing, both over every item and in the subset, on cfe8041. The subset must reach every bin that the run of every item reached | `make regress`, `make coverage` |
 
@@ -275,31 +298,34 @@ level, and `.ci/run` must also finish within 100 minutes on two cores
 the per-landing set and the coverage subset only (*Test plan*, section
 *Per-landing set and full regression*).
 
-The eight-core figures come from one run of `.ci/run` on a fresh clone of
-an earlier tree (431 items, before the cheaper pulse, end-path and search
-items and the end-path item that aborts jobs halted by their own cause), on
-this machine with nothing else running, with an empty `HOME` and
-`CI=true`. It passed in 26 minutes 42 seconds (195 minutes of user
-processor time and 9 of system time), which meets the half-hour aim.
+Two two-core runs were made on the release tree, each on a fresh clone with
+`taskset -c 0,1`, `JOBS=2`, `CI=true` and an empty `HOME`, while unit
+layouts, `make regress`, synthesis and gate-level runs took the other six
+cores. The first, on cfe8041, failed in `make coverage` after 8 seconds,
+because the coverage subset still named an item that had just moved to the
+regress list, and took 59 minutes 47 seconds up to there. The subset was
+then chosen again from the full run (*Measured results*), and the second
+run, on 79185e3, passed in 67 minutes 47 seconds, package installs
+included, which meets the 100-minute budget with the 5 minutes of room
+asked for. Before these runs the large build's repeats of the dip
+detector's four measurements and the second random scenario of seed 11
+were moved to the regress list (*Test plan*, section *Per-landing set and
+full regression*), because the earlier two-core run had met the budget by
+under four minutes.
 
-| Target | 8 cores, measured | 2 cores, measured |
+| Target | 2 cores, cfe8041 | 2 cores, 79185e3 |
 | --- | --- | --- |
-| `make -j lint elab` | 25 seconds | 29 seconds |
-| `make test` | 19 minutes 15 seconds, 431 items (426 passed, 5 expected failures) | 71 minutes 10 seconds, 433 items (428 passed, 5 expected failures) |
-| `make mutants` | 108 seconds, 30 rows | 5 minutes 42 seconds, 30 rows (24 killed, 4 recorded proofs, 2 waived) |
-| `make coverage` | 5 minutes 7 seconds, 66 items and four models | 16 minutes 19 seconds, 66 items: 98.6% of lines, 96.9% of branches, 144 of 149 cover point bins |
-| `make formal` | 6 minutes 11 seconds, beside the simulations | 12 minutes 39 seconds, beside the simulations |
-| whole `.ci/run` | 26 minutes 42 seconds | 96 minutes 20 seconds, package installs included |
+| `make -j lint elab` | 32 seconds | 32 seconds |
+| `make test` | 54 minutes 33 seconds, 441 items (438 passed, 3 expected failures) | 51 minutes 7 seconds, 441 items (438 passed, 3 expected failures) |
+| `make mutants` | 4 minutes 28 seconds, 30 rows (24 killed, 4 recorded proofs, 2 waived) | 4 minutes 8 seconds, the same |
+| `make coverage` | failed after 8 seconds (subset named a regress item) | 11 minutes 55 seconds, 67 items: 98.3% of lines, 96.9% of branches, 144 of 149 cover point bins |
+| `make formal` | 13 minutes, beside the simulations, 24 tasks as expected | 12 minutes 36 seconds, beside the simulations, 24 tasks as expected |
+| whole `.ci/run` | failed after 59 minutes 47 seconds | passed in 67 minutes 47 seconds |
 
-The two-core run was made once, on a fresh clone of commit 9be0dc9 with
-`taskset -c 0,1`, `JOBS=2`, `CI=true` and an empty `HOME`, while other work
-(layouts, synthesis and simulations) ran on the other six cores at a load
-average of 9 to 13. It passed and met the 100-minute budget with under four
-minutes to spare. The eight top-level items added after it (the retune
-commit tests of `test_track_limits`, the host commit test of `test_pulse`
-and the flushed-tag test of `test_cover`, both builds) took about 350
-seconds of simulation together, which adds some three minutes on two cores,
-so the budget is met by little (estimate, not measured).
+The eight-core figure of the half-hour aim comes from one run of `.ci/run`
+on a fresh clone of an earlier tree (431 items), on this machine with
+nothing else running, which passed in 26 minutes 42 seconds. It was not
+measured again on the release tree.
 
 Every pytest item runs under a wall-clock limit of 900 seconds (times
 `TIMEOUT_SCALE`). Under Verilator on a machine at a load average of about
@@ -432,10 +458,6 @@ reason.
   reference plans and stream spacing, which the sequencer's checker covers
   in simulation. Its induction invariants name the sequencer's internal
   state, so a change to that state needs the harness updated.
-- CI meets its two-core budget of 100 minutes by under four minutes in its
-  one measured run, and the items added since take about three more
-  (*CI time*). A two-core machine that is slower than this one, or a
-  few more top-level items, would miss it.
 - The job monitor of the testbench decides at a flush which queued jobs had
   started by replaying the dispatch from the pushes and the answered writes
   of done records. A job that ends without a done record (bus fault,
