@@ -255,6 +255,10 @@ Descriptor
      - 6
      - Raise the done interrupt at the end of this job
    * - 0
+     - 7
+     - Fit every window to the notch resonator model (track, see
+       *Circle fit*)
+   * - 0
      - 15:8
      - Job tag, copied into every record of the job
    * - 0
@@ -318,7 +322,9 @@ multiple of ``LANES``, the repeats exceed 4, or the mask holds no slot below
 is refused while its shadowed ``TOLERANCE`` is zero. A comb is also refused when ``P`` is below 64, the dwell is
 not a power of two, or ``P * step`` is not a multiple of
 2\ :sup:`32` / dwell (each neighbouring tone then falls on a null of the
-integrate-and-dump window). A track job is refused when ``P`` exceeds 512.
+integrate-and-dump window). A track job is refused when ``P`` exceeds 512,
+and a track job with the fit bit set when ``P`` is below 32. Search and
+pulse-side jobs ignore the fit bit.
 
 Measurement of a point
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -934,6 +940,275 @@ A host commit to the same slot in the same cycle as a retune's commit wins,
 as for every sweep-side commit (*Register map*, section *Tone table*), so
 the slot's pending entry is then the host's.
 
+Circle fit
+~~~~~~~~~~
+
+A track job with the fit bit set (a fit job) runs exactly as a track job,
+and in addition every window it measures is fitted to the notch resonator
+model
+
+``S21(f) = a e^{j alpha} (1 - (Ql / |Qc|) e^{j phi} / (1 + 2j Ql (f - f0) / f0))``
+
+after the cable delay has been removed. The fit works on the delay-removed
+point ``z1`` of every point of the window (*Normalization and magnitude*),
+whatever the trace bit chooses, because a track job never divides by a
+reference. The off-resonance point ``a e^{j alpha}`` is estimated by the fit,
+so the result does not depend on the probe power or the chain gain. After
+the last TRACK record the job writes one FIT record per masked slot below
+``NUM_SLOTS`` (*FIT record*). The fit's failures are reported per slot in
+the FIT record's status and never end the job abnormally. A host that wants
+a fit without retunes sets ``RETUNE_THRESHOLD`` above ``CAPTURE_RANGE``.
+
+Two registers, shadowed at the job's start, belong to the fit:
+
+- ``LO_FREQ``: bits 30:0 give the RF frequency of frequency word 0 in units
+  of 2\ :sup:`16` frequency words, and bit 31 selects the lower sideband.
+  With ``Lo`` the value of bits 30:0 and ``s`` = +1 for the upper and -1
+  for the lower sideband, the RF frequency of baseband word ``F`` (read as
+  signed) is ``f_RF(F) = 2^16 Lo + s F`` in frequency words.
+- ``FIT_RESIDUAL_LIMIT``: the relative RMS residual, with 24 fraction bits,
+  above which a fit is flagged.
+
+Windows
+^^^^^^^
+
+A window is the ``N`` points of one slot that the sweep sequencer releases
+for one window of the job, entries ``k = 0`` to ``N - 1`` in step order, with
+``N = P`` for the slot's first window and its unlock re-measure and
+``N = 2P`` for the wide re-search and its unlock re-measure. Entry ``k`` has
+the frequency word ``F_k = F_0 + k * step`` (mod 2\ :sup:`32`), where
+``F_0`` is the word of entry 0. The window kind is 0 for the first window,
+1 for its unlock re-measure, 2 for the wide re-search and 3 for the wide
+window's unlock re-measure.
+
+With the lower sideband the measured point is the conjugate of ``S21`` at
+``f_RF``, so every point is conjugated, ``z_k = conj(z1_k)``, and otherwise
+``z_k = z1_k``. The window is taken in RF order: the RF frequency rises
+with ``k`` when exactly one or none of these holds: the lower sideband is
+selected, the step word is 2\ :sup:`31` or more (a downward step). When both
+or neither hold, RF order is ``k`` ascending, otherwise ``k`` descending. The
+RF position of entry ``k`` is ``t = k`` in the first case and
+``t = N - 1 - k`` in the second, so RF frequency rises with ``t`` by
+``|step|``, the magnitude of the step read as signed.
+
+The fit below is defined in real arithmetic. The design computes it in
+fixed point and agrees with it within the targets of *Fit accuracy*.
+
+Fit
+^^^
+
+#. **Flags.** When any point of the window carries ``adc_over``, ``gap``,
+   ``unlock``, ``clamp`` or ``flagged``, the status ``flagged points`` is
+   set and nothing else is computed.
+#. **Common scale.** ``E`` is the largest exponent of the window's point
+   words. Every value below may be scaled by ``2^-E``, which changes no
+   result but the centre, radius and ``|P|`` fields, reported at
+   ``2^(E + 1)``.
+#. **Mean.** ``m = (1/N) sum z_k``.
+#. **Moments.** With ``u_k + j v_k = z_k - m`` and ``w_k = u_k^2 + v_k^2``,
+   the sums ``Suu = sum u^2``, ``Svv = sum v^2``, ``Suv = sum u v``,
+   ``Suw = sum u w`` and ``Svw = sum v w``.
+#. **Centre.** ``D = Suu Svv - Suv^2``. The window is ``degenerate`` when
+   ``D <= 2^-20 ((Suu + Svv) / 2)^2``. Otherwise the centre is
+   ``zc = m + (a + j b)`` with
+   ``a = (Svv Suw - Suv Svw) / (2 D)`` and
+   ``b = (Suu Svw - Suv Suw) / (2 D)``.
+#. **Radius and residual.** With ``r_k = |z_k - zc|`` and
+   ``theta_k = arg(z_k - zc)``, the radius is ``r = (1/N) sum r_k`` and the
+   relative RMS residual is
+   ``rho = sqrt(max(0, (1/N) sum r_k^2 - r^2)) / r``. The window is
+   ``degenerate`` when ``r <= 2^(E + 11)`` (2\ :sup:`-12` of the full scale
+   of a mantissa at the common scale). A degenerate window reports nothing
+   else.
+#. **Reference angle.** The data leave a gap on the circle between entry 0
+   and entry ``N - 1``, which is the off-resonance side. The reference angle
+   lies opposite the middle of that gap:
+   ``theta_r = theta_0 + wrap(theta_{N-1} - theta_0) / 2 + pi``, where
+   ``wrap`` takes an angle into ``[-pi, pi)``. The relative angle of a point
+   is ``psi_k = wrap(theta_k - theta_r)``.
+#. **Crossings.** In RF order the relative angle falls from near ``+pi``
+   through 0 at the resonance to near ``-pi``. Level ``L`` (``+pi/2``, 0 and
+   ``-pi/2``) is crossed between RF neighbours ``t`` and ``t + 1`` (with
+   relative angles ``psi_a`` and ``psi_b``) when ``psi_a >= L > psi_b`` or
+   ``psi_a < L <= psi_b``, and ``|psi_a - psi_b| < pi``. The crossing's RF
+   position is ``p = t + (psi_a - L) / (psi_a - psi_b)`` in steps. The first
+   crossing of each level in RF order gives ``p-`` (``+pi/2``), ``p_m`` (0)
+   and ``p+`` (``-pi/2``). A level with no crossing sets ``no crossing``,
+   and so do first crossings that are not in the order ``p- < p_m < p+``.
+   A level crossed more than once sets ``ambiguous crossing``, and the
+   values are still computed from the first crossings.
+#. **Closed form.** ``A = p+ - p-``, ``B = p+ + p- - 2 p_m`` and
+   ``e = -B / A`` (the tangent of half the error of ``theta_r``, ``|e| < 1``).
+   In steps, ``W = A (1 - e^2) / (1 + e^2)`` and
+   ``p0 = p_m + e W / 2``. The resonance point of the circle is at angle
+   ``theta_res = theta_r - 2 atan(e)`` about ``zc``, and the off-resonance
+   point is the circle point opposite it,
+   ``P = zc - r e^{j theta_res}``.
+#. **Resonance frequency.** ``p0`` is turned into the entry position
+   ``k0 = p0`` (RF order ascending ``k``) or ``k0 = N - 1 - p0``. ``k0`` is
+   rounded to the nearest multiple of 2\ :sup:`-16` (halves up), ``n`` is
+   its integer part (``floor``) and ``frac`` the rest in 16 fraction bits.
+   The record's ``f0`` word is ``(F_0 + n * step) mod 2^32`` and its
+   fraction ``frac``, so ``f0 = F_0 + k0 step``.
+#. **Quality factors.** ``FWHM = W |step|`` in frequency words,
+   ``Ql = f_RF(f0) / FWHM``, ``d = 2 r / |P|``, ``|Qc| = Ql / d``,
+   ``phi = arg((P - zc) / P)`` and ``1/Qi = 1/Ql - cos(phi) / |Qc|``,
+   so ``Qi = Ql / (1 - d cos(phi))``. ``f_RF(f0)`` takes the signed word
+   ``F_0 + k0 step`` read without wrap (``F_0`` read as signed). When
+   ``1 - d cos(phi) <= 0`` the status ``Qi not positive`` is set and ``Qi``
+   is zero. When ``LO_FREQ`` bits 30:0 are zero the status ``no LO
+   frequency`` is set and ``Ql``, ``|Qc|`` and ``Qi`` are zero.
+#. **Residual.** ``residual high`` is set when ``rho`` (in its record
+   format) exceeds ``FIT_RESIDUAL_LIMIT``.
+
+A field the fit could not compute is zero. The statuses and the fields they
+leave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 72
+
+   * - Bit
+     - Status
+     - Fields reported
+   * - 0
+     - ``flagged points``
+     - Only the window kind and point count
+   * - 1
+     - ``degenerate``
+     - Only the window kind and point count
+   * - 2
+     - ``no crossing``
+     - Centre, radius, residual, exponent, window kind and point count
+   * - 3
+     - ``ambiguous crossing``
+     - All, from the first crossing of each level, not to be trusted
+   * - 4
+     - ``Qi not positive``
+     - All but ``Qi``
+   * - 5
+     - ``no LO frequency``
+     - All but ``Ql``, ``|Qc|`` and ``Qi``
+   * - 6
+     - ``residual high``
+     - All
+   * - 7
+     - ``no result``
+     - None. The slot has no fitted window, which a job that ends normally
+       never shows
+
+``residual high`` is set beside ``no crossing`` and ``ambiguous crossing``
+as well, but never beside ``flagged points`` or ``degenerate``.
+
+Results and timing
+^^^^^^^^^^^^^^^^^^
+
+Every window of a fit job is fitted, and a later window of a slot (its
+unlock re-measure or wide re-search) replaces the slot's earlier result, so
+the FIT record describes the window that the tracking decision was made
+on. A window interrupted by a halt is never fitted. The fit of a window of
+``N`` points ends within ``4 N + 512`` cycles of its last point. Rows are at
+least 32 cycles apart, so with ``P`` of 32 or more every fit ends before the
+next window's last point.
+
+The FIT records follow the last TRACK record back to back. They commit
+nothing, so the job does not wait for one to land before handing over the
+next. The job's normal end (and so its error and done records) waits for
+the fit of its last window and for its FIT records to land. A fit job
+therefore ends at most ``4 N + 512 + T_FIT`` cycles after the same track job
+without the fit bit would have ended, where ``N`` is the point count of the
+job's last window and ``T_FIT = 7 K + 16 + T_B`` is the FIT records' write
+time with an idle bus and ring space: ``K`` masked slots below
+``NUM_SLOTS``, seven words each handed to the DMA engine one per cycle, 16
+cycles of the DMA engine's own latency, and ``T_B`` the longest time from a
+record's last ``W`` beat to its write response.
+
+FIT record
+^^^^^^^^^^
+
+Type 0x08, seven words on the report ring. Auxiliary is the slot. The
+information field (header bits 63:48) holds the status in bits 55:48 (bit
+48 is status bit 0) and the window kind in bits 57:56. Header bits 63:58
+are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 1
+     - 31:0
+     - ``f0`` frequency word (``F_0 + n * step``)
+   * - 1
+     - 47:32
+     - ``f0`` fraction of a step past that word, 16 fraction bits
+   * - 1
+     - 58:48
+     - Points ``N`` of the fitted window
+   * - 2
+     - 31:0
+     - ``Ql``, unsigned, 8 fraction bits
+   * - 2
+     - 63:32
+     - ``|Qc|``, unsigned, 8 fraction bits
+   * - 3
+     - 31:0
+     - ``Qi``, unsigned, 8 fraction bits
+   * - 3
+     - 63:32
+     - ``phi``, signed, turns times 2\ :sup:`32`
+   * - 4
+     - 31:0
+     - ``d``, unsigned, 30 fraction bits
+   * - 4
+     - 55:32
+     - ``|P|``, unsigned mantissa at ``2^X``
+   * - 5
+     - 31:0
+     - Relative RMS residual ``rho``, unsigned, 24 fraction bits
+   * - 5
+     - 55:32
+     - Radius ``r``, unsigned mantissa at ``2^X``
+   * - 6
+     - 63:40
+     - Centre ``zc``, real part, signed mantissa at ``2^X``
+   * - 6
+     - 39:16
+     - Centre ``zc``, imaginary part, signed mantissa at ``2^X``
+   * - 6
+     - 15:8
+     - ``X = E + 1``, signed
+   * - 1 to 6
+     - other bits
+     - Zero
+
+Each value is rounded to the nearest value of its format. ``Ql``, ``|Qc|``,
+``Qi``, ``rho``, ``r`` and ``|P|`` saturate at the largest value of their
+format, and the centre's parts at the signed limits. The centre, radius and
+``|P|`` are in the units of the point words, conjugated for the lower
+sideband.
+
+Fit accuracy
+^^^^^^^^^^^^
+
+Against the real-arithmetic fit above, computed in double precision on the
+same point words: ``f0`` within 0.01 step, ``Ql`` and ``|Qc|`` within 0.1%,
+``d`` within 0.03%, ``phi`` within 0.02 degrees and ``1/Qi`` within
+``0.001 / Ql``.
+
+Against the seeded resonator, for ``Ql`` from 5,000 to 50,000, ``Ql/|Qc|``
+from 0.2 to 0.9 and ``|phi|`` up to 0.5 rad, in windows centred within half
+a linewidth of ``f0`` that span 6 to 10 linewidths with at least 8 points
+per linewidth: without noise, ``Ql`` and ``|Qc|`` within 1% and ``f0``
+within 0.02 linewidth. With Gaussian noise of 0.1% of ``|P|`` per point,
+``Ql`` and ``|Qc|`` within 2% on 95% of seeded cases.
+
+These rest on the delay-removed point, which has its own bound: ``z1`` is
+within 0.005 dB and 0.02 degrees of the double-precision rotation of the
+same point word.
+
 Pulse-side jobs
 ~~~~~~~~~~~~~~~
 
@@ -1255,6 +1530,11 @@ Records are sequences of 64-bit words. Each starts with a header word.
      - 3
      - One slot's tracking decision. Auxiliary is the slot, information the
        outcome.
+   * - 0x08 fit
+     - report
+     - 7
+     - One slot's circle fit, see *Circle fit*. Auxiliary is the slot,
+       information the status and window kind.
    * - 0x10 shot
      - readout
      - ``K + 2``
@@ -1441,9 +1721,9 @@ minimum is readable in the ring's ``MIN_SIZE`` register.
      - 272 bytes
      - 144 bytes
    * - Report
-     - Dip and error, 4 words
-     - 64 bytes
-     - 64 bytes
+     - Fit, 7 words
+     - 112 bytes
+     - 112 bytes
    * - Readout
      - Shot, ``NUM_SLOTS + 2`` words
      - 288 bytes

@@ -99,6 +99,10 @@ Overview
      - Detector thresholds
      - RW
      - Threshold mode and noise multiples, shadowed
+   * - 0x14C to 0x150
+     - ``LO_FREQ``, ``FIT_RESIDUAL_LIMIT``
+     - RW
+     - Circle fit, shadowed
    * - 0x200 to 0x25C
      - Rings
      - mixed
@@ -376,6 +380,18 @@ cycle, or during the job, affects only later jobs.
      - RW
      - 0x00000380
      - [15:0] prominence as a multiple of the noise level, 8 fraction bits
+   * - 0x14C
+     - ``LO_FREQ``
+     - RW
+     - 0
+     - [30:0] RF frequency of frequency word 0, in units of 2\ :sup:`16`
+       frequency words, [31] lower sideband
+   * - 0x150
+     - ``FIT_RESIDUAL_LIMIT``
+     - RW
+     - 0x000CCCCD
+     - [31:0] relative RMS residual above which a fit is flagged, 24
+       fraction bits
 
 The filter resets to the 5-tap Savitzky-Golay first derivative
 (``c1`` = 0.1, ``c2`` = 0.2). A write to ``SG_TAPS`` below 2 stores 2 and one
@@ -405,7 +421,15 @@ list:
   them to the scale of the measurement first.
 
 Unused bits of ``THRESH_MODE``, ``HYST_MULT`` and ``PROM_MULT`` read as
-zero. Offset 0x14C is unmapped.
+zero. Offset 0x154 is unmapped.
+
+``LO_FREQ`` and ``FIT_RESIDUAL_LIMIT`` are read only by fit jobs (see
+*Interface specification*, section *Circle fit*). The LO frequency and its
+sideband share one register, so that a job never shadows half of an update.
+One unit of ``LO_FREQ`` is 2\ :sup:`16` frequency words, about 5.9 kHz in
+the large build, which keeps the RF frequency within 10\ :sup:`-6`. At its
+reset value 0 a fit reports no quality factors. The residual limit resets to
+0.05.
 
 ``RINGDOWN`` sets how long before the end of a free interval, and for how
 long at the start of every pulse job, the pulse side is not quiet (see

@@ -53,6 +53,7 @@
 #define LR_DESC0_IRQ_ON_DONE     (1u << 6)
 #define LR_DESC0_TAG_SHIFT       8u
 #define LR_DESC0_TAG_MASK        0x0000FF00u
+#define LR_DESC0_FIT             (1u << 7)
 #define LR_DESC0_REPEATS_SHIFT   16u
 #define LR_DESC0_REPEATS_MASK    0x00070000u
 
@@ -145,6 +146,8 @@
 #define LR_THRESH_MODE           0x140u
 #define LR_HYST_MULT             0x144u
 #define LR_PROM_MULT             0x148u
+#define LR_LO_FREQ               0x14Cu
+#define LR_FIT_RESIDUAL_LIMIT    0x150u
 
 #define LR_CLAMP_MANT_MASK       0x00FFFFFFu
 #define LR_CLAMP_EXP_SHIFT       24u
@@ -157,6 +160,9 @@
 #define LR_PROM_MULT_RESET       0x0380u
 #define LR_THRESH_MODE_RESET     LR_THRESH_NOISE
 #define LR_MIN_SPACING_RESET     0x01000000u
+#define LR_LO_FREQ_UNITS_MASK    0x7FFFFFFFu
+#define LR_LO_FREQ_LOWER         0x80000000u
+#define LR_FIT_RESIDUAL_RESET    0x000CCCCDu
 
 /* RINGS */
 #define LR_RING_TRACE            0u
@@ -201,6 +207,7 @@
 #define LR_REC_ERROR             0x05u
 #define LR_REC_DONE              0x06u
 #define LR_REC_TRACK             0x07u
+#define LR_REC_FIT               0x08u
 #define LR_REC_SHOT              0x10u
 #define LR_REC_ACQ               0x11u
 
@@ -227,6 +234,21 @@
 #define LR_ERR_PC_OVERRUN        (1ull << 44)
 #define LR_ERR_OVERLAP           (1ull << 45)
 #define LR_ERR_RING_NOT_SET_UP   (1ull << 46)
+
+/* FIT record: status and window kind in the header's information field */
+#define LR_FIT_STATUS(h)         ((uint32_t)(((h) >> 48) & 0xFFu))
+#define LR_FIT_WINDOW(h)         ((uint32_t)(((h) >> 56) & 0x3u))
+#define LR_FIT_FLAGGED_POINTS    (1u << 0)
+#define LR_FIT_DEGENERATE        (1u << 1)
+#define LR_FIT_NO_CROSSING       (1u << 2)
+#define LR_FIT_AMBIGUOUS         (1u << 3)
+#define LR_FIT_QI_NOT_POSITIVE   (1u << 4)
+#define LR_FIT_NO_LO             (1u << 5)
+#define LR_FIT_RESIDUAL_HIGH     (1u << 6)
+#define LR_FIT_NO_RESULT         (1u << 7)
+#define LR_FIT_F0_WORD(w1)       ((uint32_t)((w1) & 0xFFFFFFFFu))
+#define LR_FIT_F0_FRAC(w1)       ((uint32_t)(((w1) >> 32) & 0xFFFFu))
+#define LR_FIT_POINTS(w1)        ((uint32_t)(((w1) >> 48) & 0x7FFu))
 
 /* Sequencer instructions, bits 63:60 */
 #define LR_OP_PLAY               0x1u

@@ -11,6 +11,7 @@ if/lr_tone_table_if.sv
 if/lr_dma_csr_if.sv
 if/lr_err_event_if.sv
 if/lr_window_if.sv
+if/lr_fit_if.sv
 if/lr_pulse_cmd_if.sv
 common/lr_sync.sv
 common/lr_ram_sp.sv

@@ -128,6 +128,7 @@ package lr_pkg;
     logic [23:0]              shot_period;
     logic [15:0]              acq_delay;
     logic                     free_gaps;  // readout job, shot gaps free for the sweep side
+    logic                     fit;  // track job, circle fit of every window
   } desc_t;
 
   // Descriptor word fields
@@ -137,6 +138,7 @@ package lr_pkg;
   localparam int unsigned CTRL_TRACE_NORM_BIT = 4;
   localparam int unsigned CTRL_TRACE_EN_BIT = 5;
   localparam int unsigned CTRL_IRQ_BIT = 6;
+  localparam int unsigned CTRL_FIT_BIT = 7;
   localparam int unsigned CTRL_TAG_LSB = 8;
   localparam int unsigned CTRL_REPEATS_LSB = 16;
   localparam int unsigned MASK_SLOTS_LSB = 0;
@@ -184,6 +186,7 @@ package lr_pkg;
     d.shot_period = raw.timing[W4_PERIOD_LSB+:24];
     d.acq_delay = raw.word7[W7_ACQ_DELAY_LSB+:16];
     d.free_gaps = raw.word7[W7_FREE_GAPS_BIT];
+    d.fit = raw.control[CTRL_FIT_BIT];
     return d;
   endfunction
 
@@ -211,6 +214,8 @@ package lr_pkg;
     logic thresh_mode;  // detector thresholds from each slot's noise level
     logic [THRESH_MULT_W-1:0] hyst_mult;  // multiples of the noise level, 8 fraction bits
     logic [THRESH_MULT_W-1:0] prom_mult;
+    logic [31:0] lo_freq;  // [30:0] RF of word 0 in units of 2^16 words, [31] lower sideband
+    logic [31:0] fit_residual_limit;  // relative RMS residual, 24 fraction bits
   } cfg_t;
 
   // TONE TABLE
@@ -320,6 +325,7 @@ package lr_pkg;
     REC_ERROR   = 8'h05,
     REC_DONE    = 8'h06,
     REC_TRACK   = 8'h07,
+    REC_FIT     = 8'h08,
     REC_SHOT    = 8'h10,
     REC_ACQ     = 8'h11
   } rec_type_e;
@@ -342,6 +348,7 @@ package lr_pkg;
   localparam int unsigned REC_SEGMENT_WORDS = 2;
   localparam int unsigned REC_ERROR_WORDS = 4;
   localparam int unsigned REC_DONE_WORDS = 2;
+  localparam int unsigned REC_FIT_WORDS = 7;
 
   typedef enum logic [1:0] {
     RING_TRACE   = 2'd0,
@@ -358,7 +365,7 @@ package lr_pkg;
     if (ring == 32'(RING_TRACE)) begin
       words = num_slots + 1;
     end else if (ring == 32'(RING_REPORT)) begin
-      words = REC_DIP_WORDS;
+      words = REC_FIT_WORDS;
     end else begin
       words = num_slots + 2;
     end
@@ -470,5 +477,71 @@ package lr_pkg;
     logic [15:0]           count;       // entries to read
     logic                  window;      // one slot walking the grid, else the whole sweep in order
   } ref_plan_t;
+
+  // CIRCLE FIT
+  localparam int unsigned FIT_MIN_POINTS = 32;  // least P of a fit job
+  localparam int unsigned FIT_BANK_DEPTH = 1024;
+  localparam int unsigned FIT_FRAC_W = 6;  // fraction bits of a coordinate below the common scale
+  localparam int unsigned FIT_COORD_W = MANT_W + FIT_FRAC_W;
+  localparam int unsigned FIT_SLACK = 512;  // a fit ends within 4 N + FIT_SLACK cycles of its last point
+
+  typedef enum logic [1:0] {
+    FIT_FIRST          = 2'd0,  // the slot's own window of P points
+    FIT_REMEASURE      = 2'd1,  // its unlock re-measure
+    FIT_WIDE           = 2'd2,  // wide re-search of 2P points
+    FIT_WIDE_REMEASURE = 2'd3   // the wide window's unlock re-measure
+  } fit_window_e;
+
+  // FIT record status, one reason per bit that a value may not be trusted
+  typedef struct packed {
+    logic no_result;        // the slot has no fitted window
+    logic residual_high;
+    logic no_lo;            // LO_FREQ was zero
+    logic qi_not_positive;
+    logic ambiguous;        // a level was crossed more than once
+    logic no_crossing;
+    logic degenerate;       // determinant or radius not above its floor
+    logic flagged_points;
+  } fit_status_t;
+
+  // One slot's fit, in the fields and formats of the FIT record
+  typedef struct packed {
+    fit_status_t              status;
+    fit_window_e              window;
+    logic [POINTS_W-1:0]      points;
+    logic [FREQ_W-1:0]        f0_word;
+    logic [FRAC_W-1:0]        f0_frac;
+    logic [31:0]              ql;        // 8 fraction bits, saturating
+    logic [31:0]              qc;        // |Qc|, 8 fraction bits, saturating
+    logic [31:0]              qi;        // 8 fraction bits, saturating
+    logic signed [31:0]       phi;       // turns times 2^32
+    logic [31:0]              diameter;  // d, 30 fraction bits
+    logic [MANT_W-1:0]        p_mag;     // |P| at 2^exp
+    logic [31:0]              residual;  // 24 fraction bits, saturating
+    logic [MANT_W-1:0]        radius;    // at 2^exp
+    logic signed [MANT_W-1:0] centre_i;  // at 2^exp
+    logic signed [MANT_W-1:0] centre_q;
+    logic signed [EXP_W-1:0]  exp;       // common scale of the window plus one
+  } fit_result_t;
+
+  // Window handed from the window store to the fit datapath
+  typedef struct packed {
+    logic [SLOT_W-1:0]       slot;
+    fit_window_e             window;
+    logic [POINTS_W-1:0]     points;      // N, 32 to 1,024
+    logic signed [EXP_W-1:0] scale;       // largest exponent of the window's points
+    logic                    flagged;     // a point carried adc_over, gap, unlock, clamp or flagged
+    logic [FREQ_W-1:0]       first_freq;  // frequency word of entry 0
+    logic                    reversed;    // RF order runs from entry N-1 down to entry 0
+  } fit_window_t;
+
+  // One stored point in a pass, conjugated for the lower sideband, in RF order.
+  // Its value is (x + j y) 2^(scale - FIT_FRAC_W).
+  typedef struct packed {
+    logic signed [FIT_COORD_W-1:0] x;
+    logic signed [FIT_COORD_W-1:0] y;
+    logic [STEP_W-1:0]             index;  // position in RF order, 0 to N-1
+    logic                          last;
+  } fit_point_t;
 
 endpackage
