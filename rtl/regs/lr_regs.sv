@@ -59,12 +59,12 @@ module lr_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_MEM_DATA = 12'h808;
 
   localparam logic [6:0] PAGE_DESC = 7'h01;  // 0x020 to 0x03C
-  localparam logic [3:0] PAGE_CFG = 4'h1;  // 0x100 to 0x13C
+  localparam logic [3:0] PAGE_CFG = 4'h1;  // 0x100 to 0x150
   localparam logic [4:0] PAGE_RING = 5'h04;  // 0x200 to 0x27C
   localparam logic [3:0] PAGE_TONE_STAGE = 4'h4;
   localparam logic [3:0] PAGE_TONE_ACTIVE = 4'h6;
 
-  localparam int unsigned CFG_REGS = 19;
+  localparam int unsigned CFG_REGS = 21;
   localparam int unsigned RING_BASE = 0;
   localparam int unsigned RING_SIZE = 1;
   localparam int unsigned RING_HEAD = 2;
@@ -85,6 +85,7 @@ module lr_regs
   localparam logic [15:0] RINGDOWN_RESET = 16'd256;
   localparam logic THRESH_MODE_RESET = 1'b1;  // thresholds from the noise level
   localparam logic [FREQ_W-1:0] MIN_SPACING_RESET = 32'h0100_0000;  // 1/256 of the sample rate
+  localparam logic [31:0] FIT_RESIDUAL_RESET = 32'h000C_CCCD;  // 0.05 with 24 fraction bits
 
   // ACCESS PHASES
   logic setup_phase;
@@ -251,6 +252,8 @@ module lr_regs
       6'd16: cfg_word = {31'b0, cfg.thresh_mode};
       6'd17: cfg_word = {16'b0, cfg.hyst_mult};
       6'd18: cfg_word = {16'b0, cfg.prom_mult};
+      6'd19: cfg_word = cfg.lo_freq;
+      6'd20: cfg_word = cfg.fit_residual_limit;
       default: cfg_word = '0;
     endcase
   end
@@ -269,17 +272,18 @@ module lr_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfg              <= '0;
-      cfg.clamp_mant   <= CLAMP_MANT_RESET;
-      cfg.sg_half_taps <= SG_TAPS_MIN;
-      cfg.sg_coef[0]   <= SG_C1_RESET;
-      cfg.sg_coef[1]   <= SG_C2_RESET;
-      cfg.bus_timeout  <= BUS_TIMEOUT_RESET;
-      cfg.ringdown     <= RINGDOWN_RESET;
-      cfg.hyst_mult    <= HYST_MULT_RESET;
-      cfg.prom_mult    <= PROM_MULT_RESET;
-      cfg.thresh_mode  <= THRESH_MODE_RESET;
-      cfg.min_spacing  <= MIN_SPACING_RESET;
+      cfg                    <= '0;
+      cfg.clamp_mant         <= CLAMP_MANT_RESET;
+      cfg.sg_half_taps       <= SG_TAPS_MIN;
+      cfg.sg_coef[0]         <= SG_C1_RESET;
+      cfg.sg_coef[1]         <= SG_C2_RESET;
+      cfg.bus_timeout        <= BUS_TIMEOUT_RESET;
+      cfg.ringdown           <= RINGDOWN_RESET;
+      cfg.hyst_mult          <= HYST_MULT_RESET;
+      cfg.prom_mult          <= PROM_MULT_RESET;
+      cfg.thresh_mode        <= THRESH_MODE_RESET;
+      cfg.min_spacing        <= MIN_SPACING_RESET;
+      cfg.fit_residual_limit <= FIT_RESIDUAL_RESET;
     end else if (write_access && page_cfg) begin
       case (cfg_index)
         6'd0: cfg.delay <= cfg_new[23:0];
@@ -301,6 +305,8 @@ module lr_regs
         6'd16: cfg.thresh_mode <= cfg_new[0];
         6'd17: cfg.hyst_mult <= cfg_new[15:0];
         6'd18: cfg.prom_mult <= cfg_new[15:0];
+        6'd19: cfg.lo_freq <= cfg_new;
+        6'd20: cfg.fit_residual_limit <= cfg_new;
         default: ;
       endcase
     end
