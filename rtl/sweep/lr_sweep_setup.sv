@@ -20,6 +20,7 @@ module lr_sweep_setup
     input logic [DWELL_W-1:0] dwell,
     input logic design_list,  // match against the design list
     input logic [FREQ_W-1:0] tolerance,  // the job's shadowed TOLERANCE
+    input logic fit = 1'b0,  // track job with the circle fit
     output logic done,  // constants valid, job accepted
     output logic error,  // descriptor refused
     output logic [NUM_SLOTS-1:0] slots,
@@ -88,6 +89,7 @@ module lr_sweep_setup
   logic comb_bad;
   logic kind_bad;
   logic design_bad;
+  logic fit_bad;
   logic refuse;
   logic [3:0] tail_steps;
   logic [FREQ_W-1:0] step_shift;  // step times 2 to the bit of P in use
@@ -117,8 +119,9 @@ module lr_sweep_setup
   assign kind_bad = (kind != JOB_SEARCH) && (kind != JOB_TRACK);
   assign track_bad = track && (points > POINTS_W'(MAX_TRACK_POINTS));
   assign design_bad = (kind == JOB_SEARCH) && design_list && (tolerance == '0);
+  assign fit_bad = track && fit && (points < POINTS_W'(FIT_MIN_POINTS));
   assign refuse = points_bad || dwell_bad || repeats_bad || mask_bad || comb_bad || kind_bad ||
-      track_bad || design_bad;
+      track_bad || design_bad || fit_bad;
 
   // SEQUENCE
   always_ff @(posedge clk) begin
