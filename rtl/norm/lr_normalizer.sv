@@ -12,7 +12,8 @@ module lr_normalizer
           lr_job_if.unit      job,
           lr_stream_if.sink   points,       // point_t
           lr_stream_if.sink   ref_entries,  // point_word_t
-          lr_stream_if.source out           // norm_point_t
+          lr_stream_if.source out,          // norm_point_t
+    output point_word_t       fit_word      // normalized word of the point on out
 );
 
   localparam int unsigned BUFFER_DEPTH = 64;
@@ -480,5 +481,14 @@ module lr_normalizer
   end
 
   assign out.data = out_data;
+
+  // FIT WORD
+  // The circle fit needs the normalized word whatever the trace bit selects.
+  always_comb begin
+    fit_word.mant_i = out_result.mant_i;
+    fit_word.mant_q = out_result.mant_q;
+    fit_word.exp    = out_result.exp;
+    fit_word.flags  = out_flags;
+  end
 
 endmodule

@@ -24,6 +24,7 @@ module lr_normalizer_wrap
     output logic norm_points_valid,
     output logic norm_points_ready,
     output norm_point_t norm_points_data,
+    output point_word_t fit_word,
 
     output logic trace_points_valid,
     input logic trace_points_ready,
@@ -67,7 +68,8 @@ module lr_normalizer_wrap
       .job(job_if),
       .points(points_if),
       .ref_entries(ref_entries_if),
-      .out(norm_points_if)
+      .out(norm_points_if),
+      .fit_word(fit_word)
   );
 
   // OUTPUT FORK
