@@ -35,6 +35,10 @@ Ports
    * - ``out``
      - ``lr_stream_if.source`` of ``norm_point_t``
      - To the stream fork (trace packer and derivative filter)
+   * - ``fit_word``
+     - ``point_word_t`` output
+     - The word ``z2`` of the point on ``out``, valid with ``out.valid``,
+       for the circle fit
 
 The parameter ``NUM_SLOTS`` is kept for the common unit parameter list. The
 slot fields pass through unchanged.
@@ -184,6 +188,17 @@ The ramp angle is ``theta = ((F * delay) >>> 8) mod 2^32`` in turns times
 and the CORDIC covers the rest, which leaves a phase error of about 0.007
 degrees.
 
+The circle fit works on ``z1`` and needs it within 0.005 dB and 0.02
+degrees of the double-precision rotation. With division off the magnitude
+error comes only from truncations: the CORDIC's four guard bits over 14
+iterations, the inverse gain of the unit reference (23 bits), the dropped
+bits of the complex product and the renormalization, each below
+2\ :sup:`-21` of the value. The rotation therefore stays as it is. A
+simulation of the unit alone with 24,000 random points (mantissas of 1 to
+24 bits, random exponents and frequency words, eight random delays, both
+trace modes) gave at most 0.000005 dB and 0.0070 degrees for ``fit_word``
+against the double-precision rotation.
+
 Division and clamp
 ~~~~~~~~~~~~~~~~~~
 
@@ -213,6 +228,11 @@ included. An exponent beyond the 8-bit range is clipped to 127 or -128 and
 the mantissas keep the direction of ``z2``. Without ``trace_normalized`` the
 mantissas and exponent of the input word pass unchanged. In both cases the
 flags are the input point's flags with ``clamp`` ORed in.
+
+``fit_word`` always carries ``z2`` in the same format and with the same
+flags, whatever ``desc.trace_normalized`` selects. A track job never
+divides, so there it is the delay-removed point ``z1``. It is read from the
+same buffer entry as ``out``, so it adds no latency.
 
 Magnitude
 ~~~~~~~~~
@@ -246,8 +266,9 @@ rules on ``points`` and ``out``, that a reference entry is taken exactly with
 a point when dividing, that nothing is taken outside a job or before the
 threshold settled, the credit bounds, that no RAM word is read and written in
 one cycle, that the output stage never overflows, that ``clamp`` only occurs
-with division, and that every nonzero renormalized result lies in
-[2\ :sup:`22`, 2\ :sup:`23`).
+with division, that every nonzero renormalized result lies in
+[2\ :sup:`22`, 2\ :sup:`23`), and that ``fit_word`` carries the flags of
+the point on ``out`` and, with ``trace_normalized`` set, its word.
 
 The divisor decides on every cycle, with or without a point, so its clamp
 output is checked only where a point sits at its stage, eight cycles after

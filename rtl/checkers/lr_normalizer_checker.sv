@@ -19,6 +19,8 @@ module lr_normalizer_checker
     input logic                                   out_valid,
     input logic                                   out_ready,
     input norm_point_t                            out_data,
+    input logic                                   trace_normalized,
+    input point_word_t                            fit_word,
     input logic        [             COUNT_W-1:0] outstanding,
     input logic        [             COUNT_W-1:0] stored,
     input logic                                   read_pending,
@@ -180,39 +182,52 @@ module lr_normalizer_checker
       (norm_valid && !norm_zero) |-> ((norm_mag_i | norm_mag_q) >> (MANT_W - 2)) == 1)
   else $error("nonzero result not normalized to [2^22, 2^23)");
 
+  // FIT WORD
+  fit_word_is_trace_word :
+  assert property (@(posedge clk) disable iff (!checking || halt)
+      (out_valid && trace_normalized) |-> (fit_word == out_data.word))
+  else $error("fit word differs from the normalized trace word");
+
+  fit_word_flags :
+  assert property (@(posedge clk) disable iff (!checking || halt)
+      out_valid |-> (fit_word.flags == out_data.word.flags))
+  else $error("fit word flags differ from the output point's flags");
+
 endmodule
 
 bind lr_normalizer lr_normalizer_checker #(
     .BUFFER_DEPTH(BUFFER_DEPTH),
     .COUNT_W     ($clog2(BUFFER_DEPTH + 1))
 ) u_lr_normalizer_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .active      (job.active),
-    .start       (job.start),
-    .halt        (job.halt),
-    .divide      (job.desc.divide),
-    .points_valid(points.valid),
-    .points_ready(points.ready),
-    .points_data (points.data),
-    .ref_valid   (ref_entries.valid),
-    .ref_ready   (ref_entries.ready),
-    .out_valid   (out.valid),
-    .out_ready   (out.ready),
-    .out_data    (out.data),
-    .outstanding (u_buffer.outstanding),
-    .stored      (u_buffer.stored),
-    .read_pending(u_buffer.read_pending),
-    .stage_ready (u_buffer.stage_ready),
-    .clamp       (u_divisor.clamp),
-    .norm_zero   (norm_zero),
-    .norm_mag_i  (norm_mag_i),
-    .norm_mag_q  (norm_mag_q),
-    .norm_valid  (valid_pipe[17]),
-    .ram_read    (u_buffer.read),
-    .read_ptr    (u_buffer.read_ptr),
-    .meta_write  (u_buffer.meta_write),
-    .meta_ptr    (u_buffer.meta_ptr),
-    .result_write(u_buffer.result_write),
-    .result_ptr  (u_buffer.result_ptr)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .active          (job.active),
+    .start           (job.start),
+    .halt            (job.halt),
+    .divide          (job.desc.divide),
+    .points_valid    (points.valid),
+    .points_ready    (points.ready),
+    .points_data     (points.data),
+    .ref_valid       (ref_entries.valid),
+    .ref_ready       (ref_entries.ready),
+    .out_valid       (out.valid),
+    .out_ready       (out.ready),
+    .out_data        (out.data),
+    .trace_normalized(job.desc.trace_normalized),
+    .fit_word        (fit_word),
+    .outstanding     (u_buffer.outstanding),
+    .stored          (u_buffer.stored),
+    .read_pending    (u_buffer.read_pending),
+    .stage_ready     (u_buffer.stage_ready),
+    .clamp           (u_divisor.clamp),
+    .norm_zero       (norm_zero),
+    .norm_mag_i      (norm_mag_i),
+    .norm_mag_q      (norm_mag_q),
+    .norm_valid      (valid_pipe[17]),
+    .ram_read        (u_buffer.read),
+    .read_ptr        (u_buffer.read_ptr),
+    .meta_write      (u_buffer.meta_write),
+    .meta_ptr        (u_buffer.meta_ptr),
+    .result_write    (u_buffer.result_write),
+    .result_ptr      (u_buffer.result_ptr)
 );
