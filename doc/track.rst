@@ -8,7 +8,9 @@ each slot, and at the end of every pass decides the slots measured in it.
 A slot that needs another window gets one in the next pass, which the unit
 requests from the sweep sequencer. When no slot needs a window, it writes one
 TRACK record per slot, commits the retuned entries to the tone table and
-signals the end of the job's chain to the error monitor.
+signals the end of the job's chain to the error monitor. In a fit job (a
+track job with the fit bit set) it then writes one FIT record per slot from
+the circle fit's result table before it signals the end.
 
 The rules seen at the ports (candidate frequency, drift, choice, outcomes,
 wide re-search, unlock re-measure, angle correction and the TRACK record)
@@ -48,7 +50,11 @@ Ports
      - Reference entries and retune commits
    * - ``records``
      - ``lr_stream_if.source`` (``rec_beat_t``)
-     - TRACK records to the report ring
+     - TRACK and FIT records to the report ring
+   * - ``fit``
+     - ``lr_fit_if.reader``
+     - The circle fit's ``idle`` and its result table, read one slot at a
+       time with one cycle of latency
    * - ``report_idle``
      - input
      - The DMA engine holds no report record and has none in flight
@@ -57,7 +63,8 @@ Ports
      - Head of the report ring (byte offset)
    * - ``done``
      - output, pulse
-     - Every decision is made, recorded and committed
+     - Every decision is made, recorded and committed, and in a fit job
+       every FIT record is handed over
 
 The unit acts only in track jobs. In a search job it stays idle and never
 drives a request, a record, a commit or ``done``.
@@ -150,8 +157,8 @@ cycle a retune raises ``tone_table.commit`` for one cycle with the slot and
 the entry ``{fc, amplitude, a_new, threshold}``, where ``fc`` is ``f0 + d``,
 and the unit goes on to the next slot of the job.
 
-``done`` pulses for one cycle in the cycle after the last record is in
-memory. In the top level it replaces the dip detector's ``chain_done`` as
+Without the fit bit, ``done`` pulses for one cycle in the cycle after the
+last record is in memory. In the top level it replaces the dip detector's ``chain_done`` as
 the error monitor's end of the chain in a track job, so the error and done
 records follow the TRACK records on the report ring. Because ``done`` waits
 for memory, a host abort or a watchdog expiry while a TRACK record waits for
@@ -168,6 +175,43 @@ low until they are in memory.
 
 A failed write leaves the head in place. The unit then keeps waiting, and
 the halt that the AXI error causes ends the wait without a commit.
+
+FIT records
+-----------
+
+In a fit job the FIT records follow the last TRACK record. They are written
+by ``lr_track_fit``, which the unit starts in the cycle in which its last
+TRACK record is found in memory. The writer works as follows:
+
+#. It waits for ``fit.idle``. The circle fit holds ``idle`` low from the
+   first point of a window until that window's result is in its table, so
+   once the last TRACK record has landed, a high ``idle`` means the fit of
+   the job's last window is over.
+#. It puts the lowest slot of the job on ``fit.read_slot`` and loads the
+   result that comes back in the next cycle.
+#. It hands over the seven beats of that slot's record. While they leave,
+   the next slot of the job is already on ``read_slot``, so its result is
+   ready when the last beat is taken and the next record starts in the
+   following cycle.
+#. After the last beat of the highest slot it pulses its own ``done``, and
+   the unit pulses ``done`` one cycle later.
+
+The header has kind ``REC_FIT``, length 7, the job's tag, the slot as
+auxiliary, sequence 0, and the status and window kind in the information
+field. The body words take the fields of ``fit_result_t`` in the layout of
+*Interface specification*, section *Circle fit*, *FIT record*, with every
+other bit zero. A slot that had no fitted window reads with ``no result``,
+which the table holds from the job's start.
+
+FIT records commit nothing, so the writer does not wait for any of them to
+land. The error monitor waits for an idle report ring before its error and
+done records, so those still follow the FIT records in memory. Without the
+fit bit the unit goes from the last TRACK record straight to ``done``, as
+before.
+
+The loaded result takes 365 flops. The beat multiplexer reads only that
+copy, so no path runs from the fit's table to the report ring in one
+cycle.
 
 Timing and size
 ---------------
@@ -225,3 +269,9 @@ halt cycle. It checks:
   pass. No request follows the one with ``data.last`` before the pass's
   ``chain_done``, and no record is written while a pass is open.
 - Requests, records, commits and ``done`` appear only in track jobs.
+- FIT records appear only in fit jobs, after every TRACK record of the job
+  is in memory and ``fit.idle`` was seen high after that. There is exactly
+  one per masked slot, in ascending slot order with no masked slot left
+  out, each with the FIT header fields and zero unused bits. The records
+  follow each other with no gap, hold ``valid`` and ``data`` until taken,
+  and ``done`` comes only after the last one. Nothing follows ``done``.

@@ -58,6 +58,7 @@ norm/lr_norm_fixed.sv
 norm/lr_norm_buffer.sv
 norm/lr_normalizer.sv
 track/lr_track_cand.sv
+track/lr_track_fit.sv
 track/lr_track.sv
 dip/lr_dip_pkg.sv
 dip/lr_dip_divider.sv

@@ -1,2 +1,3 @@
 track/lr_track_cand.sv
+track/lr_track_fit.sv
 track/lr_track.sv

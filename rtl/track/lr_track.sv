@@ -18,6 +18,7 @@ module lr_track
            lr_window_if.requester                 window,
            lr_tone_table_if.writer                tone_table,
            lr_stream_if.source                    records,
+           lr_fit_if.reader                       fit,
     input  logic                                  report_idle,
     input  logic                   [OFFSET_W-1:0] report_head,
     output logic                                  done
@@ -41,6 +42,7 @@ module lr_track
     TRACK_RECORD,
     TRACK_LANDING,
     TRACK_DONE,
+    TRACK_FIT,
     TRACK_END
   } track_state_e;
 
@@ -211,6 +213,10 @@ module lr_track
   logic                       record_take;
   logic        [OFFSET_W-1:0] head_mark;  // report ring head before the record
   logic                       landed;
+  logic                       fit_start;
+  logic                       fit_valid;
+  rec_beat_t                  fit_data;
+  logic                       fit_done;
 
   always_comb begin
     header        = '0;
@@ -226,15 +232,38 @@ module lr_track
 
   assign record_last = (beat == 2'(REC_TRACK_WORDS - 1));
   assign record_take = record_valid && records.ready;
-  assign records.valid = record_valid;
+  assign records.valid = record_valid || fit_valid;
   always_comb begin
-    records.data.last = record_last;
-    case (beat)
-      2'd0:    records.data.data = 64'(header);
-      2'd1:    records.data.data = word1;
-      default: records.data.data = word2;
-    endcase
+    if (fit_valid) begin
+      records.data = fit_data;
+    end else begin
+      records.data.last = record_last;
+      case (beat)
+        2'd0:    records.data.data = 64'(header);
+        2'd1:    records.data.data = word1;
+        default: records.data.data = word2;
+      endcase
+    end
   end
+
+  // FIT RECORDS
+  assign fit_start = (state == TRACK_LANDING) && landed && !any_later_slot && job.desc.fit;
+
+  lr_track_fit #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_fit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush || job.start),
+      .start       (fit_start),
+      .job_slots   (job_slots),
+      .tag         (job.desc.tag),
+      .fit         (fit),
+      .record_valid(fit_valid),
+      .record_ready(records.ready),
+      .record_data (fit_data),
+      .done        (fit_done)
+  );
 
   // COMMIT
   // A retune is committed once its record is in memory. The DMA engine moves
@@ -472,10 +501,19 @@ module lr_track
             if (any_later_slot) begin
               state <= TRACK_RECORD_FORM;
               walk  <= next_slot;
+            end else if (job.desc.fit) begin
+              state <= TRACK_FIT;
             end else begin
               state <= TRACK_END;
               done  <= 1'b1;
             end
+          end
+        end
+
+        TRACK_FIT: begin
+          if (fit_done) begin
+            state <= TRACK_END;
+            done  <= 1'b1;
           end
         end
 

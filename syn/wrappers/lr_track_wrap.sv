@@ -39,7 +39,11 @@ module lr_track_wrap
 
     output logic records_valid,
     input logic records_ready,
-    output rec_beat_t records_data
+    output rec_beat_t records_data,
+
+    input logic fit_idle,
+    output logic [SLOT_W-1:0] fit_read_slot,
+    input fit_result_t fit_read_result
 );
 
   // INTERFACES
@@ -49,6 +53,7 @@ module lr_track_wrap
   lr_window_if window_if ();
   lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) tone_table_if ();
   lr_stream_if #(.T(rec_beat_t)) records_if ();
+  lr_fit_if fit_if ();
 
   assign job_if.start = job_start;
   assign job_if.active = job_active;
@@ -79,6 +84,10 @@ module lr_track_wrap
   assign records_if.ready = records_ready;
   assign records_data = records_if.data;
 
+  assign fit_if.idle = fit_idle;
+  assign fit_read_slot = fit_if.read_slot;
+  assign fit_if.read_result = fit_read_result;
+
   // TRACKER
   lr_track #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -93,6 +102,7 @@ module lr_track_wrap
       .window(window_if),
       .tone_table(tone_table_if),
       .records(records_if),
+      .fit(fit_if),
       .report_idle(report_idle),
       .report_head(report_head),
       .done(done)
