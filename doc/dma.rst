@@ -149,8 +149,10 @@ A record of ``L`` words fits an empty ring at every allocation offset only
 when the ring holds ``2 L`` words, since a record that needs a pad needs the
 pad's words too. The register file refuses a ring size below twice the
 ring's longest record (``MIN_SIZE``), so every record fits once the host
-has freed the ring. A record that does not fit waits at the head of the
-buffer until it fits, or until a halt or an init drops it.
+has freed the ring. The report ring's longest record is the FIT record of
+seven words, so its ``MIN_SIZE`` is 112 bytes in both builds. A record that
+does not fit waits at the head of the buffer until it fits, or until a halt
+or an init drops it.
 
 ``csr.ring_init`` returns the ring's head, allocation offset and sequence
 number to 0, drops the buffered beats not yet claimed by a burst, and

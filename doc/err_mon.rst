@@ -43,8 +43,9 @@ Ports
      - Every candidate of the last point was accepted downstream
    * - ``sweep_units_idle``
      - input, registered
-     - The bin assigner's ``idle``, so no tone table commit of the sweep
-       job can still come
+     - The bin assigner's ``idle`` and the circle fit's ``idle``, so no
+       tone table commit of the sweep job can still come and no window of
+       it is still being fitted
    * - ``pulse_desc_error``
      - input, pulse
      - The feedback sequencer refused the descriptor
@@ -161,7 +162,10 @@ next start of the side.
      - ASSIGN records, re-search windows, ``assign_done``
    * - Tracker
      - 0
-     - Retune commits, TRACK records, windows, ``done``
+     - Retune commits, TRACK and FIT records, windows, ``done``
+   * - Circle fit
+     - ``idle``, drops its windows at the halt
+     - Results to its table
    * - Sample path
      - 0
      - Dumps
@@ -195,7 +199,14 @@ through a multiplexer without registers, so the hand-off adds no cycle.
 The record merges ahead of each ring carry the monitor's own end records
 too, so they have no bound of their own. Their inputs are bounded above.
 The assigner is the only unit that keeps acting after a halt, because a
-commit sequence that has begun runs to its end (*Bin assigner*). The
+commit sequence that has begun runs to its end (*Bin assigner*).
+
+The top level forms ``sweep_units_idle`` as the AND of the assigner's and
+the circle fit's ``idle`` outputs, both registered. The fit's ``idle`` is
+high outside fit jobs. In a fit job the tracker itself waits for it before
+its FIT records, so on a normal end it is already high when
+``sweep_chain_done`` comes. A halt drops every window of the fit, which is
+then idle within the 16-cycle guard. The
 pulse side has no unit that reports idle, so its drain is the guard alone.
 
 A host abort is taken in every state of the job. While the job runs, or

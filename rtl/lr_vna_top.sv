@@ -105,6 +105,7 @@ module lr_vna_top
   lr_window_if research_windows ();
   lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) assign_table ();
   lr_tone_table_if #(.NUM_SLOTS(NUM_SLOTS)) track_table ();
+  lr_fit_if fit ();
 
   lr_stream_if #(.T(dump_t)) dump ();
   lr_stream_if #(.T(point_t)) points ();
@@ -132,6 +133,8 @@ module lr_vna_top
   logic        assign_done;
   logic        assign_idle;
   logic        track_done;
+  logic        sweep_units_idle;
+  point_word_t norm_fit_word;
 
   logic        pulse_desc_error;
   logic        pulse_chain_done;
@@ -214,6 +217,10 @@ module lr_vna_top
   );
 
   // ERROR MONITOR
+  // A job ends only once the tone table commits and the fit of its last
+  // window are over.
+  assign sweep_units_idle = assign_idle && fit.idle;
+
   lr_err_mon #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_err_mon (
@@ -228,7 +235,7 @@ module lr_vna_top
       .cands           (cands),
       .sweep_desc_error(sweep_desc_error),
       .sweep_chain_done(sweep_chain_done),
-      .sweep_units_idle(assign_idle),
+      .sweep_units_idle(sweep_units_idle),
       .ring_idle       (dma_csr.ring_idle),
       .ring_size       (dma_csr.ring_size),
 
@@ -307,7 +314,8 @@ module lr_vna_top
       .job        (sweep_job),
       .points     (points),
       .ref_entries(ref_entries),
-      .out        (norm_points)
+      .out        (norm_points),
+      .fit_word   (norm_fit_word)
   );
 
   lr_stream_fork #(
@@ -365,9 +373,22 @@ module lr_vna_top
       .window       (track_windows),
       .tone_table   (track_table),
       .records      (track_records),
+      .fit          (fit),
       .report_idle  (dma_csr.ring_idle[RING_REPORT]),
       .report_head  (dma_csr.ring_head[RING_REPORT]),
       .done         (track_done)
+  );
+
+  // CIRCLE FIT
+  lr_circle_fit #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_circle_fit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job       (sweep_job),
+      .points    (norm_points),
+      .point_word(norm_fit_word),
+      .results   (fit)
   );
 
   // BIN ASSIGNER

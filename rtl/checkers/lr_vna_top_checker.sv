@@ -165,17 +165,26 @@ bind lr_vna_top lr_stream_checker #(
     .data (report_records.data)
 );
 
-// SWEEP-SIDE COMMITS
+// SWEEP-SIDE COMMITS AND FIT RECORDS
 // A tone table commit of a sweep-side job, an assignment or a retune, never
-// lands after that job's done, nor after the next sweep-side start.
-module lr_vna_top_checker (
-    input logic clk,
-    input logic rst_n,
-    input logic start,
-    input logic done,
-    input logic assign_commit,
-    input logic track_commit,
-    input logic assign_idle
+// lands after that job's done, nor after the next sweep-side start. No FIT
+// record reaches the report ring after the job's done, and the fit is idle
+// when the job ends.
+module lr_vna_top_checker
+  import lr_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input logic      start,
+    input logic      halt,
+    input logic      done,
+    input logic      assign_commit,
+    input logic      track_commit,
+    input logic      assign_idle,
+    input logic      fit_idle,
+    input logic      report_valid,
+    input logic      report_ready,
+    input rec_beat_t report_data
 );
 
   logic reset_seen;
@@ -209,16 +218,44 @@ module lr_vna_top_checker (
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) start |-> assign_idle)
   else $error("sweep-side job started while the assigner could still commit");
 
+  // The record merger drops its beats at a halt, so the next beat is a header.
+  logic      at_header;
+  rec_type_e report_kind;
+
+  assign report_kind = rec_type_e'(report_data.data[7:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n || halt) begin
+      at_header <= 1'b1;
+    end else if (report_valid && report_ready) begin
+      at_header <= report_data.last;
+    end
+  end
+
+  no_fit_record_after_done :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
+      ended && report_valid && at_header |-> (report_kind != REC_FIT))
+  else $error("FIT record on the report ring after the sweep job's done");
+
+  fit_idle_at_done :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) done |-> fit_idle)
+  else $error("sweep-side job ended while a window was still being fitted");
+
 endmodule
 
 bind lr_vna_top lr_vna_top_checker u_sweep_commit_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .start        (sweep_job.start),
+    .halt         (sweep_job.halt),
     .done         (sweep_job.done),
     .assign_commit(assign_table.commit),
     .track_commit (track_table.commit),
-    .assign_idle  (assign_idle)
+    .assign_idle  (assign_idle),
+    .fit_idle     (fit.idle),
+    .report_valid (report_records.valid),
+    .report_ready (report_records.ready),
+    .report_data  (report_records.data)
 );
 
 // DRAIN BOUNDS
