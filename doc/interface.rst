@@ -1117,9 +1117,9 @@ next. The job's normal end (and so its error and done records) waits for
 the fit of its last window and for its FIT records to land. A fit job
 therefore ends at most ``4 N + 512 + T_FIT`` cycles after the same track job
 without the fit bit would have ended, where ``N`` is the point count of the
-job's last window and ``T_FIT = 7 K + 16 + T_B`` is the FIT records' write
+job's last window and ``T_FIT = 7 K + 10 + T_B`` is the FIT records' write
 time with an idle bus and ring space: ``K`` masked slots below
-``NUM_SLOTS``, seven words each handed to the DMA engine one per cycle, 16
+``NUM_SLOTS``, seven words each handed to the DMA engine one per cycle, 10
 cycles of the DMA engine's own latency, and ``T_B`` the longest time from a
 record's last ``W`` beat to its write response.
 
