@@ -158,9 +158,9 @@ the entry ``{fc, amplitude, a_new, threshold}``, where ``fc`` is ``f0 + d``,
 and the unit goes on to the next slot of the job.
 
 Without the fit bit, ``done`` pulses for one cycle in the cycle after the
-last record is in memory. In the top level it replaces the dip detector's ``chain_done`` as
-the error monitor's end of the chain in a track job, so the error and done
-records follow the TRACK records on the report ring. Because ``done`` waits
+last record is in memory. In the top level it replaces the dip detector's
+``chain_done`` as the error monitor's end of the chain in a track job, so
+the error and done records follow the TRACK records on the report ring. Because ``done`` waits
 for memory, a host abort or a watchdog expiry while a TRACK record waits for
 ring space still finds the job running and ends it abnormally.
 
@@ -230,8 +230,8 @@ Halt and job end
 ----------------
 
 ``job.halt``, and the end of the job, clear every register of the unit in
-the next clock edge. From the cycle after the halt no request, record,
-commit or ``done`` is presented. Records in memory, and the commits made
+the next clock edge, those of the FIT record writer included. From the
+cycle after the halt no request, record, commit or ``done`` is presented. Records in memory, and the commits made
 with them, stand.
 
 A TRACK record that was taken but has not moved the head by the halt cycle
