@@ -136,6 +136,26 @@ module lr_ram_sp #(
               .A_BIST_DIN ('0),
               .A_BIST_BM  ('0)
           );
+        end else if (MACRO_DEPTH == 1024 && MACRO_WIDTH == 64) begin : g_1024x64
+          RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
+              .A_CLK      (clk),
+              .A_MEN      (select),
+              .A_WEN      (we),
+              .A_REN      (!we),
+              .A_ADDR     (word_addr),
+              .A_DIN      (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .A_DLY      (1'b1),
+              .A_DOUT     (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .A_BM       ({MACRO_WIDTH{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN ('0),
+              .A_BIST_BM  ('0)
+          );
         end else begin : g_unmapped
           $error("lr_ram_sp: no SRAM macro mapped for %0d x %0d", DEPTH, WIDTH);
         end
