@@ -87,3 +87,6 @@ readout/lr_readout.sv
 fbseq/lr_fb_program.sv
 fbseq/lr_fb_seq.sv
 lr_vna_top.sv
+fit/lr_fit_store.sv
+fit/lr_fit_results.sv
+fit/lr_circle_fit.sv
