@@ -34,3 +34,4 @@ checkers/lr_readout_checker.sv
 checkers/lr_readout_mem_checker.sv
 checkers/lr_drain_checker.sv
 checkers/lr_vna_top_checker.sv
+checkers/lr_circle_fit_checker.sv

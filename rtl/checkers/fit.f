@@ -1,0 +1,1 @@
+checkers/lr_circle_fit_checker.sv
