@@ -298,7 +298,9 @@ module lr_fit_store
   logic [BANKS-1:0] ram_cs;
   logic [BANKS-1:0] ram_we;
   logic [BANKS-1:0][ADDR_W-1:0] ram_addr;
-  entry_t [BANKS-1:0] ram_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t [BANKS-1:0] ram_rdata;  // padding bits unread
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign ram_we[b]   = write_valid && (write_to == 1'(b));
@@ -319,8 +321,8 @@ module lr_fit_store
   end
 
   // PASS PIPELINE
-  // The macro output is registered before the shift, because its read data
-  // come late in the cycle.
+  // Each bank's read data go straight into flops, with the bank chosen after
+  // them, because the macro's read data come over 7 ns after the clock.
   logic                     data_valid;
   logic        [STEP_W-1:0] data_position;
   logic                     data_last;
@@ -328,14 +330,13 @@ module lr_fit_store
   logic                     entry_valid;
   logic        [STEP_W-1:0] entry_position;
   logic                     entry_last;
-  /* verilator lint_off UNUSEDSIGNAL */
-  entry_t                   read_entry;  // padding bits unread
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     entry_bank;
+  logic signed [MANT_W-1:0] bank_i         [BANKS];
+  logic signed [CONJ_W-1:0] bank_q         [BANKS];
+  logic signed [ EXP_W-1:0] bank_exp       [BANKS];
   logic signed [MANT_W-1:0] entry_i;
   logic signed [CONJ_W-1:0] entry_q;
   logic signed [ EXP_W-1:0] entry_exp;
-
-  assign read_entry = ram_rdata[data_bank];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -355,10 +356,17 @@ module lr_fit_store
     data_bank      <= read_bank;
     entry_position <= data_position;
     entry_last     <= data_last;
-    entry_i        <= read_entry.mant_i;
-    entry_q        <= read_entry.mant_q;
-    entry_exp      <= read_entry.exp;
+    entry_bank     <= data_bank;
+    for (int b = 0; b < BANKS; b++) begin
+      bank_i[b]   <= ram_rdata[b].mant_i;
+      bank_q[b]   <= ram_rdata[b].mant_q;
+      bank_exp[b] <= ram_rdata[b].exp;
+    end
   end
+
+  assign entry_i   = bank_i[entry_bank];
+  assign entry_q   = bank_q[entry_bank];
+  assign entry_exp = bank_exp[entry_bank];
 
   // COMMON SCALE
   logic signed [      EXP_W-1:0] pass_scale;
