@@ -335,7 +335,7 @@ bind lr_circle_fit lr_circle_fit_checker #(
     .start       (job.start),
     .active      (job.active),
     .halt        (job.halt),
-    .fit_job     ((job.desc.kind == JOB_TRACK) && job.desc.fit),
+    .fit_job     ((job.desc.kind == lr_pkg::JOB_TRACK) && job.desc.fit),
     .points_take (points.valid && points.ready),
     .points_step (points.data.step),
     .points_slot (points.data.slot),
