@@ -2,7 +2,8 @@
 module lr_fit_store
   import lr_pkg::*;
 #(
-    parameter int unsigned NUM_SLOTS = 16
+    parameter int unsigned NUM_SLOTS  = 16,
+    parameter int unsigned BANK_DEPTH = FIT_BANK_DEPTH  // smaller only in proofs
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +26,7 @@ module lr_fit_store
 );
 
   localparam int unsigned BANKS = 2;
-  localparam int unsigned ADDR_W = $clog2(FIT_BANK_DEPTH);
+  localparam int unsigned ADDR_W = $clog2(BANK_DEPTH);
   localparam int unsigned ENTRY_W = 64;
   localparam int unsigned CONJ_W = MANT_W + 1;  // a conjugated -2^23 needs one more bit
   localparam int unsigned SHIFT_W = 5;
@@ -308,7 +309,7 @@ module lr_fit_store
     assign ram_addr[b] = ram_we[b] ? write_addr : read_addr;
 
     lr_ram_sp #(
-        .DEPTH(FIT_BANK_DEPTH),
+        .DEPTH(BANK_DEPTH),
         .WIDTH(ENTRY_W)
     ) u_ram (
         .clk  (clk),
