@@ -1,4 +1,4 @@
-// Window store of the circle fit: two banks of stored points and the passes over them.
+// Window store of the circle fit, with two banks of points and the passes over them.
 module lr_fit_store
   import lr_pkg::*;
 #(
