@@ -206,8 +206,8 @@ class Bench:
                     self.accept()
                 else:
                     self.accept_wait -= 1
-            elif self.model and self.model.stored:
-                pass
+            elif self.model and self.model.stored and self.cycle > self.model.stored[0].last_cycle:
+                self.error("stored window not presented in the cycle after its last point")
             return
 
         if self.pass_due is None and self.plan:
