@@ -57,6 +57,19 @@ norm/lr_norm_bfp.sv
 norm/lr_norm_fixed.sv
 norm/lr_norm_buffer.sv
 norm/lr_normalizer.sv
+fit/lr_fit_pkg.sv
+fit/lr_fit_fmul.sv
+fit/lr_fit_fadd.sv
+fit/lr_fit_fload.sv
+fit/lr_fit_fstore.sv
+fit/lr_fit_frecip.sv
+fit/lr_fit_fsqrt0.sv
+fit/lr_fit_vector.sv
+fit/lr_fit_moments.sv
+fit/lr_fit_angles.sv
+fit/lr_fit_seq.sv
+fit/lr_fit_report.sv
+fit/lr_fit_datapath.sv
 track/lr_track_cand.sv
 track/lr_track.sv
 dip/lr_dip_pkg.sv
