@@ -54,10 +54,10 @@ module lr_fit_datapath
   logic        [        2:0] report_count;
 
   assign drop         = !rst_n || job.start || job.halt;
-  assign window_ready = (state == S_IDLE) && !job.start && !job.halt;
+  assign window_ready = (state == S_IDLE) && !window_done && !job.start && !job.halt;
   assign accept       = window_valid && window_ready;
   assign clear        = drop || accept;
-  assign busy         = (state != S_IDLE);
+  assign busy         = (state != S_IDLE) || window_done;
   assign result_slot  = held.slot;
 
   // PASSES
