@@ -13,6 +13,7 @@ checkers/lr_fb_seq_checker.sv
 checkers/lr_sweep_seq_checker.sv
 checkers/lr_track_checker.sv
 checkers/lr_normalizer_checker.sv
+checkers/lr_fit_datapath_checker.sv
 checkers/lr_deriv_filter_checker.sv
 checkers/lr_deriv_stitch_checker.sv
 checkers/lr_dip_detect_checker.sv
