@@ -14,11 +14,15 @@ module lr_fit_fsqrt0
   localparam int unsigned FRAC = FLT_MANT_W - 2;
 
   logic signed [FLT_EXP_W-1:0] power;
+  logic signed [FLT_EXP_W-1:0] power_even;  // power or power - 1, halved
+  logic signed [FLT_EXP_W-1:0] half_power;
   logic        [ FLT_MANT_W:0] odd_sum;
   fit_float_t                  guess;
   fit_float_t                  held    [3];
 
-  assign power   = a.exp + FLT_EXP_W'(FRAC);
+  assign power      = a.exp + FLT_EXP_W'(FRAC);
+  assign power_even = {power[FLT_EXP_W-1:1], 1'b0};
+  assign half_power = power_even >>> 1;
   assign odd_sum = (FLT_MANT_W + 1)'(a.mant) + ((FLT_MANT_W + 1)'(1) << (FRAC - 1));
 
   always_comb begin
@@ -27,12 +31,12 @@ module lr_fit_fsqrt0
     end else if (!power[0]) begin
       guess = '{
           mant: (a.mant >>> 1) + (FLT_MANT_W'(1) << (FRAC - 1)),
-          exp: (power >>> 1) - FLT_EXP_W'(FRAC)
+          exp: half_power - FLT_EXP_W'(FRAC)
       };
     end else if (odd_sum[FLT_MANT_W-1]) begin
-      guess = '{mant: odd_sum[FLT_MANT_W:1], exp: ((power - FLT_EXP_W'(1)) >>> 1) - FLT_EXP_W'(FRAC - 1)};
+      guess = '{mant: odd_sum[FLT_MANT_W:1], exp: half_power - FLT_EXP_W'(FRAC - 1)};
     end else begin
-      guess = '{mant: odd_sum[FLT_MANT_W-1:0], exp: ((power - FLT_EXP_W'(1)) >>> 1) - FLT_EXP_W'(FRAC)};
+      guess = '{mant: odd_sum[FLT_MANT_W-1:0], exp: half_power - FLT_EXP_W'(FRAC)};
     end
   end
 

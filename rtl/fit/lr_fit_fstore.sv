@@ -59,7 +59,7 @@ module lr_fit_fstore
   logic                      negative_late;
 
   always_ff @(posedge clk) begin
-    rounded       <= STORE_W'((aligned + WIDE_W'(1)) >>> 1);
+    rounded       <= STORE_W'((aligned + $signed(WIDE_W'(1))) >>> 1);
     over_late     <= over;
     negative_late <= negative;
   end
