@@ -38,10 +38,10 @@ module lr_fit_datapath_checker
     input logic        [   CUBE_ACC_W-1:0]   svw,
     input logic                              angles_clear,
     input logic                              radius_add,
-    input logic        [     RADIUS_W-1:0]   radius,
+    input logic        [       RADIUS_W:0]   radius,  // signed offset from the first radius
     input logic        [ RADIUS_ACC_W-1:0]   sum_r,
     input logic                              square_radius_add,
-    input logic        [ 2*RADIUS_W-1:0]     square_radius,
+    input logic        [ 2*RADIUS_W+1:0]     square_radius,
     input logic        [RADIUS_SQ_ACC_W-1:0] sum_r2
 );
 
@@ -193,7 +193,7 @@ module lr_fit_datapath_checker
   logic signed [SQUARE_ACC_W+SPARE-1:0] shadow_uv;
   logic signed [CUBE_ACC_W+SPARE-1:0] shadow_uw;
   logic signed [CUBE_ACC_W+SPARE-1:0] shadow_vw;
-  logic [RADIUS_ACC_W+SPARE-1:0] shadow_r;
+  logic signed [RADIUS_ACC_W+SPARE-1:0] shadow_r;
   logic [RADIUS_SQ_ACC_W+SPARE-1:0] shadow_r2;
 
   always_ff @(posedge clk) begin
@@ -225,7 +225,7 @@ module lr_fit_datapath_checker
       shadow_r2 <= '0;
     end else begin
       if (radius_add) begin
-        shadow_r <= shadow_r + (RADIUS_ACC_W + SPARE)'(radius);
+        shadow_r <= shadow_r + (RADIUS_ACC_W + SPARE)'($signed(radius));
       end
       if (square_radius_add) begin
         shadow_r2 <= shadow_r2 + (RADIUS_SQ_ACC_W + SPARE)'(square_radius);
@@ -251,7 +251,7 @@ module lr_fit_datapath_checker
 
   radius_sums_fit :
   assert property (@(posedge clk) disable iff (!checking || angles_clear)
-      shadow_r == (RADIUS_ACC_W + SPARE)'(sum_r) && shadow_r2 == (RADIUS_SQ_ACC_W + SPARE)'(sum_r2))
+      shadow_r == (RADIUS_ACC_W + SPARE)'($signed(sum_r)) && shadow_r2 == (RADIUS_SQ_ACC_W + SPARE)'(sum_r2))
   else $error("radius sum overflowed");
 
 endmodule
@@ -290,8 +290,8 @@ bind lr_fit_datapath lr_fit_datapath_checker u_lr_fit_datapath_checker (
     .suw              (u_moments.suw),
     .svw              (u_moments.svw),
     .angles_clear     (u_angles.clear),
-    .radius_add       (u_angles.valid[u_angles.AT_POLAR] && u_angles.angle_pass),
-    .radius           (u_angles.vector_magnitude),
+    .radius_add       (u_angles.valid[u_angles.AT_OFFSET] && u_angles.angle_pass),
+    .radius           (u_angles.offset),
     .sum_r            (u_angles.sum_r),
     .square_radius_add(u_angles.valid[u_angles.AT_SQUARE] && u_angles.angle_pass),
     .square_radius    (u_angles.square),

@@ -23,7 +23,8 @@ module lr_fit_angles
     output logic        [        ANGLE_W-1:0] vector_angle,
     // results
     output logic        [        ANGLE_W-1:0] theta_ref,
-    output logic        [   RADIUS_ACC_W-1:0] sum_r,
+    output logic        [       RADIUS_W-1:0] radius_ref,      // first entry's radius
+    output logic        [   RADIUS_ACC_W-1:0] sum_r,           // signed, radii less radius_ref
     output logic        [RADIUS_SQ_ACC_W-1:0] sum_r2,
     output logic        [       CROSS_W-1:0]  cross_num  [LEVELS],  // psi_a - L, signed
     output logic        [       CROSS_W-1:0]  cross_den  [LEVELS],  // psi_a - psi_b, signed
@@ -37,7 +38,8 @@ module lr_fit_angles
   localparam int unsigned AT_VECTOR = 2;  // stage of the CORDIC input
   localparam int unsigned AT_POLAR = AT_VECTOR + VECTOR_LATENCY;
   localparam int unsigned AT_PSI = AT_POLAR + 1;
-  localparam int unsigned AT_SQUARE = AT_POLAR + 3;
+  localparam int unsigned AT_OFFSET = AT_POLAR + 1;
+  localparam int unsigned AT_SQUARE = AT_OFFSET + 3;
   localparam int unsigned STAGES = AT_SQUARE + 1;
   localparam logic signed [VECTOR_W-1:0] VECTOR_MAX = {1'b0, {(VECTOR_W - 1) {1'b1}}};
   localparam logic [ANGLE_W-1:0] QUARTER_TURN = ANGLE_W'(1) << (ANGLE_W - 2);
@@ -125,6 +127,7 @@ module lr_fit_angles
     if (valid[AT_POLAR] && ends_pass) begin
       if (index[AT_POLAR] == '0) begin
         theta_first <= vector_angle;
+        radius_ref  <= vector_magnitude;
       end else begin
         theta_last <= vector_angle;
       end
@@ -139,18 +142,23 @@ module lr_fit_angles
   end
 
   // RADIUS SUMS
-  logic [2*RADIUS_W-1:0] square;
+  // The radii are summed less the first entry's, so that the residual's
+  // variance is not the small difference of two large terms.
+  logic signed [  RADIUS_W:0] offset;
+  logic        [2*RADIUS_W+1:0] square;
+
+  always_ff @(posedge clk) begin
+    offset <= (RADIUS_W + 1)'(vector_magnitude) - (RADIUS_W + 1)'(radius_ref);
+  end
 
   lr_mul #(
-      .A_W     (RADIUS_W),
-      .B_W     (RADIUS_W),
-      .A_SIGNED(1'b0),
-      .B_SIGNED(1'b0)
+      .A_W(RADIUS_W + 1),
+      .B_W(RADIUS_W + 1)
   ) u_square (
       .clk (clk),
       .load(1'b1),
-      .a   (vector_magnitude),
-      .b   (vector_magnitude),
+      .a   (offset),
+      .b   (offset),
       .p   (square)
   );
 
@@ -159,11 +167,11 @@ module lr_fit_angles
       sum_r  <= '0;
       sum_r2 <= '0;
     end else begin
-      if (valid[AT_POLAR] && angle_pass) begin
-        sum_r <= sum_r + RADIUS_ACC_W'(vector_magnitude);
+      if (valid[AT_OFFSET] && angle_pass) begin
+        sum_r <= sum_r + RADIUS_ACC_W'(offset);
       end
       if (valid[AT_SQUARE] && angle_pass) begin
-        sum_r2 <= sum_r2 + RADIUS_SQ_ACC_W'(square);
+        sum_r2 <= sum_r2 + RADIUS_SQ_ACC_W'(square[2*RADIUS_W-1:0]);
       end
     end
   end

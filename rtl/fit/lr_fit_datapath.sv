@@ -173,6 +173,7 @@ module lr_fit_datapath
   logic [ANGLE_W-1:0] vector_angle;
   logic [ANGLE_W-1:0] theta_ref;
   logic [ANGLE_W-1:0] theta_res;
+  logic [RADIUS_W-1:0] radius_ref;
   logic [RADIUS_ACC_W-1:0] sum_r;
   logic [RADIUS_SQ_ACC_W-1:0] sum_r2;
   logic [CROSS_W-1:0] cross_num[LEVELS];
@@ -199,6 +200,7 @@ module lr_fit_datapath
       .vector_magnitude(vector_magnitude),
       .vector_angle    (vector_angle),
       .theta_ref       (theta_ref),
+      .radius_ref      (radius_ref),
       .sum_r           (sum_r),
       .sum_r2          (sum_r2),
       .cross_num       (cross_num),
@@ -227,7 +229,8 @@ module lr_fit_datapath
     sources[SRC_SUV]       = FIXED_W'($signed(suv));
     sources[SRC_SUW]       = FIXED_W'($signed(suw));
     sources[SRC_SVW]       = FIXED_W'($signed(svw));
-    sources[SRC_SUM_R]     = FIXED_W'(sum_r);
+    sources[SRC_RADIUS_REF] = FIXED_W'(radius_ref);
+    sources[SRC_SUM_R]     = FIXED_W'($signed(sum_r));
     sources[SRC_SUM_R2]    = FIXED_W'(sum_r2);
     for (int level = 0; level < LEVELS; level++) begin
       sources[SRC_CROSS_NUM+level] = FIXED_W'($signed(cross_num[level]));
