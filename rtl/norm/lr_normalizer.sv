@@ -366,6 +366,10 @@ module lr_normalizer
   logic signed [WIDE_EXP_W-1:0] vector_exp;
   logic                         vector_zero;
   logic        [     MAG_W-1:0] mag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The magnitude alone is needed, and the angle stays zero with the default parameters.
+  logic        [           31:0] vector_angle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   lr_norm_vector #(
       .IN_W (MANT_W - 1),
@@ -374,7 +378,8 @@ module lr_normalizer
       .clk      (clk),
       .in_x     (norm_mag_i),
       .in_y     (norm_mag_q),
-      .magnitude(vector_mag)
+      .magnitude(vector_mag),
+      .angle    (vector_angle)
   );
 
   lr_norm_delay #(
