@@ -50,6 +50,8 @@ RINGDOWN = 0x13C
 THRESH_MODE = 0x140
 HYST_MULT = 0x144
 PROM_MULT = 0x148
+LO_FREQ = 0x14C
+FIT_RESIDUAL_LIMIT = 0x150
 
 # RINGS
 RING_TRACE = 0
@@ -74,6 +76,11 @@ MULT_ONE = 0x100
 HYST_MULT_RESET = 0x0040
 PROM_MULT_RESET = 0x0380
 MIN_SPACING_RESET = 1 << 24  # 1/256 of the sample rate
+
+# CIRCLE FIT
+LO_FREQ_LOWER = 1 << 31  # lower sideband
+LO_FREQ_UNITS_MASK = 0x7FFFFFFF
+FIT_RESIDUAL_RESET = 0x000CCCCD  # 0.05 with 24 fraction bits
 
 # CMD BITS
 CMD_SWEEP_ABORT = 1 << 0
@@ -100,7 +107,7 @@ def ring_base(ring):
 
 def ring_min_size(ring, num_slots):
     """MIN_SIZE: twice the ring's longest record, in bytes."""
-    words = {RING_TRACE: num_slots + 1, RING_REPORT: 4, RING_READOUT: num_slots + 2}[ring]
+    words = {RING_TRACE: num_slots + 1, RING_REPORT: 7, RING_READOUT: num_slots + 2}[ring]
     return 16 * words
 
 
@@ -146,6 +153,8 @@ def register_map(build: Build):
         Register("THRESH_MODE", THRESH_MODE, "RW", THRESH_NOISE, 0x1),
         Register("HYST_MULT", HYST_MULT, "RW", HYST_MULT_RESET, 0xFFFF),
         Register("PROM_MULT", PROM_MULT, "RW", PROM_MULT_RESET, 0xFFFF),
+        Register("LO_FREQ", LO_FREQ, "RW"),
+        Register("FIT_RESIDUAL_LIMIT", FIT_RESIDUAL_LIMIT, "RW", FIT_RESIDUAL_RESET),
     ]
     for ring, name in enumerate(("TRACE", "REPORT", "READOUT")):
         base = ring_base(ring)
@@ -189,7 +198,7 @@ def slot_register_out_of_build(offset, build: Build):
 def unmapped_offsets(build: Build):
     """A sample of word offsets that hold no register."""
     mapped = {reg.offset for reg in register_map(build)}
-    candidates = [0x018, 0x01C, 0x044, 0x04C, 0x05C, 0x06C, 0x070, 0x0FC, 0x14C, 0x150, 0x1FC, 0x264, 0x268, 0x3FC,
+    candidates = [0x018, 0x01C, 0x044, 0x04C, 0x05C, 0x06C, 0x070, 0x0FC, 0x14C, 0x150, 0x154, 0x158, 0x1FC, 0x264, 0x268, 0x3FC,
                   0x508, 0x5FC, 0x700, 0x7FC, 0x80C, 0xFFC]
     unmapped = [offset for offset in candidates if offset not in mapped and not slot_register_out_of_build(offset, build)]
     unaligned = [ID + 1, DELAY + 2, ring_base(RING_TRACE) + 3, TONE_STAGE + 1]

@@ -59,6 +59,19 @@ class AccessTypes(LurioTest):
         value = await self.apb.read(regs.DELAY)
         board.check(value == 0x0012BB56, f"DELAY after a byte-1 write reads {value:#x}, expected 0x12bb56")
         await self.apb.write(regs.DELAY, 0)
+        rng = random.Random(self.seed)
+        for offset, name in ((regs.LO_FREQ, "LO_FREQ"), (regs.FIT_RESIDUAL_LIMIT, "FIT_RESIDUAL_LIMIT")):
+            for strobe in range(16):
+                before = rng.getrandbits(32)
+                pattern = rng.getrandbits(32)
+                await self.apb.write(offset, before)
+                await self.apb.write(offset, pattern, strobe=strobe)
+                bytes_kept = sum(0xFF << (8 * lane) for lane in range(4) if not strobe >> lane & 1)
+                expected = (before & bytes_kept) | (pattern & ~bytes_kept & 0xFFFFFFFF)
+                value = await self.apb.read(offset)
+                board.check(value == expected, f"{name} after {pattern:#x} with strobe {strobe:#06b} over {before:#x} reads {value:#x}, expected {expected:#x}")
+        await self.apb.write(regs.LO_FREQ, 0)
+        await self.apb.write(regs.FIT_RESIDUAL_LIMIT, regs.FIT_RESIDUAL_RESET)
 
         # SG_TAPS HOLDS 2 TO 7
         for written, expected in ((0, 2), (1, 2), (5, 5), (8, 7), (15, 7)):
@@ -178,7 +191,7 @@ class ResetBehaviour(LurioTest):
 
         # RESET IN THE MIDDLE OF TRAFFIC
         rng = random.Random(self.seed)
-        config = [reg for reg in regs.register_map(self.build) if reg.access == "RW" and reg.offset < 0x140]
+        config = [reg for reg in regs.register_map(self.build) if reg.access == "RW" and (reg.offset < 0x140 or reg.offset in (regs.LO_FREQ, regs.FIT_RESIDUAL_LIMIT))]
         for round_index in range(4):
             for _ in range(rng.randrange(5, 20)):
                 reg = rng.choice(config)
