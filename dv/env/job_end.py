@@ -166,7 +166,7 @@ def answered_before(watch, ring, tag, cycle, kinds=None):
 
 def ring_min_size(build, ring):
     """MIN_SIZE of a ring: twice its longest record, in bytes (Register map, Rings and bus)."""
-    longest = {regs.RING_TRACE: build.num_slots + 1, regs.RING_REPORT: 4, regs.RING_READOUT: build.num_slots + 2}[ring]
+    longest = {regs.RING_TRACE: build.num_slots + 1, regs.RING_REPORT: 7, regs.RING_READOUT: build.num_slots + 2}[ring]
     return 16 * longest
 
 

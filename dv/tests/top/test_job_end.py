@@ -396,7 +396,7 @@ class RingMinimumSize(EndPathTest):
 class RingWaitAborted(EndPathTest):
     """Searches that wait for a report ring that the host leaves full, with the watchdog off.
 
-    A job stalled on its own first record is halted by one abort and ended by a second once
+    A job stalled on its own segment record is halted by one abort and ended by a second once
     its error record waits. A job whose error record waits is ended by an abort with a queue
     flush, and the flushed job leaves nothing. Then the host frees the ring, and a normal
     job's records follow the last landed ones with the next sequence numbers.
@@ -412,8 +412,10 @@ class RingWaitAborted(EndPathTest):
         await prepare(self, search)
         report = regs.RING_REPORT
 
-        # STALLED ON ITS OWN RECORD: ten words of the ring's eleven are taken
-        await self.host.setup_ring(report, 0x18000, 96)
+        # STALLED ON ITS OWN RECORD
+        # The ring is at its minimum of fourteen words and the first job leaves ten of them
+        # taken, so the next job lands one segment record and waits on its second.
+        await self.host.setup_ring(report, 0x18000, ring_min_size(build, report))
         await self.search(search, "first", keep=(report,))
         stalled = dataclasses.replace(search, tag=0x61)
         await self.search(stalled, "stalled", wait=False)
