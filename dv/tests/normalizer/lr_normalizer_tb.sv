@@ -23,7 +23,8 @@ module lr_normalizer_tb
     input  logic [$bits(point_word_t)-1:0] ref_data,
     output logic                           out_valid,
     input  logic                           out_ready,
-    output logic [$bits(norm_point_t)-1:0] out_data
+    output logic [$bits(norm_point_t)-1:0] out_data,
+    output logic [$bits(point_word_t)-1:0] fit_word
 );
 
   lr_job_if job ();
@@ -69,7 +70,8 @@ module lr_normalizer_tb
       .job        (job.unit),
       .points     (points.sink),
       .ref_entries(ref_entries.sink),
-      .out        (out.source)
+      .out        (out.source),
+      .fit_word   (fit_word)
   );
 
 endmodule

@@ -9,7 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from common.runner import run, simulator
 from norm_model import Config, NormPoint, Point, Word, normalize, s21_error
-from test_normalizer import Bench
+from test_normalizer import Bench, _sources
 
 # Bound of the delay-removed point (Interface specification, section Fit accuracy)
 Z1_DB = 0.005
@@ -187,26 +187,14 @@ async def fit_word_is_z1(dut):
 # RUNNER
 
 ROOT = Path(__file__).resolve().parents[3]
-RTL = ROOT / "rtl"
 
 
-def _sources(wrapper):
-    files = [RTL / "pkg" / "lr_pkg.sv"]
-    files += sorted((RTL / "if").glob("*.sv"))
-    files += sorted((RTL / "common").glob("*.sv"))
-    files += [RTL / line.strip() for line in (RTL / "norm" / "files.f").read_text().splitlines() if line.strip()]
-    files += [RTL / "checkers" / name for name in (
-        "lr_stream_checker.sv", "lr_fifo_checker.sv", "lr_normalizer_checker.sv")]
-    files.append(Path(__file__).parent / wrapper)
-    return [str(path) for path in files]
-
-
-def _run(num_slots, toplevel, testcase):
+def _run(num_slots, testcase):
     sim = simulator()
     extra = ["-Wno-SYMRSVDWORD"] if sim == "verilator" else []
     run(
-        toplevel=toplevel,
-        sources=_sources(f"{toplevel}.sv"),
+        toplevel="lr_normalizer_tb",
+        sources=_sources(),
         test_module="test_delay_bound",
         test_dir=Path(__file__).parent,
         build_dir=ROOT / "build" / "norm" / f"{testcase}_{num_slots}_{sim}",
@@ -219,9 +207,9 @@ def _run(num_slots, toplevel, testcase):
 
 @pytest.mark.parametrize("num_slots", [16, 8])
 def test_z1_bound(num_slots):
-    _run(num_slots, "lr_normalizer_tb", "z1_bound")
+    _run(num_slots, "z1_bound")
 
 
 @pytest.mark.parametrize("num_slots", [16, 8])
 def test_fit_word(num_slots):
-    _run(num_slots, "lr_normalizer_fit_tb", "fit_word_is_z1")
+    _run(num_slots, "fit_word_is_z1")
