@@ -17,6 +17,8 @@ module tb_lr_regs_setup
     output logic                  sweep_start,
     output logic                  sweep_active,
     output logic [    FREQ_W-1:0] sweep_tolerance,
+    output logic [          31:0] sweep_lo_freq,
+    output logic [          31:0] sweep_fit_residual_limit,
     input  logic                  sweep_done,
     output logic                  setup_done,
     output logic                  setup_error
@@ -61,9 +63,11 @@ module tb_lr_regs_setup
     err_events.cand_overflow = 1'b0;
   end
 
-  assign sweep_start     = sweep_job.start;
-  assign sweep_active    = sweep_job.active;
-  assign sweep_tolerance = sweep_job.cfg.tolerance;
+  assign sweep_start              = sweep_job.start;
+  assign sweep_active             = sweep_job.active;
+  assign sweep_tolerance          = sweep_job.cfg.tolerance;
+  assign sweep_lo_freq            = sweep_job.cfg.lo_freq;
+  assign sweep_fit_residual_limit = sweep_job.cfg.fit_residual_limit;
 
   lr_regs #(
       .NUM_SLOTS(NUM_SLOTS),

@@ -15,7 +15,9 @@ PUSH = 0x040
 TOLERANCE = 0x128
 MIN_SPACING = 0x12C
 THRESH_MODE = 0x140
-RESET_VALUES = {TOLERANCE: 0, MIN_SPACING: 0x01000000, THRESH_MODE: 1}
+LO_FREQ = 0x14C
+FIT_RESIDUAL_LIMIT = 0x150
+RESET_VALUES = {TOLERANCE: 0, MIN_SPACING: 0x01000000, THRESH_MODE: 1, LO_FREQ: 0, FIT_RESIDUAL_LIMIT: 0x000CCCCD}
 
 JOB_SEARCH = 0
 JOB_TRACK = 1
@@ -200,6 +202,72 @@ async def design_list_refused_by_dispatch_shadow(dut):
         refused = int(kind == JOB_SEARCH and design and zero)
         outcome = await decision(dut, what)
         assert outcome == refused, f"{what}: refused {outcome}, expected {refused}"
+        await end_job(dut)
+
+
+@cocotb.test()
+async def fit_registers_shadowed_at_dispatch(dut):
+    """LO_FREQ and FIT_RESIDUAL_LIMIT reach a job exactly when written before its dispatch."""
+    slots = int(dut.NUM_SLOTS.value)
+    lanes = int(dut.LANES.value)
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    bus = Bus(dut)
+    bus.idle()
+    dut.sweep_done.value = 0
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 4)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    shadows = {LO_FREQ: dut.sweep_lo_freq, FIT_RESIDUAL_LIMIT: dut.sweep_fit_residual_limit}
+
+    # A job at the reset values
+    await bus.push(descriptor_words(JOB_TRACK, False, slots, lanes))
+    await wait_for(dut, dut.sweep_start, "start", IDLE_LIMIT)
+    for address, shadow in shadows.items():
+        assert int(shadow.value) == RESET_VALUES[address], f"job's shadow of {address:#x} is {int(shadow.value):#x} at reset"
+    assert await decision(dut, "job at reset") == 0, "track job at reset refused"
+    await end_job(dut)
+
+    # A write from three cycles before to three cycles after the dispatch
+    cases = [(address, offset) for address in shadows for offset in range(-3, 4)]
+    random.shuffle(cases)
+    for address, offset in cases:
+        what = f"register {address:#x}, write {offset:+d} cycles from the dispatch"
+        in_effect = random.getrandbits(32)
+        other = in_effect ^ random.randrange(1, 1 << 32)
+        before, after = (in_effect, other) if offset >= 0 else (other, in_effect)
+
+        await bus.write(address, before)
+        await bus.push(descriptor_words(JOB_SEARCH, False, slots, lanes))
+        await wait_for(dut, dut.sweep_start, "start of the first job", IDLE_LIMIT)
+        await bus.push(descriptor_words(JOB_TRACK, False, slots, lanes))
+        assert await decision(dut, f"{what}, first job") == 0, f"{what}: the first job was refused"
+
+        dispatch = cycle_now() + 6
+        done_cycle = dispatch - 1
+        write_cycle = dispatch + offset - 1
+        write = None
+        starts = []
+        while cycle_now() <= max(done_cycle, write_cycle) + IDLE_LIMIT and not (write and starts):
+            now = cycle_now()
+            dut.sweep_done.value = int(now == done_cycle)
+            if now == write_cycle:
+                write = cocotb.start_soon(bus.write(address, after))
+            if int(dut.sweep_start.value):
+                starts.append(now)
+            await FallingEdge(dut.clk)
+        dut.sweep_done.value = 0
+        assert len(starts) == 1, f"{what}: starts in cycles {starts}"
+        access = await write
+        assert access == dispatch + offset, f"{what}: write in cycle {access}, dispatch in {dispatch}"
+        assert starts[0] == dispatch + 1, f"{what}: start in cycle {starts[0]}, expected {dispatch + 1}"
+
+        shadow = int(shadows[address].value)
+        assert shadow == in_effect, f"{what}: job's shadow {shadow:#x}, expected {in_effect:#x}"
+        readback = await bus.read(address)
+        assert readback == after, f"{what}: register reads {readback:#x} after the job started, last written {after:#x}"
+        assert await decision(dut, what) == 0, f"{what}: track job refused"
         await end_job(dut)
 
 
