@@ -187,6 +187,8 @@ class FitLimitsTest(LurioTest):
         board.check(abs(d / DEPTH - 1) <= D_TOLERANCE, f"{what}: d {d:.5f}, seeded {DEPTH}")
         mirrored = bool(lo_freq & regs.LO_FREQ_LOWER)
         phi = phi_degrees(fit)
+        board.note(f"{what}: status {fit.status:#04x}, window {fit.window} of {fit.points}, f0 {error:+.4f} linewidths off, Ql {fit.ql / 2**8:.1f}, "
+                   f"|Qc| {fit.qc / 2**8:.1f}, Qi {fit.qi / 2**8:.1f}, d {d:.5f}, phi {phi:.3f} degrees, residual {fit.residual / 2**24:.6f}")
         seeded = math.degrees(-MISMATCH if mirrored else MISMATCH)
         board.check(abs(phi - seeded) <= PHI_DEGREES, f"{what}: phi {phi:.3f} degrees, seeded {seeded:.3f} (lower sideband {mirrored})")
         if lo_freq & regs.LO_FREQ_UNITS_MASK:
@@ -361,9 +363,11 @@ class ResetMidFit(FitLimitsTest):
             if traced >= before.points:
                 break
         board.check(traced >= before.points, f"only {traced} trace records of the first window")
+        seen = self.loop.cycle
         await self.apb.quiet()
         await RisingEdge(dut.clk)
         dut.rst_n.value = 0
+        board.note(f"reset {self.loop.cycle - seen} cycles after {traced} trace records of the job were read")
         for _ in range(4):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
