@@ -71,6 +71,7 @@ fit/lr_fit_seq.sv
 fit/lr_fit_report.sv
 fit/lr_fit_datapath.sv
 track/lr_track_cand.sv
+track/lr_track_fit.sv
 track/lr_track.sv
 dip/lr_dip_pkg.sv
 dip/lr_dip_divider.sv
