@@ -331,8 +331,10 @@ class Bench:
                     await ClockCycles(dut.clk, early)
             dut.points_valid.value = 1
             dut.points_ready.value = 0
-            # The trace word on the stream is not z1, so a fit that took it would be caught
-            dut.points_data.value = pack_norm_point(int(self.rng.integers(0, 1 << 63)), int(self.rng.integers(0, 1 << 32)),
+            # The trace word on the stream is not z1, so a fit that took it would be caught. Its
+            # flags are the point's own, as the normalizer passes them to both words.
+            trace_word = (int(self.rng.integers(0, 1 << 56)) << 8) | word[3]
+            dut.points_data.value = pack_norm_point(trace_word, int(self.rng.integers(0, 1 << 32)),
                                                     window.slot, k, freq, last, last and sweep_last)
             dut.point_word.value = pack_word(word)
             if wait:

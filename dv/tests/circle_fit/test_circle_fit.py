@@ -490,11 +490,8 @@ TARGETS = ["target_model", "target_seeded", "target_noise"]
 
 
 def _sources():
-    files = [RTL / "pkg" / "lr_pkg.sv"]
-    files += sorted((RTL / "if").glob("*.sv"))
-    files += sorted((RTL / "common").glob("*.sv"))
-    files += sorted((RTL / "fit").glob("*.sv"))
-    files += [RTL / "checkers" / "lr_stream_checker.sv"]
+    # The whole design list keeps its compile order, and only the modules under the testbench elaborate
+    files = [RTL / "lr_vna.f", RTL / "checkers" / "lr_stream_checker.sv"]
     files += sorted((RTL / "checkers").glob("lr_*fit*_checker.sv"))
     files.append(Path(__file__).parent / "lr_circle_fit_tb.sv")
     return [str(path) for path in files]
