@@ -13,6 +13,7 @@ checkers/lr_fb_seq_checker.sv
 checkers/lr_sweep_seq_checker.sv
 checkers/lr_track_checker.sv
 checkers/lr_normalizer_checker.sv
+checkers/lr_fit_datapath_checker.sv
 checkers/lr_deriv_filter_checker.sv
 checkers/lr_deriv_stitch_checker.sv
 checkers/lr_dip_detect_checker.sv
@@ -34,3 +35,4 @@ checkers/lr_readout_checker.sv
 checkers/lr_readout_mem_checker.sv
 checkers/lr_drain_checker.sv
 checkers/lr_vna_top_checker.sv
+checkers/lr_circle_fit_checker.sv
