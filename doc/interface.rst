@@ -955,7 +955,7 @@ whatever the trace bit chooses, because a track job never divides by a
 reference. The off-resonance point ``a e^{j alpha}`` is estimated by the fit,
 so the result does not depend on the probe power or the chain gain. After
 the last TRACK record the job writes one FIT record per masked slot below
-``NUM_SLOTS`` (*FIT record*). The fit's failures are reported per slot in
+``NUM_SLOTS``, in ascending slot order (*FIT record*). The fit's failures are reported per slot in
 the FIT record's status and never end the job abnormally. A host that wants
 a fit without retunes sets ``RETUNE_THRESHOLD`` above ``CAPTURE_RANGE``.
 

@@ -66,6 +66,7 @@ module lr_sweep_seq
       .dwell        (job.desc.dwell),
       .design_list  (job.desc.use_design_list),
       .tolerance    (job.cfg.tolerance),
+      .fit          (job.desc.fit),
       .done         (setup_done),
       .error        (desc_error),
       .slots        (slots),

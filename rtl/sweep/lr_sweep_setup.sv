@@ -20,7 +20,7 @@ module lr_sweep_setup
     input logic [DWELL_W-1:0] dwell,
     input logic design_list,  // match against the design list
     input logic [FREQ_W-1:0] tolerance,  // the job's shadowed TOLERANCE
-    input logic fit = 1'b0,  // track job with the circle fit
+    input logic fit,  // track job with the circle fit
     output logic done,  // constants valid, job accepted
     output logic error,  // descriptor refused
     output logic [NUM_SLOTS-1:0] slots,

@@ -133,6 +133,7 @@ module tb_lr_regs_setup
       .dwell        (sweep_job.desc.dwell),
       .design_list  (sweep_job.desc.use_design_list),
       .tolerance    (sweep_job.cfg.tolerance),
+      .fit          (sweep_job.desc.fit),
       .done         (setup_done),
       .error        (setup_error),
       .slots        (slots),
