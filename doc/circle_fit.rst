@@ -57,10 +57,12 @@ arithmetic that runs once per window.
      - ``D``, the ``degenerate`` test on ``D``, the centre ``zc``, rounded to
        8 fraction bits for the next passes
    * - End pass
-     - Angles of the first and last entry, the reference angle ``theta_r``
+     - Angles of the first and last entry, the reference angle ``theta_r``,
+       and the first entry's radius ``r_0``
    * - Angle pass
-     - ``r_k`` and ``theta_k`` by the vectoring CORDIC, ``sum r_k``,
-       ``sum r_k^2``, and the first crossing and crossing count of each level
+     - ``r_k`` and ``theta_k`` by the vectoring CORDIC, the sums of
+       ``r_k - r_0`` and of its square, and the first crossing and crossing
+       count of each level
    * - Closing arithmetic
      - Radius, residual, the ``degenerate`` test on ``r``, crossing
        positions, closed form, ``f0``, ``Ql``, ``P``, ``d``, ``|Qc|``,
@@ -130,15 +132,17 @@ their sums exact in integers.
    * - ``Suw``, ``Svw``
      - 62
      - 24-bit centred coordinate times ``(u^2 + v^2) >> 20`` (29 bits)
-   * - ``sum r_k``
-     - 36
-     - 26-bit gain-scaled radius
-   * - ``sum r_k^2``
+   * - ``sum (r_k - r_0)``
+     - 37
+     - 27-bit signed difference of gain-scaled radii
+   * - ``sum (r_k - r_0)^2``
      - 62
      - Its square
 
 Every width holds 1,024 full-scale terms, and the checker keeps a wider copy
-of each sum to show it. The centred coordinate of the moment pass is
+of each sum to show it. The radii are summed less the first entry's radius
+because the residual's variance is the difference of the two sums' terms,
+and taken about ``r_0`` both terms stay small. The centred coordinate of the moment pass is
 ``(x 2^8 - m8) >> (q + 8)``, where ``m8`` is the rounded mean and
 ``q = max(bits(span) - 22, -8)``, so the window's span stays below
 2\ :sup:`22` and a centred coordinate below 2\ :sup:`23`. The shift is
@@ -178,7 +182,7 @@ interpolates ``p = t + (psi_a - L) / (psi_a - psi_b)``.
 Sequencer
 ~~~~~~~~~
 
-``lr_fit_seq`` runs a fixed program of 164 operations in three segments,
+``lr_fit_seq`` runs a fixed program of 166 operations in three segments,
 held in ``lr_fit_pkg``. A value has a 32-bit two's complement mantissa and a
 12-bit exponent, and is kept normalized. There are 32 floating-point
 registers and 16 fixed-point result registers.
@@ -259,8 +263,8 @@ window is presented.
      - 38
      - 1,030
    * - Mean arithmetic
-     - 41
-     - 41
+     - 40
+     - 40
    * - Moment pass
      - 47
      - 1,039
@@ -268,26 +272,26 @@ window is presented.
      - 46
      - 46
    * - End pass
-     - 35
-     - 35
+     - 36
+     - 36
    * - Angle pass
-     - 65
-     - 1,057
+     - 66
+     - 1,058
    * - Closing arithmetic
-     - 268
-     - 268
+     - 270
+     - 270
    * - Report
      - 5
      - 5
    * - Total
-     - 546
-     - 3,522
+     - 549
+     - 3,525
    * - Limit ``4 N + 512``
      - 640
      - 4,608
 
-Without the ``3 N`` cycles of entries the total is 450 cycles, and it
-changes by 4 for every cycle of store latency. That leaves the store 94
+Without the ``3 N`` cycles of entries the total is 453 cycles, and it
+changes by 4 for every cycle of store latency. That leaves the store 91
 cycles at ``N = 32``. The checker allows
 the datapath ``4 N + 504`` cycles from acceptance.
 
@@ -300,9 +304,9 @@ The sums are exact, so the errors come from the rounded mean and centre
 truncation), the rotation's 14 iterations (1.2 x 10\ :sup:`-4` rad on the
 direction of ``P - zc``, which reaches ``arg(P)`` at most ``d / 2`` times),
 and the reciprocal's 2\ :sup:`-16`. None of them comes near the targets of *Fit
-accuracy*. The residual subtracts two nearly equal terms in 32-bit
-mantissas, so a residual near 10\ :sup:`-4` keeps only a few bits. It has no
-accuracy target and is only compared with ``FIT_RESIDUAL_LIMIT``.
+accuracy*. The residual has no target. Its error is below 5 x
+10\ :sup:`-6`, mostly from the centre's own error of about 10\ :sup:`-5` of
+the radius.
 
 We compared the datapath with a double-precision evaluation of the
 formulas of *Circle fit* on the same pass coordinates, in a scratch
@@ -339,12 +343,25 @@ were:
      - 3.5 x 10\ :sup:`-5` / ``Ql``
      - 0.001 / ``Ql``
 
+A second run of 600 windows (with 1% noise and ``LO_FREQ`` zero among
+them) compared the results with the verification team's own model of the
+fit on the same point words. Every status and every zeroed field agreed,
+no target was exceeded, the radius and centre were within 7 units of their
+mantissas and the residual within 8 x 10\ :sup:`-6`.
+
 Directed cases ran as well: a flagged window, windows that fail either
 degenerate test, a window with no crossing, ``LO_FREQ`` zero, a halt in the
 moment pass and in the closing arithmetic followed by a clean window, and
 full-scale windows of 1,024 points in all four sideband and step
-directions with the checker bound. The unit testbench of the whole fitter
-is written separately from the specification and was not run here.
+directions with the checker bound. A copy of the design with a second-moment sum 12 bits too narrow made the
+checker's overflow assertion fail, as it should. The unit testbench of the
+whole fitter is written separately from the specification and was not run
+here, because the window store was not yet merged.
+
+Synthesis of the datapath alone at the slow corner (1.08 V, 125 C) met the
+clock with 1.26 ns of slack, on a path from ``desc.step`` through the
+step's magnitude into the conversion unit. It has about 94,600 cells and
+11,200 registers. The layout was not run.
 
 Points to note
 ~~~~~~~~~~~~~~
