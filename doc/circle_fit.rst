@@ -304,7 +304,7 @@ The sums are exact, so the errors come from the rounded mean and centre
 truncation), the rotation's 14 iterations (1.2 x 10\ :sup:`-4` rad on the
 direction of ``P - zc``, which reaches ``arg(P)`` at most ``d / 2`` times),
 and the reciprocal's 2\ :sup:`-16`. None of them comes near the targets of *Fit
-accuracy*. The residual has no target. Its error is below 5 x
+accuracy*. The residual has no target. Its error stays below 5 x
 10\ :sup:`-6`, mostly from the centre's own error of about 10\ :sup:`-5` of
 the radius.
 
@@ -343,11 +343,11 @@ were:
      - 3.5 x 10\ :sup:`-5` / ``Ql``
      - 0.001 / ``Ql``
 
-A second run of 600 windows (with 1% noise and ``LO_FREQ`` zero among
+A second run of 900 windows (with 1% noise and ``LO_FREQ`` zero among
 them) compared the results with the verification team's own model of the
 fit on the same point words. Every status and every zeroed field agreed,
-no target was exceeded, the radius and centre were within 7 units of their
-mantissas and the residual within 8 x 10\ :sup:`-6`.
+no target was exceeded, the radius and centre were within 8 units of their
+mantissas and the residual within 4.5 x 10\ :sup:`-6`.
 
 Directed cases ran as well: a flagged window, windows that fail either
 degenerate test, a window with no crossing, ``LO_FREQ`` zero, a halt in the
