@@ -24,6 +24,8 @@ module lr_fit_datapath
 );
 
   localparam int unsigned REPORT_WAIT = 4;  // the f0 word's multiplier and the result register
+  localparam int unsigned REACH_WAIT = 5;  // stages of the angle pass's shift
+  localparam int unsigned REACH_W = STORE_W + 1;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -33,6 +35,7 @@ module lr_fit_datapath
     S_MOMENT_START,
     S_MOMENT,
     S_CENTRE_MATH,
+    S_REACH,
     S_ENDS_START,
     S_ENDS,
     S_ANGLE_START,
@@ -52,6 +55,7 @@ module lr_fit_datapath
   logic                      fitted;
   logic                      degenerate;
   logic        [        2:0] report_count;
+  logic        [        2:0] reach_count;
 
   assign drop         = !rst_n || job.start || job.halt;
   assign window_ready = (state == S_IDLE) && !window_done && !job.start && !job.halt;
@@ -118,6 +122,51 @@ module lr_fit_datapath
       end else begin
         scale_exp <= -FLT_EXP_W'(MEAN_FRAC_W);
         shift     <= '0;
+      end
+    end
+  end
+
+  // ANGLE PASS SHIFT
+  // A short arc has its centre far from the points, so the angle pass is
+  // shifted for the span plus the centre's distance from the mean, each
+  // coordinate's bound in MEAN_FRAC_W fraction bits. The steps run freely on
+  // the stored results and are taken after REACH_WAIT cycles.
+  logic signed [REACH_W-1:0] reach_dx;
+  logic signed [REACH_W-1:0] reach_dy;
+  logic [REACH_W-1:0] reach_ax;
+  logic [REACH_W-1:0] reach_ay;
+  logic [REACH_W-1:0] reach_far;
+  logic [REACH_W:0] reach;
+  logic [6:0] reach_bits;
+  logic signed [FLT_EXP_W-1:0] angle_exp;  // q of the angle pass
+  logic [4:0] angle_shift;
+
+  always_ff @(posedge clk) begin
+    reach_dx  <= REACH_W'($signed(fixed[G_CENTRE_X])) - REACH_W'($signed(fixed[G_MEAN_X]));
+    reach_dy  <= REACH_W'($signed(fixed[G_CENTRE_Y])) - REACH_W'($signed(fixed[G_MEAN_Y]));
+    reach_ax  <= reach_dx[REACH_W-1] ? -reach_dx : reach_dx;
+    reach_ay  <= reach_dy[REACH_W-1] ? -reach_dy : reach_dy;
+    reach_far <= (reach_ax > reach_ay) ? reach_ax : reach_ay;
+    reach     <= (REACH_W + 1)'(reach_far) + ((REACH_W + 1)'(span) << MEAN_FRAC_W);
+  end
+
+  always_comb begin
+    reach_bits = '0;
+    for (int bit_index = 0; bit_index <= REACH_W; bit_index++) begin
+      if (reach[bit_index]) begin
+        reach_bits = 7'(bit_index + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == S_REACH && reach_count == 3'(REACH_WAIT)) begin
+      if (reach_bits > 7'(SPAN_W)) begin
+        angle_exp   <= FLT_EXP_W'(reach_bits) - FLT_EXP_W'(SPAN_W + MEAN_FRAC_W);
+        angle_shift <= 5'(reach_bits - 7'(SPAN_W));
+      end else begin
+        angle_exp   <= -FLT_EXP_W'(MEAN_FRAC_W);
+        angle_shift <= '0;
       end
     end
   end
@@ -193,7 +242,7 @@ module lr_fit_datapath
       .point_index     (pass_point.index),
       .centre_x        (centre_limit(fixed[G_CENTRE_X])),
       .centre_y        (centre_limit(fixed[G_CENTRE_Y])),
-      .shift           (shift),
+      .shift           (angle_shift),
       .borrow          (borrow),
       .borrow_x        (borrow_x),
       .borrow_y        (borrow_y),
@@ -257,7 +306,7 @@ module lr_fit_datapath
       .start_pc        (seq_pc),
       .done            (seq_done),
       .sources         (sources),
-      .scale_exp       (scale_exp),
+      .scale_exp       (state == S_CLOSE_MATH ? angle_exp : scale_exp),
       .theta_ref       (theta_ref),
       .borrow          (borrow),
       .borrow_x        (borrow_x),
@@ -316,8 +365,15 @@ module lr_fit_datapath
         end
         S_CENTRE_MATH: begin
           if (seq_done) begin
-            degenerate <= flags[FL_DET_SMALL];
-            state      <= flags[FL_DET_SMALL] ? S_REPORT : S_ENDS_START;
+            degenerate  <= flags[FL_DET_SMALL];
+            reach_count <= '0;
+            state       <= flags[FL_DET_SMALL] ? S_REPORT : S_REACH;
+          end
+        end
+        S_REACH: begin
+          reach_count <= reach_count + 3'd1;
+          if (reach_count == 3'(REACH_WAIT)) begin
+            state <= S_ENDS_START;
           end
         end
         S_ENDS_START:   state <= S_ENDS;
