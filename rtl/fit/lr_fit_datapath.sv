@@ -260,9 +260,17 @@ module lr_fit_datapath
   );
 
   // SEQUENCER SOURCES
+  // The step's magnitude is registered, to keep its carry chain out of the
+  // conversion unit's input.
   logic [FIXED_W-1:0] sources[2**REG_W];
   logic reversed;
   logic lower;
+  logic [FREQ_W:0] step_abs;
+
+  always_ff @(posedge clk) begin
+    step_abs <= job.desc.step[FREQ_W-1] ? -(FREQ_W + 1)'($signed(job.desc.step))
+                                        : (FREQ_W + 1)'(job.desc.step);
+  end
 
   assign reversed = held.reversed;
   assign lower    = job.cfg.lo_freq[31];
@@ -288,8 +296,7 @@ module lr_fit_datapath
     end
     sources[SRC_FIRST]     = FIXED_W'($signed(held.first_freq));
     sources[SRC_STEP]      = FIXED_W'($signed(job.desc.step));
-    sources[SRC_STEP_ABS]  = job.desc.step[FREQ_W-1] ? -FIXED_W'($signed(job.desc.step))
-                                                      : FIXED_W'(job.desc.step);
+    sources[SRC_STEP_ABS]  = FIXED_W'(step_abs);
     sources[SRC_LO]        = FIXED_W'(job.cfg.lo_freq[30:0]);
     sources[SRC_SIDEBAND]  = lower ? '1 : FIXED_W'(1);
     sources[SRC_K_BASE]    = reversed ? FIXED_W'(held.points) - FIXED_W'(1) : '0;
