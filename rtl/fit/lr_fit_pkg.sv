@@ -76,7 +76,7 @@ package lr_fit_pkg;
   // CORDIC gains of the 20-stage vectoring and the 14-stage rotation, as
   // round(2^32 / gain)
   localparam logic [FIXED_W-1:0] VECTOR_GAIN_INV = 64'd2608131496;
-  localparam logic [FIXED_W-1:0] ROTATE_GAIN_INV = 64'd2608131499;
+  localparam logic [FIXED_W-1:0] ROTATE_GAIN_INV = 64'd2608131503;
   localparam int unsigned ROTATE_IN_W = 24;
   localparam int unsigned ROTATE_OUT_W = ROTATE_IN_W + 2;
   localparam int unsigned ROTATE_UNIT_LOG2 = 22;  // the rotated vector is 2^22 + j0
