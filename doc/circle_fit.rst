@@ -320,7 +320,7 @@ the radius.
 
 We compared the datapath with a double-precision evaluation of the
 formulas of *Circle fit* on the same pass coordinates, in a scratch
-testbench under the simulator, for 800 random windows of 32 to 1,024 points,
+testbench under Verilator, for 800 random windows of 32 to 1,024 points,
 ``Ql`` from 5,000 to 50,000, ``d`` from 0.2 to 0.9, ``|phi|`` up to 0.5 rad,
 both sidebands, both step signs, full-scale and near-zero mantissas, mixed
 exponents and no noise or 0.1% noise. Every status agreed, and one window
@@ -357,17 +357,17 @@ A second run of 900 windows (with 1% noise and ``LO_FREQ`` zero among
 them) compared the results with the verification team's own model of the
 fit on the same point words. Every status and every zeroed field agreed,
 no target was exceeded, the radius and centre were within 8 units of their
-mantissas and the residual within 4.5 x 10\ :sup:`-6`.
+mantissas and the residual within 4.6 x 10\ :sup:`-6`.
 
 Directed cases ran as well: a flagged window, windows that fail either
 degenerate test, a window with no crossing, ``LO_FREQ`` zero, a halt in the
 moment pass and in the closing arithmetic followed by a clean window, and
 full-scale windows of 1,024 points in all four sideband and step
-directions with the checker bound. A copy of the design with a second-moment sum 12 bits too narrow made the
-checker's overflow assertion fail, as it should.
+directions with the checker bound. A copy of the design with a
+second-moment sum 12 bits too narrow made the checker's overflow assertion
+fail, as it should.
 
-The fitter's unit testbench (``dv/tests/circle_fit``) ran under the
-simulator on a scratch copy of the tree with the window store and this
+The fitter's unit testbench ran under the simulator on a scratch copy of the tree with the window store and this
 datapath together, before the branches were merged. All 9 functional items
 and all 3 target items passed in both builds (24 runs). Its model item saw
 at most 2.2 x 10\ :sup:`-5` on ``d``, 2.4 x 10\ :sup:`-5` step on ``f0``
@@ -376,9 +376,10 @@ and 0.0011 linewidth on ``f0``, and its noise item had 60 of 60 cases
 within 2%.
 
 Synthesis of the datapath alone at the slow corner (1.08 V, 125 C) met the
-clock with 1.26 ns of slack, on a path from ``desc.step`` through the
-step's magnitude into the conversion unit. It has about 94,600 cells and
-11,200 registers. The layout was not run.
+clock with 1.37 ns of slack. The worst paths are the step's magnitude, from
+the descriptor input, and the centre's distance in the angle shift step.
+It has about 96,300 cells and 11,500 registers (1.37 mm\ :sup:`2` of cell
+area). The layout was not run.
 
 Points to note
 ~~~~~~~~~~~~~~
