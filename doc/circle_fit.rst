@@ -56,11 +56,16 @@ arithmetic that runs once per window.
    * - Centre arithmetic
      - ``D``, the ``degenerate`` test on ``D``, the centre ``zc``, rounded to
        8 fraction bits for the next passes
+   * - Angle shift
+     - The shift of the angle passes from the span and the centre's distance
+       from the mean
    * - End pass
-     - Angles of the first and last entry, the reference angle ``theta_r``
+     - Angles of the first and last entry, the reference angle ``theta_r``,
+       and the first entry's radius ``r_0``
    * - Angle pass
-     - ``r_k`` and ``theta_k`` by the vectoring CORDIC, ``sum r_k``,
-       ``sum r_k^2``, and the first crossing and crossing count of each level
+     - ``r_k`` and ``theta_k`` by the vectoring CORDIC, the sums of
+       ``r_k - r_0`` and of its square, and the first crossing and crossing
+       count of each level
    * - Closing arithmetic
      - Radius, residual, the ``degenerate`` test on ``r``, crossing
        positions, closed form, ``f0``, ``Ql``, ``P``, ``d``, ``|Qc|``,
@@ -130,24 +135,30 @@ their sums exact in integers.
    * - ``Suw``, ``Svw``
      - 62
      - 24-bit centred coordinate times ``(u^2 + v^2) >> 20`` (29 bits)
-   * - ``sum r_k``
-     - 36
-     - 26-bit gain-scaled radius
-   * - ``sum r_k^2``
+   * - ``sum (r_k - r_0)``
+     - 37
+     - 27-bit signed difference of gain-scaled radii
+   * - ``sum (r_k - r_0)^2``
      - 62
      - Its square
 
 Every width holds 1,024 full-scale terms, and the checker keeps a wider copy
-of each sum to show it. The centred coordinate of the moment pass is
+of each sum to show it. The radii are summed less the first entry's radius
+because the residual's variance is the difference of the two sums' terms,
+and taken about ``r_0`` both terms stay small. The centred coordinate of the moment pass is
 ``(x 2^8 - m8) >> (q + 8)``, where ``m8`` is the rounded mean and
 ``q = max(bits(span) - 22, -8)``, so the window's span stays below
 2\ :sup:`22` and a centred coordinate below 2\ :sup:`23`. The shift is
 never to the left, so a small window keeps 8 fraction bits instead of
 being scaled up. The third moments drop the 20 low bits of
-``u^2 + v^2``, which are below 2\ :sup:`-22` of the largest term. The
-angle pass uses the same shift about the rounded centre and holds the
-result within +-(2\ :sup:`24` - 1), which only a centre far outside a
-short arc reaches.
+``u^2 + v^2``, which are below 2\ :sup:`-22` of the largest term.
+
+The end and angle passes centre the points on the rounded centre with a
+shift of their own, found the same way from the span plus the larger
+coordinate distance between centre and mean. A short arc far from
+resonance has its centre far outside the points, and its radius then keeps
+the CORDIC's full width. The result is held within +-(2\ :sup:`24` - 1),
+which the rule never reaches.
 
 Angles are turns times 2\ :sup:`32` throughout, so ``wrap`` is the
 two's complement wrap of a 32-bit difference and ``phi`` is already in
@@ -178,7 +189,7 @@ interpolates ``p = t + (psi_a - L) / (psi_a - psi_b)``.
 Sequencer
 ~~~~~~~~~
 
-``lr_fit_seq`` runs a fixed program of 164 operations in three segments,
+``lr_fit_seq`` runs a fixed program of 167 operations in three segments,
 held in ``lr_fit_pkg``. A value has a 32-bit two's complement mantissa and a
 12-bit exponent, and is kept normalized. There are 32 floating-point
 registers and 16 fixed-point result registers.
@@ -259,35 +270,38 @@ window is presented.
      - 38
      - 1,030
    * - Mean arithmetic
-     - 41
-     - 41
+     - 40
+     - 40
    * - Moment pass
      - 47
      - 1,039
    * - Centre arithmetic
      - 46
      - 46
+   * - Angle shift
+     - 6
+     - 6
    * - End pass
-     - 35
-     - 35
+     - 36
+     - 36
    * - Angle pass
-     - 65
-     - 1,057
+     - 66
+     - 1,058
    * - Closing arithmetic
-     - 268
-     - 268
+     - 271
+     - 271
    * - Report
      - 5
      - 5
    * - Total
-     - 546
-     - 3,522
+     - 556
+     - 3,532
    * - Limit ``4 N + 512``
      - 640
      - 4,608
 
-Without the ``3 N`` cycles of entries the total is 450 cycles, and it
-changes by 4 for every cycle of store latency. That leaves the store 94
+Without the ``3 N`` cycles of entries the total is 460 cycles, and it
+changes by 4 for every cycle of store latency. That leaves the store 84
 cycles at ``N = 32``. The checker allows
 the datapath ``4 N + 504`` cycles from acceptance.
 
@@ -300,13 +314,13 @@ The sums are exact, so the errors come from the rounded mean and centre
 truncation), the rotation's 14 iterations (1.2 x 10\ :sup:`-4` rad on the
 direction of ``P - zc``, which reaches ``arg(P)`` at most ``d / 2`` times),
 and the reciprocal's 2\ :sup:`-16`. None of them comes near the targets of *Fit
-accuracy*. The residual subtracts two nearly equal terms in 32-bit
-mantissas, so a residual near 10\ :sup:`-4` keeps only a few bits. It has no
-accuracy target and is only compared with ``FIT_RESIDUAL_LIMIT``.
+accuracy*. The residual has no target. Its error stays below 5 x
+10\ :sup:`-6`, mostly from the centre's own error of about 10\ :sup:`-5` of
+the radius.
 
 We compared the datapath with a double-precision evaluation of the
 formulas of *Circle fit* on the same pass coordinates, in a scratch
-testbench under the simulator, for 800 random windows of 32 to 1,024 points,
+testbench under Verilator, for 800 random windows of 32 to 1,024 points,
 ``Ql`` from 5,000 to 50,000, ``d`` from 0.2 to 0.9, ``|phi|`` up to 0.5 rad,
 both sidebands, both step signs, full-scale and near-zero mantissas, mixed
 exponents and no noise or 0.1% noise. Every status agreed, and one window
@@ -339,12 +353,33 @@ were:
      - 3.5 x 10\ :sup:`-5` / ``Ql``
      - 0.001 / ``Ql``
 
+A second run of 900 windows (with 1% noise and ``LO_FREQ`` zero among
+them) compared the results with the verification team's own model of the
+fit on the same point words. Every status and every zeroed field agreed,
+no target was exceeded, the radius and centre were within 8 units of their
+mantissas and the residual within 4.6 x 10\ :sup:`-6`.
+
 Directed cases ran as well: a flagged window, windows that fail either
 degenerate test, a window with no crossing, ``LO_FREQ`` zero, a halt in the
 moment pass and in the closing arithmetic followed by a clean window, and
 full-scale windows of 1,024 points in all four sideband and step
-directions with the checker bound. The unit testbench of the whole fitter
-is written separately from the specification and was not run here.
+directions with the checker bound. A copy of the design with a
+second-moment sum 12 bits too narrow made the checker's overflow assertion
+fail, as it should.
+
+The fitter's unit testbench ran under the simulator on a scratch copy of the tree with the window store and this
+datapath together, before the branches were merged. All 9 functional items
+and all 3 target items passed in both builds (24 runs). Its model item saw
+at most 2.2 x 10\ :sup:`-5` on ``d``, 2.4 x 10\ :sup:`-5` step on ``f0``
+and 0.0025 degrees on ``phi``, its seeded item 0.5% on ``Ql`` and ``|Qc|``
+and 0.0011 linewidth on ``f0``, and its noise item had 60 of 60 cases
+within 2%.
+
+Synthesis of the datapath alone at the slow corner (1.08 V, 125 C) met the
+clock with 1.37 ns of slack. The worst paths are the step's magnitude, from
+the descriptor input, and the centre's distance in the angle shift step.
+It has about 96,300 cells and 11,500 registers (1.37 mm\ :sup:`2` of cell
+area). The layout was not run.
 
 Points to note
 ~~~~~~~~~~~~~~
@@ -354,6 +389,6 @@ Points to note
   computed otherwise.
 - The rounded ``f0`` word needs ``n`` in 32 bits. A ``k0`` outside the
   window (a resonance beyond either end) is reported as computed.
-- A centre so far outside the points that a centred coordinate leaves
-  +-(2\ :sup:`24` - 1) is held there. Such a window has a short arc and
-  normally fails on its crossings.
+- The end and angle passes hold the centre within four times the full
+  scale of a mantissa. Only a nearly straight window has its centre
+  farther out, and it fails on its crossings.
