@@ -837,8 +837,9 @@ step, rounded half up to a whole word:
 
 ``fc = (freq + floor((frac * step + 2^15) / 2^16)) mod 2^32``
 
-with ``freq``, ``frac`` and ``step`` unsigned (``freq`` and ``frac`` as in
-the DIP record, ``step`` the descriptor's). The drift is
+with ``freq`` and ``frac`` unsigned as in the DIP record and ``step`` the
+descriptor's step word read as signed, as for a search, so that a downward
+step moves the candidate below its point. The drift is
 ``d = (fc - f0) mod 2^32`` read as a signed 32-bit value, and ``|d|`` is its
 magnitude as an unsigned 32-bit value (``|-2^31| = 2^31``).
 

@@ -22,8 +22,11 @@ WIDE = "wide"
 
 
 def track_word(freq, frac, step):
-    """Tracking frequency word: fraction times the unsigned step, rounded half up."""
-    return (freq + ((frac * (step & PHASE_MASK) + (1 << 15)) >> 16)) & PHASE_MASK
+    """Tracking frequency word: fraction times the signed step, rounded half up."""
+    step &= PHASE_MASK
+    if step & (1 << 31):
+        step -= 1 << 32
+    return (freq + ((frac * step + (1 << 15)) >> 16)) & PHASE_MASK
 
 
 def drift(word, reference):

@@ -76,7 +76,7 @@ module lr_track_cand
       .A_W     (FRAC_W),
       .B_W     (FREQ_W),
       .A_SIGNED(1'b0),
-      .B_SIGNED(1'b0),
+      .B_SIGNED(1'b1),
       .P_W     (FRAC_PROD_W)
   ) u_frac_mul (
       .clk (clk),
@@ -86,7 +86,8 @@ module lr_track_cand
       .p   (frac_product)
   );
 
-  // Rounded half up to a whole frequency word
+  // Rounded half up to a whole frequency word. The step is signed, so a
+  // downward sweep moves the candidate down from its point.
   always_ff @(posedge clk) begin
     frac_word <= frac_product[FRAC_W+:FREQ_W] + FREQ_W'(frac_product[FRAC_W-1]);
     dip_freq  <= freq_pipe[3] + frac_word;

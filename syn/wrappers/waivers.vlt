@@ -4,6 +4,7 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/lr_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/dip/lr_dip_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/assign/lr_assign_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/fit/lr_fit_pkg.sv"
 
 // A wrapper leaves the interface signals outside its unit's modports open
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"

@@ -33,9 +33,10 @@ def test_boundaries():
     assert not decide(1, 0, 0).final
 
 
-def test_track_word_uses_unsigned_step():
+def test_track_word_uses_signed_step():
     assert tm.track_word(10, 0x8000, 3) == 12
-    assert tm.track_word(0, 0x8000, 0xFFFFFFFE) == 0x7FFFFFFF
+    assert tm.track_word(0, 0x8000, 0xFFFFFFFE) == 0xFFFFFFFF
+    assert tm.track_word(100, 0xC000, 0xFFFFFFF0) == 88
 
 
 def test_windows_and_wide_research():
