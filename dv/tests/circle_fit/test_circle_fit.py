@@ -46,7 +46,8 @@ def slots_of(bench, count, rng):
 
 
 async def start(dut, seed):
-    rng = np.random.default_rng(seed)
+    # Each build draws its own cases
+    rng = np.random.default_rng([seed, int(dut.NUM_SLOTS.value)])
     bench = Bench(dut, rng)
     await bench.reset()
     return bench, rng
@@ -415,28 +416,28 @@ async def fit_latency(dut):
 
 # TARGETS
 
-@cocotb.test(timeout_time=900, timeout_unit="ms")
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
 async def target_model(dut):
     """Against the double-precision fit of the same point words, with and without noise."""
     bench, rng = await start(dut, 110)
     figures = Figures()
-    for index in range(16):
+    for index in range(50):
         noise = 0.001 if index % 2 else 0.0
         job = seeded_job(rng, 3, bench.num_slots, noise=noise)
         for window, model in await bench.run_job(job):
             figures.add(window.result, model, job.step)
     dut._log.info(f"target_model: {figures.text()}")
-    assert figures.count == 48, f"{figures.count} of 48 windows fitted"
+    assert figures.count == 150, f"{figures.count} of 150 windows fitted"
     bench.fail_on_problems("target_model")
 
 
-@cocotb.test(timeout_time=900, timeout_unit="ms")
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
 async def target_seeded(dut):
     """Against the seeded resonator without noise: Ql and |Qc| within 1%, f0 within 0.02 linewidth."""
     bench, rng = await start(dut, 111)
     worst = {"ql_rel": 0.0, "qc_rel": 0.0, "f0_linewidths": 0.0}
     count = 0
-    for _ in range(16):
+    for _ in range(50):
         job = seeded_job(rng, 3, bench.num_slots)
         await bench.run_job(job)
         for window in job.windows:
@@ -449,33 +450,31 @@ async def target_seeded(dut):
             if abs(errors["ql_rel"]) > 0.01 or abs(errors["qc_rel"]) > 0.01 or abs(errors["f0_linewidths"]) > 0.02:
                 bench.problems.append(f"slot {window.slot}: against the seeded resonator {errors}")
     dut._log.info(f"target_seeded: {count} windows, largest errors {worst}")
-    assert count == 48, f"{count} of 48 windows fitted"
+    assert count == 150, f"{count} of 150 windows fitted"
     bench.fail_on_problems("target_seeded")
 
 
-@cocotb.test(timeout_time=900, timeout_unit="ms")
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
 async def target_noise(dut):
     """With Gaussian noise of 0.1% of |P| on I and Q: Ql and |Qc| within 2% on 95% of seeded cases."""
     bench, rng = await start(dut, 112)
-    cases = 0
-    hits = 0
-    model_hits = 0
-    scipy_hits = 0
-    for _ in range(20):
+    spreads = {"design": [], "model": [], "least squares": []}
+    for _ in range(67):
         job = seeded_job(rng, 3, bench.num_slots, noise=0.001)
         checked = await bench.run_job(job)
         for window, model in checked:
-            cases += 1
-            errors = cf.seeded_errors(window.result, window.resonator, window.first_freq, job.step, job.lo_freq)
-            hits += abs(errors["ql_rel"]) <= 0.02 and abs(errors["qc_rel"]) <= 0.02
-            model_errors = cf.seeded_errors(model, window.resonator, window.first_freq, job.step, job.lo_freq)
-            model_hits += abs(model_errors["ql_rel"]) <= 0.02 and abs(model_errors["qc_rel"]) <= 0.02
+            resonator = window.resonator
             fit = cf.scipy_fit(*cf.window_points(window.words, window.first_freq, job.step, job.lo_freq))
-            scipy_hits += abs(fit.ql / window.resonator.ql - 1) <= 0.02 and \
-                abs(fit.qc_abs / window.resonator.qc_abs - 1) <= 0.02
-    dut._log.info(f"target_noise: within 2% on {hits}/{cases} (design), {model_hits}/{cases} (model), "
-                  f"{scipy_hits}/{cases} (least squares)")
-    assert cases == 60, f"{cases} of 60 windows fitted"
+            for name, result in (("design", window.result), ("model", model)):
+                errors = cf.seeded_errors(result, resonator, window.first_freq, job.step, job.lo_freq)
+                spreads[name].append(max(abs(errors["ql_rel"]), abs(errors["qc_rel"])))
+            spreads["least squares"].append(max(abs(fit.ql / resonator.ql - 1), abs(fit.qc_abs / resonator.qc_abs - 1)))
+    cases = len(spreads["design"])
+    hits = sum(error <= 0.02 for error in spreads["design"])
+    for name, errors in spreads.items():
+        dut._log.info(f"target_noise, {name}: Ql and |Qc| within 2% on {sum(e <= 0.02 for e in errors)}/{cases}, "
+                      f"95th percentile {np.percentile(errors, 95):.4f}, largest {max(errors):.4f}")
+    assert cases == 201, f"{cases} of 201 windows fitted"
     assert hits >= 0.95 * cases, f"Ql and |Qc| within 2% on {hits} of {cases} cases"
     bench.fail_on_problems("target_noise")
 
