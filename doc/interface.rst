@@ -955,7 +955,7 @@ whatever the trace bit chooses, because a track job never divides by a
 reference. The off-resonance point ``a e^{j alpha}`` is estimated by the fit,
 so the result does not depend on the probe power or the chain gain. After
 the last TRACK record the job writes one FIT record per masked slot below
-``NUM_SLOTS`` (*FIT record*). The fit's failures are reported per slot in
+``NUM_SLOTS``, in ascending slot order (*FIT record*). The fit's failures are reported per slot in
 the FIT record's status and never end the job abnormally. A host that wants
 a fit without retunes sets ``RETUNE_THRESHOLD`` above ``CAPTURE_RANGE``.
 
@@ -1117,9 +1117,9 @@ next. The job's normal end (and so its error and done records) waits for
 the fit of its last window and for its FIT records to land. A fit job
 therefore ends at most ``4 N + 512 + T_FIT`` cycles after the same track job
 without the fit bit would have ended, where ``N`` is the point count of the
-job's last window and ``T_FIT = 7 K + 16 + T_B`` is the FIT records' write
+job's last window and ``T_FIT = 7 K + 10 + T_B`` is the FIT records' write
 time with an idle bus and ring space: ``K`` masked slots below
-``NUM_SLOTS``, seven words each handed to the DMA engine one per cycle, 16
+``NUM_SLOTS``, seven words each handed to the DMA engine one per cycle, 10
 cycles of the DMA engine's own latency, and ``T_B`` the longest time from a
 record's last ``W`` beat to its write response.
 

@@ -12,7 +12,8 @@ module lr_normalizer
           lr_job_if.unit      job,
           lr_stream_if.sink   points,       // point_t
           lr_stream_if.sink   ref_entries,  // point_word_t
-          lr_stream_if.source out           // norm_point_t
+          lr_stream_if.source out,          // norm_point_t
+    output point_word_t       fit_word      // normalized word of the point on out
 );
 
   localparam int unsigned BUFFER_DEPTH = 64;
@@ -365,6 +366,10 @@ module lr_normalizer
   logic signed [WIDE_EXP_W-1:0] vector_exp;
   logic                         vector_zero;
   logic        [     MAG_W-1:0] mag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The magnitude alone is needed, and the angle stays zero with the default parameters.
+  logic        [           31:0] vector_angle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   lr_norm_vector #(
       .IN_W (MANT_W - 1),
@@ -373,7 +378,8 @@ module lr_normalizer
       .clk      (clk),
       .in_x     (norm_mag_i),
       .in_y     (norm_mag_q),
-      .magnitude(vector_mag)
+      .magnitude(vector_mag),
+      .angle    (vector_angle)
   );
 
   lr_norm_delay #(
@@ -480,5 +486,14 @@ module lr_normalizer
   end
 
   assign out.data = out_data;
+
+  // FIT WORD
+  // The circle fit needs the normalized word whatever the trace bit selects.
+  always_comb begin
+    fit_word.mant_i = out_result.mant_i;
+    fit_word.mant_q = out_result.mant_q;
+    fit_word.exp    = out_result.exp;
+    fit_word.flags  = out_flags;
+  end
 
 endmodule
