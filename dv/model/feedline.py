@@ -8,7 +8,7 @@ from .nco import PHASE_MASK, SAMPLE_MAX, SAMPLE_MIN, to_signed
 
 @dataclass
 class Resonator:
-    frequency: float  # Hz, baseband offset from the LO
+    frequency: float  # Hz, baseband frequency of the resonance, on either sideband
     loaded_q: float
     coupling_q: float
     mismatch: float = 0.0  # phi, radians
@@ -17,9 +17,9 @@ class Resonator:
     def depth_db(self):
         return -20 * math.log10(abs(1 - self.loaded_q / self.coupling_q))
 
-    def s21(self, frequency, lo_frequency):
-        absolute = lo_frequency + np.asarray(frequency, dtype=float)
-        centre = lo_frequency + self.frequency
+    def s21(self, frequency, lo_frequency, sideband=1):
+        absolute = lo_frequency + sideband * np.asarray(frequency, dtype=float)
+        centre = lo_frequency + sideband * self.frequency
         ratio = self.loaded_q / self.coupling_q
         detuning = 2j * self.loaded_q * (absolute - centre) / centre
         return 1 - ratio * np.exp(1j * self.mismatch) / (1 + detuning)
@@ -35,6 +35,7 @@ class Feedline:
     cable_delay: float = 0.0  # seconds
     noise_rms: float = 0.0  # ADC counts per quadrature
     lo_frequency: float = 6.0e9
+    lower_sideband: bool = False  # RF at the LO minus the baseband frequency, points conjugated
     seed: int = 1
     qubit_states: tuple = ()  # state per resonator, 0 when missing
 
@@ -50,20 +51,49 @@ class Feedline:
     def word_to_hz(self, word):
         return to_signed(int(word) & PHASE_MASK, 32) / 2**32 * self.sample_rate
 
+    @property
+    def sideband(self):
+        return -1 if self.lower_sideband else 1
+
+    def rf_frequency(self, frequency):
+        """RF frequency in Hz of a baseband frequency."""
+        return self.lo_frequency + self.sideband * frequency
+
+    def lo_register(self):
+        """LO_FREQ value for this feedline: the LO in units of 2^16 frequency words, bit 31 the lower sideband."""
+        units = int(round(self.lo_frequency / self.sample_rate * 2**16))
+        return (units & 0x7FFFFFFF) | (int(self.lower_sideband) << 31)
+
     def response(self, frequency):
         frequency = np.asarray(frequency, dtype=float)
         value = self.gain * np.exp(-2j * math.pi * frequency * self.cable_delay) * np.ones_like(frequency, dtype=complex)
+        if self.lower_sideband:
+            return value * np.conj(self.notches(frequency))
         for index, resonator in enumerate(self.resonators):
-            if index < len(self.qubit_states) and self.qubit_states[index]:
-                resonator = replace(resonator, frequency=resonator.frequency + resonator.dispersive_shift)
-            value = value * resonator.s21(frequency, self.lo_frequency)
+            value = value * self.resonator_now(index, resonator).s21(frequency, self.lo_frequency)
+        return value
+
+    def resonator_now(self, index, resonator):
+        if index < len(self.qubit_states) and self.qubit_states[index]:
+            return replace(resonator, frequency=resonator.frequency + resonator.dispersive_shift)
+        return resonator
+
+    def notches(self, frequency):
+        """Product of the resonators' S21 at the RF frequencies of baseband frequencies.
+
+        On the lower sideband the mixer passes down the conjugate of this, so a resonance's
+        circle turns the other way at baseband.
+        """
+        value = np.ones_like(np.asarray(frequency, dtype=float), dtype=complex)
+        for index, resonator in enumerate(self.resonators):
+            value = value * self.resonator_now(index, resonator).s21(frequency, self.lo_frequency, self.sideband)
         return value
 
     def dip_frequencies(self, points=4001):
         """Baseband frequency of the magnitude minimum near each resonator."""
         found = []
         for resonator in self.resonators:
-            half_span = 2 * (self.lo_frequency + resonator.frequency) / resonator.loaded_q
+            half_span = 2 * self.rf_frequency(resonator.frequency) / resonator.loaded_q
             grid = np.linspace(resonator.frequency - half_span, resonator.frequency + half_span, points)
             found.append(float(grid[np.argmin(np.abs(self.response(grid)))]))
         return found
