@@ -9,6 +9,7 @@ JOB_SEQUENCE = 3
 
 MAX_POINTS = 1024
 MAX_TRACK_POINTS = 512
+MIN_FIT_POINTS = 32
 MAX_DWELL = 4096
 MAX_REPEATS_LOG2 = 4
 MIN_COMB_POINTS = 64
@@ -36,6 +37,7 @@ class Descriptor:
     reference_base: int = 0
     expected: int = 0
     match_design: bool = False
+    fit: bool = False
 
     def words(self):
         word0 = (
@@ -45,6 +47,7 @@ class Descriptor:
             | (int(self.trace_normalized) << 4)
             | (int(self.trace) << 5)
             | (int(self.done_irq) << 6)
+            | (int(self.fit) << 7)
             | ((self.tag & 0xFF) << 8)
             | ((self.repeats_log2 & 7) << 16)
         )
@@ -105,6 +108,8 @@ class Descriptor:
             return "mask"
         if self.job_type == JOB_TRACK and self.points > MAX_TRACK_POINTS:
             return "track points"
+        if self.job_type == JOB_TRACK and self.fit and self.points < MIN_FIT_POINTS:
+            return "fit points"
         if self.job_type == JOB_SEARCH and self.match_design and not tolerance & 0xFFFFFFFF:
             return "tolerance"
         if self.job_type == JOB_SEARCH and self.comb:

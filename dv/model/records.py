@@ -8,6 +8,7 @@ TYPE_DIP = 0x02
 TYPE_SEGMENT = 0x04
 TYPE_ERROR = 0x05
 TYPE_DONE = 0x06
+TYPE_FIT = 0x08
 
 STATUS_OK = 0
 STATUS_ABORT = 1
@@ -31,7 +32,7 @@ DIP_EDGE = 1 << 7
 DIP_UNRELIABLE = 1 << 6
 DIP_STITCHED = 1 << 5
 
-RECORD_LENGTH = {TYPE_DIP: 4, TYPE_SEGMENT: 2, TYPE_ERROR: 4, TYPE_DONE: 2}
+RECORD_LENGTH = {TYPE_DIP: 4, TYPE_SEGMENT: 2, TYPE_ERROR: 4, TYPE_DONE: 2, TYPE_FIT: 7}
 
 
 @dataclass
@@ -117,6 +118,11 @@ class Record:
         result["response"] = (third >> 32) & 3
         result["causes"] = (third >> 34) & 0x7F
         return result
+
+    # FIT
+    def fit_header(self):
+        info = self.header.info
+        return {"status": info & 0xFF, "window": (info >> 8) & 3, "zero": info >> 10}
 
     # DONE
     def done(self):
