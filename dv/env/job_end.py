@@ -22,6 +22,7 @@ class WriteBurst:
     words: list = field(default_factory=list)
     done: int = None  # cycle of the B handshake
     response: int = None
+    last_beat: int = None  # cycle of the last W handshake
 
     def header(self):
         """The first word read as a record header, or None when it cannot be one."""
@@ -71,10 +72,11 @@ class WriteWatch:
                 self._data.append(burst)
                 self._response.setdefault(burst.ident, []).append(burst)
             if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
-                self._words.append(int(dut.m_axi_wdata.value))
+                self._words.append((int(dut.m_axi_wdata.value), cycle))
             while self._data and self._words:
                 burst = self._data[0]
-                burst.words.append(self._words.pop(0))
+                word, burst.last_beat = self._words.pop(0)
+                burst.words.append(word)
                 if len(burst.words) == burst.beats:
                     self._data.pop(0)
             if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):

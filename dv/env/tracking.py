@@ -5,10 +5,10 @@ from model.assign import Candidate
 from model.dips import reference_dips
 from model.nco import to_signed
 from model.point import FLAG_UNLOCK
-from model.records import TYPE_DIP, TYPE_DONE, TYPE_ERROR, TYPE_SEGMENT, TYPE_TRACE, Header, Record
+from model.records import TYPE_DIP, TYPE_DONE, TYPE_ERROR, TYPE_FIT, TYPE_SEGMENT, TYPE_TRACE, Header, Record
 from model.track import TYPE_TRACK, Tracker
 
-from .research import check_tone_table, check_window_segments, compare_window_raw, dip_steps, fmt_entry, pair_dips, window_segment_count
+from .research import check_tone_table, check_window_segments, compare_window_normalized, compare_window_raw, dip_steps, fmt_entry, pair_dips, window_segment_count
 from .windows import WindowModel, key_of, window_runs, window_values
 from .sweep_check import check_job_end
 
@@ -53,6 +53,7 @@ class TrackRun:
     result: object = None
     runs: list = field(default_factory=list)
     passes: list = field(default_factory=list)
+    measured: list = field(default_factory=list)  # (window, run, trace records) in measurement order
 
 
 def check_track_job(test, descriptor, config, name, active, thresholds, events, trace, report):
@@ -115,11 +116,17 @@ def check_track_job(test, descriptor, config, name, active, thresholds, events, 
             count = window_segment_count(window.points)
             check_window_segments(board, cursor_segments[:count], run, label)
             cursor_segments = cursor_segments[count:]
-            if descriptor.trace:
-                walk = window.walk(descriptor.points)
-                compare_window_raw(board, run, walk, cursor_traces[: len(run.rows)], label)
-                cursor_traces = cursor_traces[len(run.rows) :]
             values = window_values(run, window.walk(descriptor.points), descriptor, config["delay"])
+            records = []
+            if descriptor.trace:
+                records = cursor_traces[: len(run.rows)]
+                cursor_traces = cursor_traces[len(run.rows) :]
+                if descriptor.trace_normalized:
+                    # A track job never divides, so these are z1 and meet its own bound
+                    compare_window_normalized(board, values, run, records, label, max_db=0.005, max_deg=0.02)
+                else:
+                    compare_window_raw(board, run, window.walk(descriptor.points), records, label)
+            outcome.measured.append((window, run, records))
             mags = [abs(values[n][0]) * 2.0 ** (24 - config["mag_shift"]) for n, _ in run.rows]
             found = reference_dips(mags, config["half_taps"], config["hysteresis"], config["prominence"]) if len(mags) > 2 * config["half_taps"] + 1 else []
             reported = [value for value, record in zip(dip_steps(dips, descriptor), dips) if record.header.aux == window.slot]
@@ -139,10 +146,12 @@ def check_track_job(test, descriptor, config, name, active, thresholds, events, 
         if (record.header.aux, record.header.info, record.body) != (slot, info, body):
             want = track_fields(Record(Header(TYPE_TRACK, 3, descriptor.tag, slot, 0, info), body))
             board.fail(f"{name}: TRACK record {seen}, model {want}")
+    fits = len(result.records) if getattr(descriptor, "fit", False) else 0
     if tracks:
         first = kinds.index(TYPE_TRACK)
         tail = kinds[first:]
-        board.check(tail == [TYPE_TRACK] * len(tracks) + [TYPE_ERROR, TYPE_DONE], f"{name}: records from the first TRACK record on are {tail}")
+        board.check(tail == [TYPE_TRACK] * len(tracks) + [TYPE_FIT] * fits + [TYPE_ERROR, TYPE_DONE], f"{name}: records from the first TRACK record on are {tail}")
+    board.check(kinds.count(TYPE_FIT) == fits, f"{name}: {kinds.count(TYPE_FIT)} FIT records, expected {fits}")
     done = check_job_end(board, report, descriptor.tag, 0, points_total, name, descriptor)
     if done is not None:
         board.check(done["candidates"] == kinds.count(TYPE_DIP), f"{name}: done record counts {done['candidates']} candidates, {kinds.count(TYPE_DIP)} DIP records")
