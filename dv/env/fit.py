@@ -259,22 +259,27 @@ def seeded_conditions(feedline, resonator, window, step_hz):
 
 
 def check_seeded(board, feedline, resonator, seen, fitted, step, name):
-    """A FIT record's f0, Ql and |Qc| against the resonator the feedline was seeded with."""
+    """A FIT record's f0, Ql and |Qc| against the resonator the feedline was seeded with.
+
+    Returns the errors (f0 in linewidths, Ql and |Qc| relative), which are worked out even
+    for a window outside the targets' conditions, where they fail as such.
+    """
     label = f"{name} slot {fitted.slot}"
     step_hz = feedline.word_to_hz(step)
-    reasons = seeded_conditions(feedline, resonator, fitted.window, step_hz)
-    if not board.check(not reasons, f"{label}: the scenario's window is outside the seeded targets' conditions ({', '.join(reasons)})"):
-        return
-    if not board.check(seen.status & ~RESIDUAL_HIGH == 0, f"{label}: status {seen.status:#04x} on a clean seeded window"):
-        return
     linewidth = feedline.rf_frequency(resonator.frequency) / resonator.loaded_q
     f0_hz = feedline.word_to_hz(fitted.window.start) + f0_steps(seen, fitted.window, step) * step_hz
     values = fit_values(seen)
     offset = (f0_hz - resonator.frequency) / linewidth
+    figures = (offset, values["ql"] / resonator.loaded_q - 1, values["qc"] / resonator.coupling_q - 1)
+    reasons = seeded_conditions(feedline, resonator, fitted.window, step_hz)
+    if not board.check(not reasons, f"{label}: the fitted window is outside the seeded targets' conditions ({', '.join(reasons)}), errors {figures}"):
+        return figures
+    if not board.check(seen.status & ~RESIDUAL_HIGH == 0, f"{label}: status {seen.status:#04x} on a clean seeded window"):
+        return figures
     board.check(abs(offset) <= SEEDED_F0_LINEWIDTHS, f"{label}: f0 {offset:+.4f} linewidths from the seeded resonance")
     board.check(values["ql"] > 0 and relative(values["ql"], resonator.loaded_q) <= SEEDED_Q_RELATIVE, f"{label}: Ql {values['ql']:.1f}, seeded {resonator.loaded_q:.1f}")
     board.check(relative(values["qc"], resonator.coupling_q) <= SEEDED_Q_RELATIVE, f"{label}: |Qc| {values['qc']:.1f}, seeded {resonator.coupling_q:.1f}")
-    return offset, values["ql"] / resonator.loaded_q - 1, values["qc"] / resonator.coupling_q - 1
+    return figures
 
 
 # ONE JOB

@@ -156,24 +156,34 @@ class FitAfterSearch(FitTest):
         self.check_seeded_slots(job, (0, 1))
 
 
-@test(timeout_time=200, timeout_unit="ms")
-class FitSidebands(FitTest):
-    """The same resonators on the upper and the lower sideband, each swept up and down."""
+class SidebandTest(FitTest):
+    """The same resonators fitted on the upper and then the lower sideband."""
 
-    tag = 0x62
+    downward = False
 
     async def body(self):
         config = await self.set_up()
         figures = {}
-        for number, (lower, downward) in enumerate(((False, False), (True, False), (False, True), (True, True))):
+        step = -self.step_word if self.downward else self.step_word
+        for number, lower in enumerate((False, True)):
             self.feedline.lower_sideband = lower
-            name = f"{'lower' if lower else 'upper'} sideband, {'downward' if downward else 'upward'} step"
-            step = -self.step_word if downward else self.step_word
+            name = f"{'lower' if lower else 'upper'} sideband, {'downward' if self.downward else 'upward'} step"
             job = await self.fit_job(config, self.tag + 0x10 * number, step=step, thresholds=NEVER_RETUNE, name=name)
             self.expect_outcomes(job, {slot: tm.HOLD for slot in self.slots()})
             self.expect_kinds(job, {slot: KIND_FIRST for slot in self.slots()})
             figures[name] = self.check_seeded_slots(job, self.slots())
         self.logger.info(f"seeded figures per job: {figures}")
+
+
+@test(timeout_time=150, timeout_unit="ms")
+class FitSidebands(SidebandTest):
+    tag = 0x62
+
+
+@test(timeout_time=150, timeout_unit="ms")
+class FitDownwardStep(SidebandTest):
+    tag = 0x67
+    downward = True
 
 
 @test(timeout_time=120, timeout_unit="ms")
@@ -342,6 +352,7 @@ class FitExtraTime(FitTest):
 CASES = [
     "FitAfterSearch",
     "FitSidebands",
+    "FitDownwardStep",
     "FitUnlockRemeasure",
     "FitWideResearch",
     "FitHaltMidFit",
