@@ -2,7 +2,7 @@ import math
 from dataclasses import dataclass, field
 
 from model import registers as regs
-from model.circle_fit import decode_fit_record, fit_window
+from model.circle_fit import DEGENERATE, FLAGGED_POINTS, NO_CROSSING, NO_LO, NO_RESULT, QI_NOT_POSITIVE, RESIDUAL_HIGH, decode_fit_record, fit_window
 from model.descriptor import JOB_TRACK, Descriptor
 from model.nco import PHASE_MASK, to_signed
 from model.point import Point
@@ -13,22 +13,12 @@ from .scenario import drain_until_idle
 from .tracking import check_track_job, track_windows
 from .windows import JobPlan
 
-# Registers of the fit (Register map, section Configuration)
+# Registers of the fit (Register map, section Shadowed configuration)
 LO_FREQ = getattr(regs, "LO_FREQ", 0x14C)
 FIT_RESIDUAL_LIMIT = getattr(regs, "FIT_RESIDUAL_LIMIT", 0x150)
 RESIDUAL_LIMIT_RESET = 0x000CCCCD
 
 FIT_LENGTH = 7
-
-# STATUS BITS
-FLAGGED_POINTS = 1 << 0
-DEGENERATE = 1 << 1
-NO_CROSSING = 1 << 2
-AMBIGUOUS = 1 << 3
-QI_NOT_POSITIVE = 1 << 4
-NO_LO = 1 << 5
-RESIDUAL_HIGH = 1 << 6
-NO_RESULT = 1 << 7
 
 # WINDOW KINDS
 KIND_FIRST = 0

@@ -9,6 +9,7 @@ from env.fit import (
     KIND_FIRST,
     KIND_REMEASURE,
     KIND_WIDE,
+    KIND_WIDE_REMEASURE,
     check_seeded,
     fit_descriptor,
     last_windows,
@@ -229,6 +230,32 @@ class FitWideResearch(FitTest):
         self.check_seeded_slots(job, (1,))
 
 
+@test(timeout_time=200, timeout_unit="ms")
+class FitWideRemeasure(FitTest):
+    """An LO unlock in slot 0's wide re-search, so its FIT record describes the wide window's re-measure."""
+
+    tag = 0x68
+    slot_mask = 0x1
+    drifts = (44.0,)
+    capture_steps = 56.0
+
+    async def body(self):
+        config = await self.set_up()
+        fired = []
+
+        def listener(event):
+            label = event.label
+            if isinstance(label, WindowStep) and label.key.points == 2 * self.points and label.step == 20 and not fired:
+                fired.append(event.cycle)
+                self.loop.lock_low.update(range(event.cycle + 5, event.cycle + 400))
+                coverage.sample_event("lo_unlock")
+
+        self.loop.tracker.listeners.append(listener)
+        job = await self.fit_job(config, self.tag)
+        self.scoreboard.check(len(fired) == 1, f"unlock fired {len(fired)} times")
+        self.expect_kinds(job, {0: KIND_WIDE_REMEASURE})
+
+
 @test(timeout_time=150, timeout_unit="ms")
 class FitHaltMidFit(FitTest):
     """A host abort after the last point of a fit job and before its FIT record, then a normal fit job."""
@@ -329,6 +356,8 @@ class FitExtraTime(FitTest):
         first_burst = len(watch.bursts)
         fitted = await self.fit_job(config, self.tag + 1, fit=True, name="with fit")
         board.check(len(plain.run.measured) == len(fitted.run.measured), f"the jobs measured {len(plain.run.measured)} and {len(fitted.run.measured)} windows")
+        decisions = [[(record.header.aux, record.header.info) for record in job.report if record.kind == tm.TYPE_TRACK] for job in (plain, fitted)]
+        board.check(decisions[0] == decisions[1], f"TRACK records (slot, information) {decisions[0]} without fit and {decisions[1]} with it")
         ends = []
         for job in (plain, fitted):
             last = job.report[-1] if job.report else None
@@ -355,6 +384,7 @@ CASES = [
     "FitDownwardStep",
     "FitUnlockRemeasure",
     "FitWideResearch",
+    "FitWideRemeasure",
     "FitHaltMidFit",
     "FitExtraTime",
 ]
