@@ -6,12 +6,12 @@ from model.circle_fit import DEGENERATE, FLAGGED_POINTS, NO_CROSSING, NO_LO, NO_
 from model.descriptor import JOB_TRACK, Descriptor
 from model.nco import PHASE_MASK, to_signed
 from model.point import Point
-from model.records import TYPE_FIT
+from model.records import TYPE_FIT, TYPE_TRACE
 
 from .research import check_tone_table, read_active, watchdog_cycles
 from .scenario import drain_until_idle
 from .tracking import check_track_job, track_windows
-from .windows import JobPlan
+from .windows import JobPlan, window_runs
 
 # Registers of the fit (Register map, section Shadowed configuration)
 LO_FREQ = getattr(regs, "LO_FREQ", 0x14C)
@@ -77,10 +77,29 @@ class FittedWindow:
         return [(point.mant_i, point.mant_q, point.exponent, point.flags) for point in points]
 
 
-def last_windows(track_run):
-    """Each slot's last measured window with its kind, from a checked track job."""
+def traced_windows(events, trace):
+    """Windows as the DAC port played them, each with its trace records, in measurement order.
+
+    A window's trace records begin at step 0. The windows are taken from the port rather
+    than from the tracking model, so a FIT record is held against the window that was
+    measured even where the decisions differ from the model.
+    """
+    runs = window_runs(events)
+    groups = []
+    for record in trace:
+        if record.kind != TYPE_TRACE:
+            continue
+        if record.header.info == 0 or not groups:
+            groups.append([])
+        groups[-1].append(record)
+    return runs, groups
+
+
+def last_windows(runs, groups):
+    """Each slot's last measured window with its kind."""
     last = {}
-    for window, run, records in track_run.measured:
+    for run, records in zip(runs, groups):
+        window = run.key
         before = last.get(window.slot)
         if before is None:
             kind = KIND_FIRST
@@ -198,14 +217,18 @@ def check_fit_record(board, record, expected, fitted, step, name):
     return seen
 
 
-def check_fit_records(test, descriptor, track_run, report, lo_freq, residual_limit, name):
+def check_fit_records(test, descriptor, track_run, events, trace, report, lo_freq, residual_limit, name):
     """FIT records of a checked fit job, one per masked slot in ascending order, against the model.
 
     Returns {slot: (decoded record, model result, fitted window)}.
     """
     board = test.scoreboard
     fits = [record for record in report if record.kind == TYPE_FIT]
-    last = last_windows(track_run)
+    runs, groups = traced_windows(events, trace)
+    board.check(len(runs) == len(groups), f"{name}: {len(runs)} windows on the DAC port and {len(groups)} windows in the trace ring")
+    for run, records in zip(runs, groups):
+        board.check(len(records) == run.key.points, f"{name}: window of slot {run.key.slot} from {run.key.start:#x} has {len(records)} trace records for {run.key.points} points")
+    last = last_windows(runs, groups)
     slots = [slot for slot, _, _ in track_run.result.records]
     board.check([record.header.aux for record in fits] == slots, f"{name}: FIT records for slots {[r.header.aux for r in fits]}, expected {slots}")
     checked = {}
@@ -301,5 +324,5 @@ async def run_fit_job(test, descriptor, config, thresholds, name, lo_freq=0, res
     job.after = await read_active(test)
     check_tone_table(test.scoreboard, job.before, job.after, job.run.result.commits, name)
     if descriptor.fit:
-        job.fits = check_fit_records(test, descriptor, job.run, job.report, lo_freq, residual_limit, name)
+        job.fits = check_fit_records(test, descriptor, job.run, events, job.trace, job.report, lo_freq, residual_limit, name)
     return job

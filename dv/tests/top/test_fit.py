@@ -13,6 +13,7 @@ from env.fit import (
     check_seeded,
     fit_descriptor,
     last_windows,
+    traced_windows,
     run_fit_job,
     write_fit_config,
 )
@@ -93,7 +94,8 @@ class FitTest(LurioTest):
         return await run_fit_job(self, descriptor, config, thresholds or self.thresholds(), name or type(self).__name__, lo_freq)
 
     def expect_kinds(self, job, kinds):
-        seen = {slot: fitted.kind for slot, fitted in last_windows(job.run).items()}
+        events = self.loop.tracker.events[job.first_event :]
+        seen = {slot: fitted.kind for slot, fitted in last_windows(*traced_windows(events, job.trace)).items()}
         self.scoreboard.check(seen == kinds, f"{job.name}: last windows of kinds {seen}, the scenario wants {kinds}")
         for slot, kind in kinds.items():
             record = job.fits.get(slot)
@@ -355,7 +357,8 @@ class FitExtraTime(FitTest):
         plain = await self.fit_job(config, self.tag, fit=False, name="without fit")
         first_burst = len(watch.bursts)
         fitted = await self.fit_job(config, self.tag + 1, fit=True, name="with fit")
-        board.check(len(plain.run.measured) == len(fitted.run.measured), f"the jobs measured {len(plain.run.measured)} and {len(fitted.run.measured)} windows")
+        windows = [traced_windows(self.loop.tracker.events[job.first_event :], job.trace)[0] for job in (plain, fitted)]
+        board.check([run.key for run in windows[0]] == [run.key for run in windows[1]], f"the jobs measured windows of {[run.key.points for run in windows[0]]} and {[run.key.points for run in windows[1]]} points")
         decisions = [[(record.header.aux, record.header.info) for record in job.report if record.kind == tm.TYPE_TRACK] for job in (plain, fitted)]
         board.check(decisions[0] == decisions[1], f"TRACK records (slot, information) {decisions[0]} without fit and {decisions[1]} with it")
         ends = []
@@ -370,7 +373,9 @@ class FitExtraTime(FitTest):
         if not board.check(bool(report_bursts), "no answered report ring write of the fit job"):
             return
         response = max(burst.done - burst.last_beat for burst in report_bursts)
-        last_points = fitted.run.measured[-1][0].points
+        if not board.check(bool(windows[1]), "the fit job measured no window"):
+            return
+        last_points = windows[1][-1].key.points
         count = len(fitted.run.result.records)
         bound = 4 * last_points + 512 + 7 * count + 16 + response
         extra = ends[1] - ends[0]
