@@ -306,7 +306,7 @@ class FitJob:
     fits: dict = field(default_factory=dict)
     before: dict = None
     after: dict = None
-    first_event: int = 0
+    events: list = field(default_factory=list)
 
 
 async def run_fit_job(test, descriptor, config, thresholds, name, lo_freq=0, residual_limit=RESIDUAL_LIMIT_RESET):
@@ -316,10 +316,10 @@ async def run_fit_job(test, descriptor, config, thresholds, name, lo_freq=0, res
     job.before = await read_active(test)
     amplitudes = {slot: entry[1] for slot, entry in job.before.items()}
     test.loop.tracker.plan = JobPlan(descriptor, build, amplitudes, track_windows(descriptor, build, job.before), search=False)
-    job.first_event = len(test.loop.tracker.events)
+    first_event = len(test.loop.tracker.events)
     await test.host.push(descriptor)
     job.trace, job.report = await drain_until_idle(test, 2 * descriptor.watchdog)
-    events = test.loop.tracker.events[job.first_event :]
+    job.events = events = test.loop.tracker.events[first_event:]
     job.run = check_track_job(test, descriptor, config, name, job.before, thresholds, events, job.trace, job.report)
     job.after = await read_active(test)
     check_tone_table(test.scoreboard, job.before, job.after, job.run.result.commits, name)

@@ -94,8 +94,7 @@ class FitTest(LurioTest):
         return await run_fit_job(self, descriptor, config, thresholds or self.thresholds(), name or type(self).__name__, lo_freq)
 
     def expect_kinds(self, job, kinds):
-        events = self.loop.tracker.events[job.first_event :]
-        seen = {slot: fitted.kind for slot, fitted in last_windows(*traced_windows(events, job.trace)).items()}
+        seen = {slot: fitted.kind for slot, fitted in last_windows(*traced_windows(job.events, job.trace)).items()}
         self.scoreboard.check(seen == kinds, f"{job.name}: last windows of kinds {seen}, the scenario wants {kinds}")
         for slot, kind in kinds.items():
             record = job.fits.get(slot)
@@ -357,7 +356,7 @@ class FitExtraTime(FitTest):
         plain = await self.fit_job(config, self.tag, fit=False, name="without fit")
         first_burst = len(watch.bursts)
         fitted = await self.fit_job(config, self.tag + 1, fit=True, name="with fit")
-        windows = [traced_windows(self.loop.tracker.events[job.first_event :], job.trace)[0] for job in (plain, fitted)]
+        windows = [traced_windows(job.events, job.trace)[0] for job in (plain, fitted)]
         board.check([run.key for run in windows[0]] == [run.key for run in windows[1]], f"the jobs measured windows of {[run.key.points for run in windows[0]]} and {[run.key.points for run in windows[1]]} points")
         decisions = [[(record.header.aux, record.header.info) for record in job.report if record.kind == tm.TYPE_TRACK] for job in (plain, fitted)]
         board.check(decisions[0] == decisions[1], f"TRACK records (slot, information) {decisions[0]} without fit and {decisions[1]} with it")
