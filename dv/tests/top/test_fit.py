@@ -36,6 +36,10 @@ LINEWIDTH_STEPS = 8.5  # so a window of 64 points spans 7.5 linewidths on either
 DEPTH_RATIO = 0.6  # Ql / |Qc|
 MISMATCHES = (0.2, -0.3, 0.1)
 
+# The DMA engine's own latency in the FIT records' write time (Interface specification,
+# section Results and timing)
+DMA_LATENCY = 10
+
 # RETUNE_THRESHOLD above any drift, so every slot with a reliable candidate holds
 NEVER_RETUNE = (MASK32, MASK32)
 
@@ -376,7 +380,7 @@ class FitExtraTime(FitTest):
             return
         last_points = windows[1][-1].key.points
         count = len(fitted.run.result.records)
-        bound = 4 * last_points + 512 + 7 * count + 16 + response
+        bound = 4 * last_points + 512 + 7 * count + DMA_LATENCY + response
         extra = ends[1] - ends[0]
         self.logger.info(f"fit job took {ends[1]} cycles, the track job {ends[0]}: {extra} more, bound {bound} (N {last_points}, K {count}, T_B {response})")
         board.check(extra <= bound, f"the fit job ended {extra} cycles after the track job without fit, bound {bound}")
