@@ -13,9 +13,6 @@ from .scenario import drain_until_idle
 from .tracking import check_track_job, track_windows
 from .windows import JobPlan, window_runs
 
-# Registers of the fit (Register map, section Shadowed configuration)
-LO_FREQ = getattr(regs, "LO_FREQ", 0x14C)
-FIT_RESIDUAL_LIMIT = getattr(regs, "FIT_RESIDUAL_LIMIT", 0x150)
 RESIDUAL_LIMIT_RESET = 0x000CCCCD
 
 FIT_LENGTH = 7
@@ -51,8 +48,8 @@ SEEDED_PHI = 0.5
 
 
 async def write_fit_config(test, lo_freq, residual_limit=RESIDUAL_LIMIT_RESET):
-    await test.apb.write(LO_FREQ, lo_freq & 0xFFFFFFFF)
-    await test.apb.write(FIT_RESIDUAL_LIMIT, residual_limit & 0xFFFFFFFF)
+    await test.apb.write(regs.LO_FREQ, lo_freq & 0xFFFFFFFF)
+    await test.apb.write(regs.FIT_RESIDUAL_LIMIT, residual_limit & 0xFFFFFFFF)
 
 
 def fit_descriptor(build, tag, mask, step, points=64, fit=True, dwell=16):
