@@ -55,7 +55,6 @@ class FitTest(LurioTest):
     tag = 0x60
     slot_mask = 0x3
     drifts = (0.3, -0.4)  # resonance minus tone table frequency, in steps, per masked slot
-    offsets = None  # resonance minus the slot's band centre in steps, per masked slot, when not a drift
     threshold_steps = 2.0
     capture_steps = 12.0
     points = 64
@@ -83,8 +82,7 @@ class FitTest(LurioTest):
         entries = {}
         for index, slot in enumerate(self.slots()):
             centre = START_HZ + index * BAND_HZ
-            resonance = centre + (self.offsets[index] if self.offsets else self.drifts[index]) * STEP_HZ
-            self.resonators[slot] = seeded_resonator(self.feedline, resonance, MISMATCHES[index])
+            self.resonators[slot] = seeded_resonator(self.feedline, centre + self.drifts[index] * STEP_HZ, MISMATCHES[index])
             entries[slot] = (hz_to_word(build, centre), AMPLITUDE, (0x2345 * (slot + 3)) & 0xFFFF, 3000 - 91 * slot)
         self.feedline.resonators = list(self.resonators.values())
         await stage_entries(self, entries)
