@@ -31,6 +31,56 @@ halt, a job start and reset drop the windows of both blocks, and an
 interrupted window is never fitted. The unit is idle when neither the store
 nor the datapath is busy.
 
+Window store
+------------
+
+Each bank is one ``lr_ram_sp`` of 1,024 x 64 bits on the single-port macro.
+Entry ``k`` of a window, in step order, is written at address ``k`` in the
+cycle after its point is taken. A word holds ``mant_i`` (24 bits), ``mant_q``
+after the conjugation for the lower sideband (25 bits, because the conjugate
+of -2\ :sup:`23` needs one more bit) and the exponent. Bits 63:57 are zero.
+
+- A point of step 0 of a fit job takes a free bank. A bank whose
+  ``window_done`` comes in that same cycle counts as free.
+- The window's record is completed with its last point: ``N`` counted,
+  ``scale`` the largest exponent of its ``fit_word`` values, ``flagged`` the
+  OR of ``adc_over``, ``gap``, ``unlock``, ``clamp`` and ``flagged`` of the
+  stream points, ``first_freq`` the frequency of step 0 and ``reversed`` the
+  sideband bit XOR bit 31 of the step.
+- The window kind comes from two bits per slot and job (a window seen, a
+  window of ``2P`` seen), which give kinds 0 to 3.
+- ``window_valid`` rises in the cycle after the last point and is held until
+  ``window_ready``. It is offered only while no window is being fitted, and
+  of two waiting windows the older goes first.
+
+A pass may be requested in the cycle of acceptance. Its reads run over RF
+position ``t`` from 0 to ``N - 1`` (only 0 and ``N - 1`` for the two-entry
+pass), at address ``N - 1 - t`` when the window is reversed. The first
+``pass_valid`` comes exactly 4 cycles after ``pass_start`` and the entries
+follow one per cycle with no gap, ``last`` on the final one. The next pass
+may be requested in the cycle of the last entry. Each bank's read data is
+registered before the bank is chosen, because the macro's output arrives
+late in the cycle.
+
+An entry is converted to the common scale as it is read: ``x`` is
+``mant_i`` times 2\ :sup:`6`, shifted right arithmetically by
+``scale - exp``, and ``y`` likewise. A difference of 31 or more leaves only
+the sign. ``y`` saturates to 2\ :sup:`29` - 1 in the one case that
+overflows.
+
+A halt, a job start, the end of a job and reset free both banks and clear
+the pass pipeline and the kind bits. The RAM contents are never cleared,
+because an entry is always written before it is read. The store is busy
+while either bank is not free, and the unit's ``idle`` is
+``!store_busy && !datapath_busy`` without a register. The store stays busy
+through the cycle of ``window_done``, so ``idle`` is low from the cycle
+after a window's first point until its result is in the table.
+
+The result table holds ``NUM_SLOTS`` results of 365 bits in flops. A result
+in a halt cycle, or for a slot at or above ``NUM_SLOTS``, is ignored. The
+read port is registered, and a slot at or above ``NUM_SLOTS`` reads as
+``no result``.
+
 Datapath
 --------
 

@@ -312,3 +312,80 @@ known-issues list of the README.
        sub-bands, a dip at every step from 24 to 34, filter half-widths 2,
        3 and 7), and top ``test_comb_split`` DipsBeforeSplit (every slot,
        dips from step 26.3 to 33.3), each failing on the old design
+
+Circle fit
+----------
+
+The plan of the circle fit was reviewed in the same way before its design
+started, and its review found five faults. The rows below are those, the
+lesser points and one fault of the released tracking rule that the fit's
+tests showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - In a lower-sideband chain the point is the conjugate of ``S21`` at
+       ``LO - F``, so the angle about the centre rises in RF order. At
+       ``f0`` 6.5 GHz, LO 6.6 GHz and ``Ql`` 10,000 the +90 and -90 degree
+       crossings swap and ``Ql`` comes out as -10,000. A downward step word
+       does the same.
+     - high
+     - Each point is conjugated as it is written when the sideband bit is
+       set, RF order follows from the sideband bit and the step's sign
+       together, and the feedline and reference models conjugate for the
+       lower sideband, so a design that only mirrors the frequency fails.
+     - Top ``test_fit`` FitSidebands and FitDownwardStep, and the fitter's
+       unit items seeded_windows and target_model, which draw both
+       sidebands and both step signs
+   * - With one landing wait per FIT record, 16 slots at ``P`` of 32 add
+       about 1,360 cycles against a stated 640.
+     - medium
+     - FIT records commit nothing and follow the last TRACK record back to
+       back. The bound adds their write time ``T_FIT = 7 K + 10 + T_B``.
+     - Top ``test_fit`` FitExtraTime, the job's extra time against the
+       formula
+   * - The released bound of 0.2 degrees per point becomes about 2 degrees
+       about the centre of a circle with ``d`` of 0.2, and a simulated
+       ``Ql`` error reached 3.8% at the 95th percentile against a 1%
+       target.
+     - medium
+     - The delay-removed point has its own bound, 0.005 dB and 0.02
+       degrees. The released rotation meets it (0.000005 dB and 0.0070
+       degrees measured), so it is unchanged.
+     - The normalizer's ``test_delay_bound`` z1_bound and fit_word items
+   * - At ``d`` of 0.9 and ``phi`` of 0, ``Ql`` 0.1% high and ``|Qc|``
+       0.1% low put ``Qi`` 1.9% off against a 0.5% target.
+     - medium
+     - ``d`` within 0.03%, ``phi`` within 0.02 degrees, and the target on
+       ``1/Qi`` (within ``0.001 / Ql``).
+     - The fitter's unit item target_model, whose windows reach ``d`` of 0.9
+   * - A 48-bit ``LO_FREQ`` in two words is shadowed torn by a job that
+       starts between the host's two writes: from 6.0 to 7.0 GHz the job
+       takes 5.85 GHz, and every ``Q`` of the job is 16.5% low with no flag.
+     - medium
+     - One 32-bit register, the LO in units of 2\ :sup:`16` frequency words
+       with the sideband in bit 31.
+     - Top ``test_fit_limits`` LoFreqBetweenQueuedJobs, and the register
+       unit test's write of both registers around the dispatch
+   * - Lesser points: the unlock re-measure of a wide window holds ``2P``
+       points, the window field must name all four windows, and values from
+       an ambiguous crossing must be marked untrusted.
+     - low
+     - Kind 3 is the wide window's re-measure of ``2P`` points. An
+       ambiguous crossing sets its own status beside the values.
+     - Top ``test_fit`` FitWideRemeasure, the fitter's unit item statuses
+   * - In a track job with a downward step (step word of 2\ :sup:`31` or
+       more), the released rule multiplied the candidate's fraction by the
+       unsigned step, which adds ``frac * 2^16`` to the word, so a slot
+       whose dip lay between two points was declared lost or retuned to a
+       wrong frequency. The bin assigner already read the step as signed.
+     - medium
+     - The tracking rule reads the step as signed, in the specification,
+       the tracker and its model.
+     - Top ``test_fit`` FitDownwardStep, which fails on the released
+       tracker, and the tracking model's own test

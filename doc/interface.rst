@@ -984,10 +984,10 @@ window's unlock re-measure.
 
 With the lower sideband the measured point is the conjugate of ``S21`` at
 ``f_RF``, so every point is conjugated, ``z_k = conj(z1_k)``, and otherwise
-``z_k = z1_k``. The window is taken in RF order: the RF frequency rises
-with ``k`` when exactly one or none of these holds: the lower sideband is
-selected, the step word is 2\ :sup:`31` or more (a downward step). When both
-or neither hold, RF order is ``k`` ascending, otherwise ``k`` descending. The
+``z_k = z1_k``. The window is taken in RF order. The RF frequency rises
+with ``k`` when both or neither of these hold: the lower sideband is
+selected, the step word is 2\ :sup:`31` or more (a downward step). RF order
+is then ``k`` ascending, and otherwise ``k`` descending. The
 RF position of entry ``k`` is ``t = k`` in the first case and
 ``t = N - 1 - k`` in the second, so RF frequency rises with ``t`` by
 ``|step|``, the magnitude of the step read as signed.
@@ -1055,7 +1055,9 @@ Fit
    ``Ql = f_RF(f0) / FWHM``, ``d = 2 r / |P|``, ``|Qc| = Ql / d``,
    ``phi = arg((P - zc) / P)`` and ``1/Qi = 1/Ql - cos(phi) / |Qc|``,
    so ``Qi = Ql / (1 - d cos(phi))``. ``f_RF(f0)`` takes the signed word
-   ``F_0 + k0 step`` read without wrap (``F_0`` read as signed). When
+   ``F_0 + k0 step`` read without wrap (``F_0`` and ``step`` read as
+   signed). When ``f_RF(f0)`` is not positive, ``Ql``, ``|Qc|`` and ``Qi``
+   are zero. When
    ``1 - d cos(phi) <= 0`` the status ``Qi not positive`` is set and ``Qi``
    is zero. When ``LO_FREQ`` bits 30:0 are zero the status ``no LO
    frequency`` is set and ``Ql``, ``|Qc|`` and ``Qi`` are zero.
@@ -1099,7 +1101,10 @@ leave:
        never shows
 
 ``residual high`` is set beside ``no crossing`` and ``ambiguous crossing``
-as well, but never beside ``flagged points`` or ``degenerate``.
+as well, but never beside ``flagged points`` or ``degenerate``. A window
+with both ``no crossing`` and ``ambiguous crossing`` reports the fields of
+``no crossing``. ``no LO frequency`` and ``Qi not positive`` are set only
+when the crossings give values, that is never beside ``no crossing``.
 
 Results and timing
 ^^^^^^^^^^^^^^^^^^
@@ -1186,8 +1191,10 @@ are zero.
      - Zero
 
 Each value is rounded to the nearest value of its format. ``Ql``, ``|Qc|``,
-``Qi``, ``rho``, ``r`` and ``|P|`` saturate at the largest value of their
-format, and the centre's parts at the signed limits. The centre, radius and
+``Qi``, ``d``, ``rho``, ``r`` and ``|P|`` saturate at the largest value of
+their format, and the centre's parts at the signed limits. The point words
+of a track job are dumps below 2\ :sup:`50` divided by the unit reference,
+so their exponents stay far below 126 and ``X`` always fits its field. The centre, radius and
 ``|P|`` are in the units of the point words, conjugated for the lower
 sideband.
 
