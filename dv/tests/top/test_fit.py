@@ -25,6 +25,7 @@ from env.tracking import track_windows, write_track_config
 from env.windows import JobPlan, WindowStep, log_window_starts
 from model import registers as regs
 from model import track as tm
+from model.circle_fit import FLAGGED_POINTS, NO_CROSSING
 from model.feedline import Resonator
 from model.records import CAUSE_ABORT, STATUS_ABORT, TYPE_ERROR, TYPE_FIT, TYPE_TRACE
 from tests.top.search_common import AMPLITUDE, START_HZ, STEP_HZ, hz_to_word, prepare, quiet_feedline, single_tone
@@ -58,6 +59,7 @@ class FitTest(LurioTest):
     threshold_steps = 2.0
     capture_steps = 12.0
     points = 64
+    empty = ()  # masked slots with no resonance near their tone
 
     def slots(self):
         return [slot for slot in range(self.build.num_slots) if (self.slot_mask >> slot) & 1]
@@ -82,8 +84,10 @@ class FitTest(LurioTest):
         entries = {}
         for index, slot in enumerate(self.slots()):
             centre = START_HZ + index * BAND_HZ
-            self.resonators[slot] = seeded_resonator(self.feedline, centre + self.drifts[index] * STEP_HZ, MISMATCHES[index])
             entries[slot] = (hz_to_word(build, centre), AMPLITUDE, (0x2345 * (slot + 3)) & 0xFFFF, 3000 - 91 * slot)
+            if slot in self.empty:
+                continue
+            self.resonators[slot] = seeded_resonator(self.feedline, centre + self.drifts[index] * STEP_HZ, MISMATCHES[index])
         self.feedline.resonators = list(self.resonators.values())
         await stage_entries(self, entries)
         log_window_starts(self)
@@ -259,6 +263,60 @@ class FitWideRemeasure(FitTest):
         self.expect_kinds(job, {0: KIND_WIDE_REMEASURE})
 
 
+@test(timeout_time=250, timeout_unit="ms")
+class FitFlaggedAndFlat(FitTest):
+    """Slot 0 unlocks in its wide re-search and in that window's re-measure, and slot 1 has no resonance."""
+
+    tag = 0x69
+    drifts = (44.0, 0.0)
+    capture_steps = 56.0
+    empty = (1,)
+
+    async def body(self):
+        config = await self.set_up()
+        windows = []
+        fired = []
+
+        def listener(event):
+            label = event.label
+            if not isinstance(label, WindowStep) or label.key.slot != 0 or label.key.points != 2 * self.points:
+                return
+            if label.step == 0:
+                windows.append(event.cycle)
+            # once in each wide window, not again in a segment measured after relock
+            if label.step == 20 and len(fired) < len(windows):
+                fired.append(event.cycle)
+                self.loop.lock_low.update(range(event.cycle + 5, event.cycle + 400))
+                coverage.sample_event("lo_unlock")
+
+        self.loop.tracker.listeners.append(listener)
+        job = await self.fit_job(config, self.tag)
+        board = self.scoreboard
+        board.check(len(fired) == 2, f"unlock fired {len(fired)} times")
+        self.expect_outcomes(job, {0: tm.LOST, 1: tm.LOST})
+        self.expect_kinds(job, {0: KIND_WIDE_REMEASURE, 1: KIND_WIDE})
+        for slot, status in ((0, FLAGGED_POINTS), (1, NO_CROSSING)):
+            entry = job.fits.get(slot)
+            if board.check(entry is not None, f"slot {slot}: no checked FIT record"):
+                board.check(entry[0].status & status, f"slot {slot}: FIT status {entry[0].status:#04x}, the scenario wants {status:#04x} set")
+
+
+@test(timeout_time=150, timeout_unit="ms")
+class FitMaskBeyondSlots(FitTest):
+    """Slot 15 is masked, which the small build does not have, so it gives a FIT record in the large build only."""
+
+    tag = 0x6A
+    slot_mask = 0x8001
+
+    async def body(self):
+        config = await self.set_up()
+        job = await self.fit_job(config, self.tag)
+        fits = [record.header.aux for record in job.report if record.kind == TYPE_FIT]
+        wanted = [0, 15] if self.build.num_slots > 15 else [0]
+        self.scoreboard.check(fits == wanted, f"FIT records for slots {fits}, expected {wanted}")
+        self.check_seeded_slots(job, wanted)
+
+
 @test(timeout_time=150, timeout_unit="ms")
 class FitHaltMidFit(FitTest):
     """A host abort after the last point of a fit job and before its FIT record, then a normal fit job."""
@@ -391,6 +449,8 @@ CASES = [
     "FitUnlockRemeasure",
     "FitWideResearch",
     "FitWideRemeasure",
+    "FitFlaggedAndFlat",
+    "FitMaskBeyondSlots",
     "FitHaltMidFit",
     "FitExtraTime",
 ]
