@@ -238,10 +238,12 @@ def check_fit_records(test, descriptor, track_run, events, trace, report, lo_fre
         expected = fit_window(fitted.words(), fitted.window.start, descriptor.step, lo_freq, residual_limit, fitted.kind)
         seen = check_fit_record(board, record, expected, fitted, descriptor.step, name)
         checked[slot] = (seen, expected, fitted)
+        located = "f0_word" in reported_fields(expected.status)
+        figures = (f"f0 {f0_steps(seen, fitted.window, descriptor.step):.4f} steps (model {expected.k0:.4f}), Ql {seen.ql / 256:.1f} (model {expected.ql_value:.1f}), "
+                   f"|Qc| {seen.qc / 256:.1f} (model {expected.qc_value:.1f}), Qi {seen.qi / 256:.1f}, phi {to_signed(seen.phi & 0xFFFFFFFF, 32) / 2**32 * 360:.3f} deg, "
+                   f"d {seen.diameter / 2**30:.5f}, " if located else "")
         test.logger.info(f"{name} slot {slot}: window kind {fitted.kind} of {len(fitted.records)} points, status {seen.status:#04x} (model {expected.status:#04x}), "
-                         f"f0 {f0_steps(seen, fitted.window, descriptor.step):.4f} steps (model {expected.k0:.4f}), Ql {seen.ql / 256:.1f} (model {expected.ql_value:.1f}), "
-                         f"|Qc| {seen.qc / 256:.1f} (model {expected.qc_value:.1f}), Qi {seen.qi / 256:.1f}, phi {to_signed(seen.phi & 0xFFFFFFFF, 32) / 2**32 * 360:.3f} deg, "
-                         f"d {seen.diameter / 2**30:.5f}, residual {seen.residual / 2**24:.2e}")
+                         f"{figures}residual {seen.residual / 2**24:.2e} (model {expected.residual_value:.2e})")
     return checked
 
 
