@@ -742,6 +742,109 @@ two.
    * - Feedback latency
      - ``fb_valid`` at most 24 cycles after the last ADC beat of the window
 
+Circle fit
+----------
+
+A fit job is a track job with the fit bit set. Its FIT records are checked
+against the double-precision fit of ``dv/model/circle_fit.py``, written from
+*Interface specification*, section *Circle fit*, applied to the point words
+of the very window the record names. At the top the windows' words come
+from the trace ring, which a fit job in these tests fills with normalized
+points (with division off these are the delay-removed points ``z1``). The
+seeded resonators of the feedline model give the second comparison, and an
+independent least-squares fit of the full notch model (SciPy's
+``least_squares``, no circle fit inside) is printed beside it. The
+feedline model conjugates the response for the lower sideband and places
+the resonator at ``2^16 Lo - F``, so a design that only mirrors the
+frequency fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Feature or corner
+     - Test
+     - Checks
+   * - A search, then a fit job on its assigned slots
+     - ``test_fit`` FitAfterSearch
+     - TRACK records as without the fit bit, then one FIT record per
+       masked slot in ascending order, then the error and done records,
+       every FIT record against the model
+   * - Both sidebands, a downward step
+     - ``test_fit`` FitSidebands, FitDownwardStep
+     - Positive ``Ql``, the same ``f0`` and quality factors within the
+       seeded targets, records against the model
+   * - Unlock re-measure, wide re-search and its re-measure
+     - ``test_fit`` FitUnlockRemeasure, FitWideResearch, FitWideRemeasure
+     - The FIT record names window kind 1, 2 or 3 and describes that
+       window
+   * - Host abort in mid-fit
+     - ``test_fit`` FitHaltMidFit
+     - Status 1, no FIT record after the halt, the next job normal
+   * - The fit job's extra time
+     - ``test_fit`` FitExtraTime
+     - Same track job with and without the fit bit, difference of the
+       ``done`` times within ``4 N + 512 + T_FIT``
+   * - ``P`` of 31 refused, 32 runs
+     - ``test_fit_limits`` FitPointsLimit
+     - Descriptor error with end records only, and a normal fit job
+   * - ``LO_FREQ`` changed between queued fit jobs
+     - ``test_fit_limits`` LoFreqBetweenQueuedJobs
+     - Each job's ``Ql`` follows its own shadowed ``f_RF(f0)``, a zero
+       ``LO_FREQ`` gives ``no LO frequency`` with zero quality factors
+   * - ``FIT_RESIDUAL_LIMIT``
+     - ``test_fit_limits`` ResidualLimit
+     - A limit of 0 flags every slot, the reset value flags no clean window
+   * - Reset in mid-fit, access in the first cycle after
+     - ``test_fit_limits`` ResetMidFit
+     - Reset values read with no wait state, no write after the reset, a
+       following fit job normal
+   * - New registers, shadow at dispatch
+     - ``test_apb``, ``tests/regs`` regs_setup
+     - Reset values, masks, strobes, and writes from three cycles before
+       to three after the dispatch
+   * - The delay-removed point's own bound
+     - ``tests/normalizer`` test_delay_bound z1_bound and fit_word
+     - Within 0.005 dB and 0.02 degrees of the double-precision rotation,
+       and ``fit_word`` in both trace modes
+
+The fitter has a testbench of its own (``tests/circle_fit``), because its
+numerics need far more windows than the top can run. It drives
+``lr_circle_fit`` through its ports with 16 and 8 slots: points at least 32
+cycles apart, one slot's window at a time, and results read through the
+tracker's read port. Its items are seeded windows over ``Ql`` 5,000 to
+50,000, ``d`` 0.2 to 0.9 and ``|phi|`` up to 0.5 rad in both sidebands and
+step directions (seeded_windows), every status (statuses), a window of
+1,024 points (wide_window), full-scale and near-zero data (extreme_scale),
+back-to-back windows of ``P`` 32 at the least spacing (back_to_back), a
+later window replacing a slot's result (replacement), halts in mid-window
+and mid-fit (halt_and_restart), ``idle`` and jobs without the fit bit
+(idle_and_other_jobs) and the end of each fit against ``4 N + 512``
+(fit_latency). The window store has a unit test as well
+(``tests/fit_store``), which plays the datapath's side of the handshake and
+checks every pass entry against a model of the store's conversion.
+
+The fit's targets are measured by the fitter's testbench, each in its own
+item on both slot counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Figure
+     - Item
+   * - Against the double-precision fit of the same point words
+     - ``f0`` 0.01 step, ``Ql`` and ``|Qc|`` 0.1%, ``d`` 0.03%, ``phi``
+       0.02 degrees, ``1/Qi`` within ``0.001 / Ql``
+     - target_model
+   * - Against the seeded resonator, without noise
+     - ``Ql`` and ``|Qc|`` 1%, ``f0`` 0.02 linewidth
+     - target_seeded
+   * - Against the seeded resonator, 0.1% noise
+     - ``Ql`` and ``|Qc|`` within 2% on 95% of cases
+     - target_noise
+
 Cover points
 ------------
 
@@ -1694,6 +1797,12 @@ open. The tests take the reading given with each.
 - The cycle in which a bus fault ends a job that had already halted for
   another cause is not stated. AbortAfterCause checks only that the job
   has ended, with its status kept, once the fault is set.
-- The bin assigner rounds the crossing fraction with a signed step and
-  tracking with an unsigned one. The two differ only for steps of
-  2\ :sup:`31` and above.
+- The noise of the circle fit's accuracy target, "0.1% of ``|P|`` per
+  point", is read as 0.1% of ``|P|`` on each of I and Q, which is the
+  harsher reading.
+- The circle fit's centre, radius, ``|P|`` and residual have no accuracy
+  target. The fitter's testbench holds them to its own bounds (2 units of
+  the mantissa plus 0.1% for the radius and ``|P|``).
+- A fit job of the least ``P`` (32) is below the 6 linewidths at 8 points
+  per linewidth that the seeded-resonator targets assume (48 points), so
+  the fit limit tests check its statuses only.

@@ -27,6 +27,7 @@ from model import circle_fit as cf
 from model.nco import to_signed
 
 LO = 1_000_000  # about 6 GHz in the large build
+RESIDUAL_PRECISION = 1e-4
 LOWER = LO | cf.LOWER_SIDEBAND
 
 
@@ -479,12 +480,40 @@ async def target_noise(dut):
     bench.fail_on_problems("target_noise")
 
 
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def residual_precision(dut):
+    """The residual of noisy windows against the model, relative to its own size.
+
+    The residual has no target of its own. The fit's note bounds its error by
+    the centre's error, which moves the residual of a window whose points lie
+    0.1% or more off the circle by far less than 10^-4 of itself, so the
+    testbench holds it to that.
+    """
+    bench, rng = await start(dut, 707)
+    worst = 0.0
+    count = 0
+    for _ in range(6):
+        job = seeded_job(rng, min(4, bench.num_slots), bench.num_slots, noise=0.003)
+        for window, model in await bench.run_job(job):
+            if model.status & (cf.FLAGGED_POINTS | cf.DEGENERATE) or model.residual_value < 1e-3:
+                continue
+            error = abs(window.result.residual_value - model.residual_value) / model.residual_value
+            worst = max(worst, error)
+            count += 1
+            if error > RESIDUAL_PRECISION:
+                bench.problems.append(f"slot {window.slot}: residual {window.result.residual_value:.8g}, "
+                                      f"model {model.residual_value:.8g}, relative error {error:.3g}")
+    dut._log.info(f"residual_precision: {count} windows, largest relative error {worst:.3g}")
+    assert count >= 12, f"only {count} windows with a residual of 10^-3 or more"
+    bench.fail_on_problems("residual_precision")
+
+
 # RUNNER
 
 ROOT = Path(__file__).resolve().parents[3]
 RTL = ROOT / "rtl"
 FUNCTIONAL = ["seeded_windows", "statuses", "wide_window", "extreme_scale", "back_to_back", "replacement",
-              "halt_and_restart", "idle_and_other_jobs", "fit_latency"]
+              "halt_and_restart", "idle_and_other_jobs", "fit_latency", "residual_precision"]
 TARGETS = ["target_model", "target_seeded", "target_noise"]
 
 
