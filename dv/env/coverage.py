@@ -241,7 +241,7 @@ def register_group(address):
         return "queue"
     if address < 0x070:
         return "status"
-    if 0x100 <= address < 0x13C or 0x140 <= address < 0x14C:
+    if 0x100 <= address < 0x13C or 0x140 <= address < 0x154:
         return "config"
     if 0x138 <= address < 0x268:
         return "ring"
