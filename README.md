@@ -25,10 +25,12 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   |       | points                                                         |
   |       v                                                                |
   |  lr_normalizer --> lr_deriv_filter --> lr_dip_detect --> lr_cand_record |
-  |                                              |                         |
-  |                          candidates          v                         |
-  |  re-search windows <---- lr_bin_assign (search), lr_track (track)      |
-  |                          ASSIGN / TRACK records, tone table commits    |
+  |       |                                      |                         |
+  |       | z1              candidates           v                         |
+  |       |         re-search windows <---- lr_bin_assign (search),        |
+  |       v                                 lr_track (track)               |
+  |  lr_circle_fit --- FIT results ------>  ASSIGN / TRACK / FIT records,  |
+  |  window banks, fit                      tone table commits             |
   +------------------------------------------------------------------------+
   lr_fb_seq: pulse jobs, program memory, triggers, quiet time for the sweep
      | plays and acquisitions
@@ -58,6 +60,15 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   measured one slot at a time, then retune, hold or lost per slot, with one
   wide re-search for a lost slot, one re-measure after an LO unlock, a
   TRACK record per slot and a whole-entry commit with the corrected angle.
+- Circle fit of track jobs: a track job with the fit bit also fits every
+  window it measures to the notch resonator model and writes one FIT record
+  per slot after its TRACK records, with the loaded Q, the coupling Q and
+  its asymmetry angle, the internal Q, a refined resonance frequency, the
+  fitted circle and a status for every reason a value may not be trusted.
+  Both sidebands and downward steps, the RF frequency from the shadowed
+  `LO_FREQ` register, and the fit of a window of `N` points done within
+  `4 N + 512` cycles of its last point, in the unit `lr_circle_fit` with two
+  window banks on 1,024 x 64 SRAM macros.
 - Re-search windows in the sweep sequencer: single-tone windows that walk
   the grid of the job's own sweep with their own repeats, clipped to the
   recorded span in a search, each point divided by its own reference entry.
@@ -122,7 +133,8 @@ shown is in *Known issues*.
 ## Documents
 
 The design is described in `doc/`: `interface.rst` (ports, descriptors,
-records and rings), `registers.rst` (register map), one note per unit,
+records and rings, and the circle fit), `registers.rst` (register map), one
+note per unit (`circle_fit.rst` for the circle fitter),
 `testplan.rst`, `formal.rst` and `design_review.rst`. Software uses
 `include/lr_vna_regs.h`. The tools each step uses, and their versions, are
 listed in `tools/README.rst`.
