@@ -1,6 +1,8 @@
 # Lurio-VNA
 
-Version 1.0.
+Version 1.0, with the circle fit of track jobs added after it (its
+synthesis, layout, proofs and coverage are not done yet, see *Known
+issues*).
 
 Lurio-VNA is a multiplexed superconducting-qubit readout subsystem in
 SystemVerilog. It sweeps tones across a feedline, measures each resonator's
@@ -246,6 +248,21 @@ repeat. The targets are the requirements' figures.
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | every item on cfe8041 (`make regress`): 99.3% of 4,494 lines and 96.4% of 16,201 branches over both builds, with the one failed item above. CI's subset of 67 items, chosen again from that run by `scripts/coverage_subset.py`: 98.3% of 4,484 lines and 96.9% of 11,309 branches, measured by `make coverage` on cfe8041 with the new subset (*Test plan*, section *Line and branch coverage*) | `make regress`, `make coverage` |
 | Cover points of the test plan | every bin at its goal | 144 of 149 bins at their goal and the 5 unreachable ones listed with reasons, none failing, both over every item and in the subset, on cfe8041. The subset must reach every bin that the run of every item reached | `make regress`, `make coverage` |
 
+The circle fit's figures were measured by `make test` on the merged tree
+of commit c1a328e (no design file changed after it), whose run passed 523
+items with the 3 expected failures in 15 minutes 38 seconds with 6 jobs.
+Its targets are those of *Interface specification*, section *Fit
+accuracy*.
+
+| Measure | Target | Result | Target run |
+| --- | --- | --- | --- |
+| Fit against the double-precision fit of the same point words | `f0` 0.01 step, `Ql` and `\|Qc\|` 0.1%, `d` 0.03%, `phi` 0.02 degrees, `1/Qi` 0.001 / `Ql` | 150 windows per build, largest errors: `f0` 2.9e-5 step, `Ql` 1.6e-5, `\|Qc\|` 4.5e-5, `d` 3.3e-5, `phi` 0.0029 degrees, `1/Qi` 2.9e-5 / `Ql` | `make test` (`tests/circle_fit` target_model) |
+| Fit against the seeded resonator, no noise | `Ql` and `\|Qc\|` 1%, `f0` 0.02 linewidth | 150 windows per build: `Ql` 0.57%, `\|Qc\|` 0.56%, `f0` 0.0015 linewidth | `make test` (`tests/circle_fit` target_seeded) |
+| Fit against the seeded resonator, 0.1% noise | `Ql` and `\|Qc\|` within 2% on 95% of cases | 201 of 201 cases per build (95th percentile 0.79%, largest 1.59%). The least-squares notch fit of the same points: 201 of 201, 95th percentile 0.30% | `make test` (`tests/circle_fit` target_noise) |
+| Delay-removed point `z1` against double precision | 0.005 dB and 0.02 degrees | 0.000005 dB and 0.0070 degrees over 9,796 words | `make test` (`tests/normalizer` test_delay_bound) |
+| End of a fit after its window's last point | `4 N + 512` cycles | `3 N + 454`: 550 cycles at `N` 32 and 3,533 at 1,024 | `make test` (`tests/circle_fit` fit_latency, back_to_back) |
+| Fit job's extra time over the same track job | `4 N + 512 + T_FIT` | 572 (large) and 580 (small) cycles against a bound of 794 (`N` 64, 2 slots) | `make test` (`test_fit` FitExtraTime) |
+
 The unit layouts of the release tree (*Layout*, section *Results*, which
 names the commit each unit ran on). Slack is in nanoseconds. Every unit is
 routed with no unrouted net and no DRC violation.
@@ -349,6 +366,22 @@ busier machine can fail CI on time alone.
 
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
+
+- The circle fit is not closed yet. `make synth` and the layouts of the
+  circle fitter and of the units it changed (normalizer, tracker, register
+  file, sweep sequencer's setup and the top) have not been run on this
+  tree, so `make pnr` has no unit for the fitter and its figures above
+  stand for release 1.0 only. The datapath alone was synthesized once
+  during its design: it met the clock with 1.37 ns of slack at about
+  96,300 cells, above the 30,000 to 60,000 cells the plan estimated. The
+  1,024 x 64 macro reads in 7.35 ns at the slow corner.
+- The circle fit's bank ownership and one result per window are checked by
+  bound assertions in simulation only. No formal proof of them exists yet,
+  and the coverage subset and its cover points were not chosen again with
+  the fitter in, so `make coverage` measures the fitter only through the
+  items of the old subset that run fit jobs (none).
+- The fit has no accuracy target for its centre, radius, `|P|` and
+  residual. The testbenches hold them to bounds of their own.
 
 - `make pnr` has not been run as one command. Each of the 28 unit layouts
   was run by its own `make pnr-UNIT` call, three or four at a time, and
