@@ -778,6 +778,13 @@ frequency fails.
      - ``test_fit`` FitUnlockRemeasure, FitWideResearch, FitWideRemeasure
      - The FIT record names window kind 1, 2 or 3 and describes that
        window
+   * - Flagged points, a window with no resonance
+     - ``test_fit`` FitFlaggedAndFlat
+     - ``flagged points`` after an unlock in the wide window and its
+       re-measure, ``no crossing`` with the circle's fields only
+   * - A masked slot above ``NUM_SLOTS``
+     - ``test_fit`` FitMaskBeyondSlots
+     - Slot 15 gives a FIT record in the large build only
    * - Host abort in mid-fit
      - ``test_fit`` FitHaltMidFit
      - Status 1, no FIT record after the halt, the next job normal
@@ -823,6 +830,15 @@ and mid-fit (halt_and_restart), ``idle`` and jobs without the fit bit
 (fit_latency). The window store has a unit test as well
 (``tests/fit_store``), which plays the datapath's side of the handshake and
 checks every pass entry against a model of the store's conversion.
+
+The six rows of the circle fitter in the mutant table (m031 to m036) were
+drawn by ``scripts/mutants/draw.py`` over ``rtl/fit``. Row m035 (a first
+guess of the square root that is half its value) survived every item of
+the fitter's testbench, because three Newton steps still bring the
+residual within 3 x 10\ :sup:`-4` of itself, inside the testbench's own
+bound. It got a new item, residual_precision, which holds the residual of
+noisy windows to 10\ :sup:`-4` of itself (the unchanged design shows at
+most 1.8 x 10\ :sup:`-5`) and kills it.
 
 The fit's targets are measured by the fitter's testbench, each in its own
 item on both slot counts:
@@ -1207,7 +1223,7 @@ Mutants
 -------
 
 We test the tests with deliberate test bugs. ``dv/mutants/mutants.tsv``
-holds 30 one-line faults in the RTL, one to six per unit, each with the one
+holds 36 one-line faults in the RTL, one to six per unit, each with the one
 pytest item (one build) that should catch it. ``make mutants`` applies each
 row to its own copy of the tree under ``build/mutants/<id>`` and runs only
 that item. The design never carries a mutant.
