@@ -833,7 +833,7 @@ checks every pass entry against a model of the store's conversion.
 
 The six rows of the circle fitter in the mutant table (m031 to m036) were
 drawn by ``scripts/mutants/draw.py`` over ``rtl/fit``. Row m035 (a first
-guess of the square root that is half its value) survived every item of
+guess of the square root that is half its value) survived the items statuses, seeded_windows and target_model of
 the fitter's testbench. By our estimate three Newton steps still bring the
 residual within 3 x 10\ :sup:`-4` of itself, inside the testbench's own
 bound. It got a new item, residual_precision, which holds the residual of
