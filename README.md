@@ -261,6 +261,7 @@ accuracy*.
 | Fit against the seeded resonator, 0.1% noise | `Ql` and `\|Qc\|` within 2% on 95% of cases | 201 of 201 cases per build (95th percentile 0.79%, largest 1.59%). The least-squares notch fit of the same points: 201 of 201, 95th percentile 0.30% | `make test` (`tests/circle_fit` target_noise) |
 | Delay-removed point `z1` against double precision | 0.005 dB and 0.02 degrees | 0.000005 dB and 0.0070 degrees over 9,796 words | `make test` (`tests/normalizer` test_delay_bound) |
 | End of a fit after its window's last point | `4 N + 512` cycles | `3 N + 454`: 550 cycles at `N` 32 and 3,533 at 1,024 | `make test` (`tests/circle_fit` fit_latency, back_to_back) |
+| Line and branch coverage with the circle fitter (checkers and SRAM models left out) | 90% of lines and of branches | every item under Verilator on commit 25fe4ed (same design files as c1a328e): 555 passed, 9 expected failures, 96.0% of 5,586 lines and 96.3% of 19,643 branches, 144 of 149 cover point bins with the 5 listed ones missed. The subset chosen again from that run: 66 items, 95.2% of lines and 96.7% of branches by the script's count | `make coverage COVERAGE_TESTS=` (the coverage half of `make regress`) |
 | Fit job's extra time over the same track job | `4 N + 512 + T_FIT` | 572 (large) and 580 (small) cycles against a bound of 794 (`N` 64, 2 slots) | `make test` (`test_fit` FitExtraTime) |
 
 The unit layouts of the release tree (*Layout*, section *Results*, which
@@ -376,10 +377,14 @@ reason.
   96,300 cells, above the 30,000 to 60,000 cells the plan estimated. The
   1,024 x 64 macro reads in 7.35 ns at the slow corner.
 - The circle fit's bank ownership and one result per window are checked by
-  bound assertions in simulation only. No formal proof of them exists yet,
-  and the coverage subset and its cover points were not chosen again with
-  the fitter in, so `make coverage` measures the fitter only through the
-  items of the old subset that run fit jobs (none).
+  bound assertions in simulation only. No formal proof of them exists yet.
+  The test plan has no cover points yet for the FIT statuses, the window
+  kinds, the sidebands and the step direction.
+- `make regress` has not been run as one command with the circle fit. Its
+  two halves ran separately on the merged tree: every item of `make test`
+  under the simulator (523 passed, 3 expected failures, repeats of
+  `dv/regress.txt` left out) and the coverage of every item under
+  Verilator above.
 - The fit has no accuracy target for its centre, radius, `|P|` and
   residual. The testbenches hold them to bounds of their own.
 
