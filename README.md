@@ -357,6 +357,18 @@ on a fresh clone of an earlier tree (431 items), on this machine with
 nothing else running, which passed in 26 minutes 42 seconds. It was not
 measured again on the release tree.
 
+With the circle fit, one `.ci/run` on a fresh clone of 96ae708 with
+`JOBS=8`, `CI=true` and an empty `HOME`, on this machine with nothing else
+running, took 13 minutes 28 seconds for its targets: lint and elaboration
+13 seconds, `make test` 609 seconds (528 items, 525 passed and 3 expected
+failures), `make mutants` 45 seconds, `make coverage` 141 seconds (95.2% of
+lines, 96.7% of branches, 144 of 149 bins) and the proofs 167 seconds
+beside the simulations. It failed in `make mutants` alone, on rows m019
+and m022, whose lines had moved down by one in the register file and the
+sweep sequencer. The table follows them now, and both rows were then run
+again and killed. The two-core time with the circle fit has not been
+measured.
+
 Every pytest item runs under a wall-clock limit of 900 seconds (times
 `TIMEOUT_SCALE`). Under Verilator on a machine at a load average of about
 28, `test_track` LostAndWide of the large build and `test_targets`
