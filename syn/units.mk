@@ -1,12 +1,12 @@
 # Units that are laid out one by one, each behind its wrapper in wrappers/
 PNR_UNITS := err_mon fb_seq regs dip_detect bin_assign dma sweep_seq track deriv_filter \
-  normalizer readout demod tone_gen top_glue
+  normalizer readout demod tone_gen top_glue circle_fit
 
 # Units with a lane count of their own
 LANE_UNITS := regs tone_gen demod sweep_seq
 
 # Units that hold SRAM macros
-MACRO_UNITS := fb_seq sweep_seq normalizer deriv_filter readout
+MACRO_UNITS := fb_seq sweep_seq normalizer deriv_filter readout circle_fit
 
 build_name = $(if $(filter 1,$(1)),small,large)
 build_slots = $(if $(filter 1,$(1)),8,16)
