@@ -41,6 +41,9 @@ the units below.
    * - ``err_mon``
      - ``lr_err_mon_wrap``
      - Error monitor
+   * - ``circle_fit``
+     - ``lr_circle_fit_wrap``
+     - Circle fitter with its two window SRAMs
    * - ``fb_seq``
      - ``lr_fb_seq_wrap``
      - Feedback sequencer with its program SRAM
@@ -292,6 +295,33 @@ exception was added and the clock was not relaxed.
 
 The normalizer has no slot or lane parameter that changes its logic, so both
 builds give the same netlist and the same layout.
+
+Circle fit
+~~~~~~~~~~
+
+The circle fitter and the tracker, which the fit changed, were laid out
+again on commit 5efa062 (the fitter's two runs started on 042a68c with the
+wrapper and unit list that 5efa062 then committed unchanged), by
+``make pnr-circle_fit`` and ``make pnr-track`` with ``BUILD=0`` and ``1`` and
+``PNR_CORES=2``, and printed by ``python3 syn/layout_table.py``. The other
+units the fit changed (the normalizer, the register file, the sweep
+sequencer and the top's glue) were not laid out again. The tracker's rows
+replace those of the table above.
+
+==========  =====  =====  ================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+Unit        Build  Slots  Cells             Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
+==========  =====  =====  ================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+circle_fit  large  16     150,291 (2 SRAM)  3777 x 1906  0 / 0           +1.923      +0.452     +5.062      +0.151     exit 0       7 min
+circle_fit  small  8      134,234 (2 SRAM)  3574 x 1804  0 / 0           +2.231      +0.532     +5.178      +0.169     exit 0       7 min
+track       large  16     40,643            1221 x 1221  0 / 0           +1.849      +0.394     +3.117      +0.175     exit 0       3 min
+track       small  8      27,353            1015 x 1015  0 / 0           +1.796      +0.360     +3.100      +0.181     exit 0       2 min
+==========  =====  =====  ================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+
+The fitter's latest path at the slow corner runs in its sequencer, from the
+program counter to the register file, which is built of flops (32 words of
+44 bits). Synthesis found its own 7.0 ns build period missed by 0.45 ns on
+the fitter, while the routed layout meets the 10.42 ns clock with the
+margins above.
 
 Gate-level test
 ---------------

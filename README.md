@@ -380,14 +380,15 @@ busier machine can fail CI on time alone.
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
 
-- The circle fit is not closed yet. `make synth` and the layouts of the
-  circle fitter and of the units it changed (normalizer, tracker, register
-  file, sweep sequencer's setup and the top) have not been run on this
-  tree, so `make pnr` has no unit for the fitter and its figures above
-  stand for release 1.0 only. The datapath alone was synthesized once
-  during its design: it met the clock with 1.37 ns of slack at about
-  96,300 cells, above the 30,000 to 60,000 cells the plan estimated. The
-  1,024 x 64 macro reads in 7.35 ns at the slow corner.
+- The circle fit is not closed yet. Its unit layouts and the tracker's
+  pass every figure on both builds (`make pnr-circle_fit`, `make pnr-track`
+  on 5efa062, *Layout*, section *Circle fit*), but `make synth` of the
+  whole design and the layouts of the other units the fit changed (the
+  normalizer, the register file, the sweep sequencer and the top's glue)
+  have not been run, so the synthesis and gate-level figures above stand
+  for release 1.0 only. The fitter takes 150,291 cells in the large build
+  and 134,234 in the small one, well above the 30,000 to 60,000 cells the
+  plan estimated, and its sequencer's register file is in flops.
 - The circle fit's bank ownership and one result per window are checked by
   bound assertions in simulation only. No formal proof of them exists yet.
   The test plan has no cover points yet for the FIT statuses, the window
