@@ -366,7 +366,12 @@ lines, 96.7% of branches, 144 of 149 bins) and the proofs 167 seconds
 beside the simulations. It failed in `make mutants` alone, on rows m019
 and m022, whose lines had moved down by one in the register file and the
 sweep sequencer. The table follows them now, and both rows were then run
-again and killed. The two-core time with the circle fit has not been
+again and killed. A second run on a fresh clone of 042a68c, which has the
+table corrected, passed in 18 minutes 4 seconds for its targets while two
+unit layouts ran beside it: `make test` 878 seconds (525 passed, 3
+expected failures), `make mutants` 50 seconds (30 killed, 4 recorded
+proofs, 2 waived), `make coverage` 144 seconds with the same figures, the
+proofs 241 seconds. The two-core time with the circle fit has not been
 measured.
 
 Every pytest item runs under a wall-clock limit of 900 seconds (times
