@@ -6,10 +6,12 @@ reach_halt default
 reach_two_waiting default
 reach_no_room default
 reach_second_result default
+depth16
 
 [options]
 depth4: mode prove
 depth8: mode prove
+depth16: mode prove
 reach_overlap: mode bmc
 reach_overlap: depth 30
 reach_overlap: expect fail
@@ -29,6 +31,7 @@ reach_second_result: expect fail
 [engines]
 depth4: abc pdr
 depth8: abc pdr
+depth16: abc pdr
 reach_overlap: abc bmc3
 reach_halt: abc bmc3
 reach_two_waiting: abc bmc3
@@ -38,6 +41,7 @@ reach_second_result: abc bmc3
 [script]
 depth4: read_slang --top lr_circle_fit_fv -G BANK_DEPTH=4 -F rtl/lr_vna.f lr_circle_fit_fv.sv
 depth8: read_slang --top lr_circle_fit_fv -G BANK_DEPTH=8 -F rtl/lr_vna.f lr_circle_fit_fv.sv
+depth16: read_slang --top lr_circle_fit_fv -G BANK_DEPTH=16 -F rtl/lr_vna.f lr_circle_fit_fv.sv
 reach_overlap: read_slang --top lr_circle_fit_fv -G BANK_DEPTH=4 -G GOAL=1 -F rtl/lr_vna.f lr_circle_fit_fv.sv
 reach_halt: read_slang --top lr_circle_fit_fv -G BANK_DEPTH=4 -G GOAL=2 -F rtl/lr_vna.f lr_circle_fit_fv.sv
 reach_two_waiting: read_slang --top lr_circle_fit_fv -G BANK_DEPTH=4 -G GOAL=3 -F rtl/lr_vna.f lr_circle_fit_fv.sv
