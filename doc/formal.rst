@@ -463,6 +463,154 @@ The non-default tasks ``search`` and ``search16`` run the same harness
 without the invariants (``INVARIANTS=0``) as bounded searches of 60 cycles
 (``abc bmc3``). They are used to check the harness on planted faults.
 
+Circle fit window store
+-----------------------
+
+The harness (``formal/lr_circle_fit_fv.sv``) runs ``lr_fit_store`` and
+``lr_fit_results`` with 2 slots and banks of 4 or 8 entries (the store's
+``BANK_DEPTH``). The arithmetic is cut out: a stand-in datapath in the
+harness replaces ``lr_fit_datapath``. It takes an offered window at a free
+moment but at the latest ``ACCEPT_WAIT`` (2) cycles after the offer, asks
+for full and two-entry passes at free moments while no pass is under way
+or in the cycle of a pass's last entry, and finishes at a free moment with
+``result_valid`` and ``window_done`` in the same cycle, at the latest
+``FIT_MAX`` cycles after it took the window. ``FIT_MAX`` is
+``3 (BANK_DEPTH + 5) + 4`` (31 cycles at depth 4, 43 at depth 8 and 67 at depth 16), and a pass
+is asked for only while it can end before then. The result carries the
+window's slot, kind and ``N``, and the point words are zero.
+
+Reset is low in the first cycle and free after it. The other inputs are
+free in every cycle, within these rules:
+
+- a job starts only when none is active, and a halt comes only in an
+  active job. The job's kind, fit bit, sideband bit and step sign are free
+  and held for the job,
+- a job ends at any time after a halt. Without a halt it ends only while
+  ``idle`` is high and no window point is open or taken on the stream, as
+  the tracker ends a fit job after its FIT records,
+- ``valid`` and ``ready`` of the point stream are free. A point of step 0
+  begins a window, also over an open one, and any other point continues the
+  open window. A window has 2 to ``BANK_DEPTH`` points, and its slot is
+  free among 0 to 3, so slots at or above ``NUM_SLOTS`` are included,
+- after a halt the rest of the interrupted window may still arrive, and a
+  window begun after the halt never gets its last point, because the
+  sequencer and the normalizer stop at the halt.
+
+A reference model in the harness follows the windows from the stream and
+the hand-off alone, by the rules of the *Circle fitter* note, section
+*Window store*. A window keeps its points when its first point finds a
+free bank (a bank whose ``window_done`` comes in that cycle counts as free)
+or restarts the open window, is stored with its last point and joins a queue of stored
+windows in the order stored. The banks are seen only through the write and
+chip-select enables of the two RAMs. The first write of a window names its
+bank. We prove, with no bound on the run length:
+
+- every kept point is written exactly once, into one bank, in the cycle
+  after it is taken, and nothing else is written,
+- no point is written into a bank whose window is waiting or being fitted,
+  and the later points of a window go to the bank of its first point,
+- a bank is read only while its window is being fitted,
+- a window is offered only while a stored window waits and none is being
+  fitted, and the offered window is the oldest stored one, with its ``N``
+  and slot,
+- every stored window is taken by the datapath within ``FIT_MAX + 2
+  ACCEPT_WAIT + 2`` cycles of its last point,
+- no result comes between a halt and the next job start,
+- every pass starts exactly 4 cycles after its request and delivers the
+  fitted window's entries one per cycle with no gap, positions 0 to
+  ``N - 1`` or only 0 and ``N - 1``, with ``last`` on the final one. The
+  addresses behind the positions and the reversed order are not checked,
+- the result table reads back, one cycle after the address, the latest
+  result of the slot since the job started, ignoring a result in a halt
+  cycle, and ``no result`` otherwise,
+- ``idle`` is low from the cycle after a kept window's first point until
+  its result is in the table.
+
+Together these give one result per stored window. The datapath gives one
+result per window it takes, every stored window is taken once and in
+order, a window that loses its bank to a halt, a job start or a restart is
+never stored, and a halt empties the queue.
+
+Five bounded tasks at depth 4 show that the cases are in reach, stated as
+assertions that never hold, as in the sweep proof:
+
+- ``reach_overlap``: the last point of a window written while the previous
+  window is fitted (cycle 6),
+- ``reach_halt``: a halt after the second point of a kept window (cycle 4),
+- ``reach_two_waiting``: two stored windows waiting (cycle 6),
+- ``reach_no_room``: a window whose first point finds no free bank
+  (cycle 6),
+- ``reach_second_result``: a result written to a table that holds one,
+  while another window waits (cycle 8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Size
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``depth4``
+     - 2 slots, banks of 4
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 9 to 11 s
+   * - ``depth8``
+     - 2 slots, banks of 8
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 21 s
+   * - ``depth16``, not in ``make formal``
+     - 2 slots, banks of 16
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 69 s
+   * - ``reach_overlap``, ``reach_halt``, ``reach_two_waiting``,
+       ``reach_no_room``
+     - 2 slots, banks of 4
+     - ``abc bmc3``
+     - 30 cycles
+     - goal reached
+     - 1 to 2 s each
+   * - ``reach_second_result``
+     - same
+     - ``abc bmc3``
+     - 40 cycles
+     - goal reached
+     - 1 to 2 s
+
+The seven default tasks took 22 s of wall clock and 31 s of processor time
+when run alone with a load of about 15 on the eight cores, and 42 s of wall
+clock in ``make formal JOBS=2`` beside the other proofs. ``depth16`` was
+run once by hand under the same load.
+
+We planted six faults, each in its own copy of ``rtl/``, and ran
+``depth4`` and ``depth8`` on the copy. Every fault failed both tasks:
+
+- a window started whatever the banks hold, so that it is written into a
+  waiting bank: a point written that the reference drops, and a write into
+  a waiting bank, at cycle 8,
+- a waiting window offered while another is fitted, at cycle 6 (depth 8)
+  and 8 (depth 4),
+- of two waiting windows the younger offered first, at cycle 7,
+- the halt left out of the store's flush: a point taken in the halt cycle
+  and written, at cycle 3,
+- windows in bank 1 never offered: the acceptance bound, at cycle 44
+  (depth 4) and 55 (depth 8),
+- the result table written in a halt cycle: the table read, at cycle 7.
+
+The proof leaves out the point values, the conjugation, the common scale,
+the window kind and flags and the datapath itself. They are covered in
+simulation by the fitter's tests and its checker. The bound on acceptance is
+the stand-in datapath's, and that the real datapath ends a fit within
+``4 N + 512`` cycles is checked in simulation only. The sizes are those of
+the tasks, and the banks of 1,024 entries were not run.
+
 Checking the harnesses
 ----------------------
 
