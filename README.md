@@ -263,7 +263,7 @@ accuracy*.
 | End of a fit after its window's last point | `4 N + 512` cycles | `3 N + 454`: 550 cycles at `N` 32 and 3,533 at 1,024 | `make test` (`tests/circle_fit` fit_latency, back_to_back) |
 | Line and branch coverage with the circle fitter (checkers and SRAM models left out) | 90% of lines and of branches | every item under Verilator on commit 25fe4ed (same design files as c1a328e): 555 passed, 9 expected failures, 96.0% of 5,586 lines and 96.3% of 19,643 branches, 144 of 149 cover point bins with the 5 listed ones missed. The subset chosen again from that run: 66 items, 95.2% of lines and 96.7% of branches by the script's count | `make coverage COVERAGE_TESTS=` (the coverage half of `make regress`) |
 | Circle fit store: bank ownership, one result per stored window, none after a halt, acceptance bound | every proof decided | proved unboundedly with banks of 4 and 8 entries and 2 slots, the datapath replaced by a free stand-in, with five reachability tasks reaching their goals; `make formal` with it: 31 tasks as expected in 285 seconds with 2 jobs (*Formal proofs*, section *Circle fit window store*) | `make formal` |
-| Setup slack at 96 MHz, slow corner, after synthesis, with the circle fit | no negative slack | missed in the large build: -0.66 ns, total -49.8 ns, 1,973,113 cells, on 5efa062. The worst paths run from the fitter sequencer's program counter to its borrow registers, from `paddr` through the register file's decode to `pslverr` and the ring tails, and in the error monitor (*Known issues*) | `make synth` |
+| Setup slack at 96 MHz, slow corner, after synthesis, with the circle fit | no negative slack | missed in both builds on 5efa062: -0.66 ns, total -49.8 ns, 1,973,113 cells (large), and -0.57 ns, total -3.0 ns, 1,021,308 cells (small). The worst paths run from the fitter sequencer's program counter to its borrow registers, from `paddr` through the register file's decode to `pslverr`, the ring tails and the queue count, and through the error monitor's 32-bit cycle counters, which the fit did not change (*Known issues*) | `make synth` |
 | Fit job's extra time over the same track job | `4 N + 512 + T_FIT` | 572 (large) and 580 (small) cycles against a bound of 794 (`N` 64, 2 slots) | `make test` (`test_fit` FitExtraTime) |
 
 The unit layouts of the release tree (*Layout*, section *Results*, which
@@ -389,10 +389,10 @@ reason.
 
 - The circle fit is not closed yet. Its unit layouts and the tracker's
   pass every figure on both builds (`make pnr-circle_fit`, `make pnr-track`
-  on 5efa062, *Layout*, section *Circle fit*), but `make synth` of the
-  large build misses the clock by 0.66 ns on the first attempt (table
-  above), where release 1.0 met it by 0.28 ns. The paths are to be
-  pipelined in the RTL. The layouts of the other units the fit changed (the
+  on 5efa062, *Layout*, section *Circle fit*), but `make synth` misses the
+  clock on the first attempt by 0.66 ns (large) and 0.57 ns (small) (table
+  above), where release 1.0 met it by 0.28 and 0.79 ns. The paths are to
+  be pipelined in the RTL. The layouts of the other units the fit changed (the
   normalizer, the register file, the sweep sequencer and the top's glue)
   and the gate-level run have not been made, so those figures above stand
   for release 1.0 only. The fitter takes 150,291 cells in the large build
