@@ -373,8 +373,13 @@ table corrected, passed in 18 minutes 4 seconds for its targets while two
 unit layouts ran beside it: `make test` 878 seconds (525 passed, 3
 expected failures), `make mutants` 50 seconds (30 killed, 4 recorded
 proofs, 2 waived), `make coverage` 144 seconds with the same figures, the
-proofs 241 seconds. The two-core time with the circle fit has not been
-measured.
+proofs 241 seconds. A third run, on a fresh clone of 7d2b828 with the
+circle fit store's proof added, passed in 13 minutes 55 seconds for its
+targets on the quiet machine: `make test` 634 seconds (525 passed, 3
+expected failures), `make mutants` 47 seconds, `make coverage` 138 seconds
+(95.2% of lines, 96.7% of branches, 144 of 149 bins), and 31 proof tasks
+as expected in 225 seconds beside the simulations. The two-core time with
+the circle fit has not been measured.
 
 Every pytest item runs under a wall-clock limit of 900 seconds (times
 `TIMEOUT_SCALE`). Under Verilator on a machine at a load average of about
