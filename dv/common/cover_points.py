@@ -6,7 +6,7 @@ import yaml
 from cocotb_coverage.coverage import merge_coverage
 
 # Cover point groups of the test plan, each must be present in the merged data
-GROUPS = ["top.job", "top.apb", "top.axi", "top.segment", "top.point.flag", "top.event"]
+GROUPS = ["top.job", "top.apb", "top.axi", "top.segment", "top.point.flag", "top.event", "top.fit"]
 # Planted-fault runs simulate a faulty copy of the design, so their bins do not count
 PLANTED = "tests/dma/test_planted.py::"
 

@@ -283,6 +283,25 @@ def sample_point(flags):
 POINT_FLAGS = [(7, "adc_over"), (6, "dac_clip"), (5, "gap"), (4, "unlock"), (3, "clamp"), (2, "retried"), (1, "flagged")]
 
 
+# FIT RECORDS
+FIT_STATUS = [(0, "flagged_points"), (1, "degenerate"), (2, "no_crossing"), (3, "ambiguous"), (4, "qi_not_positive"), (5, "no_lo"), (6, "residual_high"), (7, "no_result")]
+FIT_WINDOWS = ["first", "remeasure", "wide", "wide_remeasure"]
+
+
+@CoverPoint(
+    "top.fit.status",
+    xf=lambda status, kind, lower, downward: [name for bit, name in FIT_STATUS if status >> bit & 1] or ["none"],
+    rel=lambda names, status: status in names,
+    bins=["none", "flagged_points", "degenerate", "no_crossing", "ambiguous", "qi_not_positive", "no_lo", "residual_high", "no_result"],
+    inj=False,
+)
+@CoverPoint("top.fit.window", xf=lambda status, kind, lower, downward: FIT_WINDOWS[kind], bins=FIT_WINDOWS)
+@CoverPoint("top.fit.sideband", xf=lambda status, kind, lower, downward: "lower" if lower else "upper", bins=["upper", "lower"])
+@CoverPoint("top.fit.step", xf=lambda status, kind, lower, downward: "downward" if downward else "upward", bins=["upward", "downward"])
+def sample_fit(status, kind, lower, downward):
+    pass
+
+
 # RINGS AND EVENTS
 @CoverPoint(
     "top.event",

@@ -8,6 +8,7 @@ from model.nco import PHASE_MASK, to_signed
 from model.point import Point
 from model.records import TYPE_FIT, TYPE_TRACE
 
+from . import coverage
 from .research import check_tone_table, read_active, watchdog_cycles
 from .scenario import drain_until_idle
 from .tracking import check_track_job, track_windows
@@ -236,8 +237,12 @@ def check_fit_records(test, descriptor, track_run, events, trace, report, lo_fre
         if not board.check(fitted is not None and fitted.records, f"{name}: slot {slot} has a FIT record but no traced window"):
             continue
         expected = fit_window(fitted.words(), fitted.window.start, descriptor.step, lo_freq, residual_limit, fitted.kind)
+        failures = len(board.failures)
         seen = check_fit_record(board, record, expected, fitted, descriptor.step, name)
         checked[slot] = (seen, expected, fitted)
+        # Only a record that agreed with the model counts for coverage
+        if len(board.failures) == failures:
+            coverage.sample_fit(seen.status, seen.window, lo_freq >> 31 & 1, descriptor.step >> 31 & 1)
         located = "f0_word" in reported_fields(expected.status)
         figures = (f"f0 {f0_steps(seen, fitted.window, descriptor.step):.4f} steps (model {expected.k0:.4f}), Ql {seen.ql / 256:.1f} (model {expected.ql_value:.1f}), "
                    f"|Qc| {seen.qc / 256:.1f} (model {expected.qc_value:.1f}), Qi {seen.qi / 256:.1f}, phi {to_signed(seen.phi & 0xFFFFFFFF, 32) / 2**32 * 360:.3f} deg, "
