@@ -815,6 +815,18 @@ frequency fails.
      - Within 0.005 dB and 0.02 degrees of the double-precision rotation,
        and ``fit_word`` in both trace modes
 
+The FIT statuses that no item above gives are made at the top by
+``test_fit_cover``, one fit job per item on both builds, checked as in
+``test_fit``. FitOvercoupledAndDoubleDip fits a resonator with
+``Ql / |Qc|`` of 1.3 in slot 0, so ``1 - d cos(phi)`` is negative
+(``Qi not positive``), and two resonances 12 steps apart in slot 1, whose
+two loops cross every level twice (``ambiguous crossing`` and
+``residual high``). FitNoLoZeroLimit fits a clean resonator with
+``LO_FREQ`` and ``FIT_RESIDUAL_LIMIT`` both zero, and FitDegenerate a
+feedline with no resonator, so the slot is lost and its wide re-search
+holds no circle (``degenerate``). Each item also checks that its scene gave
+the outcome, window kind and status bits it was built for.
+
 The fitter has a testbench of its own (``tests/circle_fit``), because its
 numerics need far more windows than the top can run. It drives
 ``lr_circle_fit`` through its ports with 16 and 8 slots: points at least 32
@@ -889,6 +901,9 @@ The cover points are written with cocotb-coverage, and each test run leaves
        during APB and AXI traffic, LO unlock, ADC gap, near-zero reference,
        close resonances, bus fault, and the track outcomes hold, retune,
        lost, wide re-search and re-measure after an unlock
+   * - ``top.fit.*``
+     - Each FIT status bit and a record with none set, the window kind 0 to
+       3, the sideband and the step direction
 
 A job monitor in the environment samples the job points in every test,
 whichever scoreboard checks the job. It takes each descriptor from the APB
@@ -930,6 +945,50 @@ points for the third.
 The search and window scoreboards sample the segment words and the flags
 of every trace point they compare, raw or normalized. Events are sampled by
 the tests that make them.
+
+The fit points are sampled in ``dv/env/fit.py`` once a FIT record has been
+compared with the model's fit of the window it names, and only when every
+check of that record passed, so a record that disagrees with the model
+reaches no bin. The sideband is bit 31 of the ``LO_FREQ`` value written
+before the job was pushed, which the job shadows at its dispatch, and the
+step direction is bit 31 of the descriptor's step. ``test_fit_limits``
+checks its FIT records against the seeded resonators without this
+scoreboard, so its records are not sampled.
+
+The ``no result`` status cannot be reached at the top and is listed in
+``dv/cover_waivers.tsv``. FIT records are written only by a fit job that
+ends normally, and in such a job every masked slot below ``NUM_SLOTS`` has a
+fitted window (*Interface specification*, section *Circle fit*). Every
+other fit bin is reached by these items:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins
+     - Reached by
+   * - No status bit, first window, upper sideband, upward step
+     - ``test_fit`` FitAfterSearch and most other fit items
+   * - Lower sideband, downward step
+     - ``test_fit`` FitSidebands, FitDownwardStep
+   * - Window kinds 1, 2 and 3
+     - ``test_fit`` FitUnlockRemeasure, FitWideResearch, FitWideRemeasure
+   * - ``flagged points``, ``no crossing``, ``residual high``
+     - ``test_fit`` FitFlaggedAndFlat (``residual high`` beside ``no
+       crossing`` in the window with no resonance)
+   * - ``Qi not positive``, ``ambiguous crossing``
+     - ``test_fit_cover`` FitOvercoupledAndDoubleDip
+   * - ``no LO frequency``
+     - ``test_fit_cover`` FitNoLoZeroLimit
+   * - ``degenerate``
+     - ``test_fit_cover`` FitDegenerate
+
+We ran ``test_fit``, ``test_fit_limits`` and ``test_fit_cover`` on both
+builds under the simulator on commit da479ef, 34 items, all passing.
+``dv/common/cover_points.py`` over their folders found 16 of the 17 fit
+bins at their goal on each build, with ``no result`` listed as missed. The
+coverage subset of ``make coverage`` was chosen before the fit points
+existed. In these runs its three fit items reached only 6 of the 17 fit
+bins, so the subset must be chosen again before ``make coverage`` passes.
 
 Per-landing set and full regression
 -----------------------------------
