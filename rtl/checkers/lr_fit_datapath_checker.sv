@@ -42,7 +42,10 @@ module lr_fit_datapath_checker
     input logic        [ RADIUS_ACC_W-1:0]   sum_r,
     input logic                              square_radius_add,
     input logic        [ 2*RADIUS_W+1:0]     square_radius,
-    input logic        [RADIUS_SQ_ACC_W-1:0] sum_r2
+    input logic        [RADIUS_SQ_ACC_W-1:0] sum_r2,
+    // sequencer's decode register
+    input logic        [       SEQ_PC_W-1:0] seq_pc,
+    input fit_instr_t                        seq_current
 );
 
   // Shadow sums are kept this much wider, so that an overflow of the
@@ -249,6 +252,10 @@ module lr_fit_datapath_checker
       shadow_uw == (CUBE_ACC_W + SPARE)'($signed(suw)) && shadow_vw == (CUBE_ACC_W + SPARE)'($signed(svw)))
   else $error("third moment sum overflowed");
 
+  held_operation :
+  assert property (@(posedge clk) disable iff (!checking) seq_current == program_step(seq_pc))
+  else $error("the sequencer's held operation is not the one at its pc");
+
   radius_sums_fit :
   assert property (@(posedge clk) disable iff (!checking || angles_clear)
       shadow_r == (RADIUS_ACC_W + SPARE)'($signed(sum_r)) && shadow_r2 == (RADIUS_SQ_ACC_W + SPARE)'(sum_r2))
@@ -295,5 +302,7 @@ bind lr_fit_datapath lr_fit_datapath_checker u_lr_fit_datapath_checker (
     .sum_r            (u_angles.sum_r),
     .square_radius_add(u_angles.valid[u_angles.AT_SQUARE] && u_angles.angle_pass),
     .square_radius    (u_angles.square),
-    .sum_r2           (u_angles.sum_r2)
+    .sum_r2           (u_angles.sum_r2),
+    .seq_pc           (u_seq.pc),
+    .seq_current      (u_seq.current)
 );

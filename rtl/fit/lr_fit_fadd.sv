@@ -24,7 +24,7 @@ module lr_fit_fadd
   logic signed [    EXT_W-1:0] larger;
   logic signed [    EXT_W-1:0] smaller;
   logic        [          5:0] shift;
-  logic signed [FLT_EXP_W-1:0] exp_larger     [3];
+  logic signed [FLT_EXP_W-1:0] exp_larger     [2];
 
   assign a_ext    = EXT_W'(a.mant);
   assign b_ext    = subtract ? -EXT_W'(b.mant) : EXT_W'(b.mant);
@@ -46,43 +46,44 @@ module lr_fit_fadd
     end
   end
 
-  // ALIGN
+  // ALIGN AND ADD
   logic signed [ALIGN_W-1:0] larger_aligned;
   logic signed [ALIGN_W-1:0] smaller_aligned;
+  logic signed [  SUM_W-1:0] total;
+
+  assign larger_aligned  = {larger, GUARD_W'(0)};
+  assign smaller_aligned = $signed({smaller, GUARD_W'(0)}) >>> shift;
 
   always_ff @(posedge clk) begin
-    larger_aligned   <= {larger, GUARD_W'(0)};
-    smaller_aligned <= $signed({smaller, GUARD_W'(0)}) >>> shift;
-    exp_larger[1]    <= exp_larger[0];
+    total         <= SUM_W'(larger_aligned) + SUM_W'(smaller_aligned);
+    exp_larger[1] <= exp_larger[0];
   end
 
-  // ADD
-  logic signed [SUM_W-1:0] total;
+  // COUNT
+  // The leading sign bits are counted a cycle ahead of the shift, to keep
+  // the count out of the register file's write.
+  logic        [          5:0] count;
+  logic signed [    SUM_W-1:0] total_held;
+  logic        [          5:0] run;
+  logic                        zero;
+  logic signed [FLT_EXP_W-1:0] exp_sum;
+
+  assign count = sign_run({total, (64 - SUM_W)'(0)});
 
   always_ff @(posedge clk) begin
-    total      <= SUM_W'(larger_aligned) + SUM_W'(smaller_aligned);
-    exp_larger[2] <= exp_larger[1];
+    total_held <= total;
+    run        <= count;
+    zero       <= (total == '0);
+    exp_sum    <= exp_larger[1] + FLT_EXP_W'(SUM_W - FLT_MANT_W - GUARD_W) - FLT_EXP_W'(count);
   end
 
   // NORMALIZE
-  logic [ 5:0] run;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [63:0] shifted;  // only the top half is the mantissa
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign run       = sign_run({total, (64 - SUM_W)'(0)});
-  assign shifted   = {total, (64 - SUM_W)'(0)} << run;
-  assign not_above = total[SUM_W-1] || (total == '0);
-
-  always_comb begin
-    if (total == '0) begin
-      sum = FLT_ZERO;
-    end else begin
-      sum = '{
-          mant: shifted[63-:FLT_MANT_W],
-          exp: exp_larger[2] + FLT_EXP_W'(SUM_W - FLT_MANT_W - GUARD_W) - FLT_EXP_W'(run)
-      };
-    end
-  end
+  assign shifted   = {total_held, (64 - SUM_W)'(0)} << run;
+  assign not_above = total_held[SUM_W-1] || zero;
+  assign sum       = zero ? FLT_ZERO : '{mant: shifted[63-:FLT_MANT_W], exp: exp_sum};
 
 endmodule

@@ -15,10 +15,12 @@ module lr_fit_fmul
   logic signed [FLT_EXP_W-1:0] exp_sum [3];
   logic                        zero    [3];
 
+  // Parts of at most 10 bits keep the partial products within the clock.
   lr_mul #(
-      .A_W(FLT_MANT_W),
-      .B_W(FLT_MANT_W),
-      .P_W(PRODUCT_W)
+      .A_W     (FLT_MANT_W),
+      .B_W     (FLT_MANT_W),
+      .P_W     (PRODUCT_W),
+      .PART_MAX(10)
   ) u_mul (
       .clk (clk),
       .load(load),

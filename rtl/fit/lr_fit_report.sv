@@ -56,9 +56,10 @@ module lr_fit_report
   logic [FREQ_W-1:0] f0_offset;
 
   lr_mul #(
-      .A_W(FREQ_W),
-      .B_W(FREQ_W),
-      .P_W(FREQ_W)
+      .A_W     (FREQ_W),
+      .B_W     (FREQ_W),
+      .P_W     (FREQ_W),
+      .PART_MAX(10)
   ) u_f0 (
       .clk (clk),
       .load(1'b1),
@@ -100,6 +101,15 @@ module lr_fit_report
 
   assign crossed = !rejected && !status.no_crossing;
 
+  // PHI
+  // The two angle sums run freely on the settled results, a cycle ahead of
+  // the capture.
+  logic [ANGLE_W-1:0] phi;
+
+  always_ff @(posedge clk) begin
+    phi <= theta_res + HALF_TURN - fixed[G_ARG_P][ANGLE_W-1:0];
+  end
+
   // FIELDS
   always_ff @(posedge clk) begin
     if (capture) begin
@@ -117,7 +127,7 @@ module lr_fit_report
       if (crossed) begin
         result.f0_word  <= first_freq + f0_offset;
         result.f0_frac  <= fixed[G_K0][FRAC_W-1:0];
-        result.phi      <= theta_res + HALF_TURN - fixed[G_ARG_P][ANGLE_W-1:0];
+        result.phi      <= phi;
         result.diameter <= unsigned_32(fixed[G_DIAMETER]);
         result.p_mag    <= unsigned_mant(fixed[G_P_MAG]);
         if (!status.no_lo) begin

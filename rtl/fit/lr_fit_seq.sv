@@ -27,7 +27,7 @@ module lr_fit_seq
   localparam int unsigned REGS = 2 ** REG_W;
   localparam int unsigned FAST = 4;  // cycles from issue to the register write
   localparam int unsigned SLOW = 9;  // the reciprocal's
-  localparam int unsigned VECTOR_WAIT = VECTOR_ITERATIONS + 3;
+  localparam int unsigned VECTOR_WAIT = VECTOR_ITERATIONS + 4;  // with the alignment cycle
   localparam int unsigned ROTATE_WAIT = 16;
   localparam int unsigned VECTOR_DROP = FLT_MANT_W - VECTOR_W;
   localparam logic signed [VECTOR_W-1:0] VECTOR_MAX = {1'b0, {(VECTOR_W - 1) {1'b1}}};
@@ -60,6 +60,7 @@ module lr_fit_seq
   } state_e;
 
   localparam ticket_t NO_TICKET = '{valid: 1'b0, target: TO_FLOAT, unit: UNIT_MUL, dst: '0};
+  localparam fit_instr_t RESET_INSTR = program_step(SEQ_PC_W'(0));
 
   state_e                     state;
   logic       [     PC_W-1:0] pc;
@@ -72,7 +73,13 @@ module lr_fit_seq
   ticket_t                    slow_ticket  [1:SLOW-1];
 
   // DECODE
+  // The operation at pc is held in a register, loaded from the program at
+  // pc + 1 as pc moves on, so that the program's decode stays out of the
+  // operand reads.
   fit_instr_t current;  // the operation at pc
+  fit_instr_t following;
+  fit_instr_t first;
+  logic       advance;
   fit_float_t operand_a;
   fit_float_t operand_b;
   logic       reads_a;
@@ -85,7 +92,8 @@ module lr_fit_seq
   logic       issue;
   logic       run_blocking;
 
-  assign current     = program_step(pc);
+  assign following = program_step(pc + SEQ_PC_W'(1));
+  assign first     = program_step(start_pc);
   assign operand_a = register_file[current.a];
   assign operand_b = register_file[current.b];
 
@@ -136,6 +144,8 @@ module lr_fit_seq
       && !(writes_float && pending[current.dst])
       && !(writes_float && reserved[is_slow ? SLOW : FAST]);
   assign run_blocking = (state == S_RUN) && blocking && drained;
+  assign advance = ((state == S_RUN) && issue)
+      || ((state == S_VECTOR || state == S_ROTATE) && wait_count == '0);
 
   // UNITS
   fit_float_t                       product;
@@ -261,9 +271,8 @@ module lr_fit_seq
     endcase
   end
 
-  logic [FLT_EXP_W-1:0] vector_exp;
-  logic [ROTATE_OUT_W-1:0] rotated_i;
-  logic [ROTATE_OUT_W-1:0] rotated_q;
+  fit_float_t vector_float;
+  fit_float_t rotated_float[2];
 
   always_ff @(posedge clk) begin
     if (fast_ticket[FAST-1].valid && fast_ticket[FAST-1].target == TO_FLOAT) begin
@@ -273,11 +282,11 @@ module lr_fit_seq
       register_file[slow_ticket[SLOW-1].dst] <= reciprocal;
     end
     if (state == S_VECTOR && wait_count == '0) begin
-      register_file[current.dst] <= to_float(FIXED_W'(vector_magnitude), vector_exp);
+      register_file[current.dst] <= vector_float;
     end
     if (state == S_ROTATE && wait_count == '0) begin
-      register_file[current.dst]        <= to_float(FIXED_W'($signed(rotated_i)), '0);
-      register_file[current.dst+REG_W'(1)] <= to_float(FIXED_W'($signed(rotated_q)), '0);
+      register_file[current.dst]           <= rotated_float[0];
+      register_file[current.dst+REG_W'(1)] <= rotated_float[1];
     end
   end
 
@@ -322,13 +331,18 @@ module lr_fit_seq
   end
 
   // VECTORING
-  // Both operands are aligned to the larger exponent and cut to the CORDIC's
-  // width, and the magnitude comes back at that exponent.
-  logic signed [FLT_EXP_W-1:0] larger_exp;
-  logic        [FLT_EXP_W-1:0] shift_a;
-  logic        [FLT_EXP_W-1:0] shift_b;
+  // The operands are held in the cycle of the operation and aligned in the
+  // next, when borrow rises. Both are aligned to the larger exponent and cut
+  // to the CORDIC's width, and the magnitude comes back at that exponent.
+  logic                         aligning;
+  fit_float_t                   vector_a;
+  fit_float_t                   vector_b;
+  logic signed [FLT_EXP_W-1:0]  larger_exp;
+  logic        [FLT_EXP_W-1:0]  shift_a;
+  logic        [FLT_EXP_W-1:0]  shift_b;
   logic signed [FLT_MANT_W-1:0] aligned_a;
   logic signed [FLT_MANT_W-1:0] aligned_b;
+  logic        [FLT_EXP_W-1:0]  vector_exp;
 
   function automatic logic signed [VECTOR_W-1:0] to_vector(logic signed [FLT_MANT_W-1:0] value);
     logic signed [VECTOR_W-1:0] cut;
@@ -336,22 +350,46 @@ module lr_fit_seq
     return (cut < -VECTOR_MAX) ? -VECTOR_MAX : cut;
   endfunction
 
-  assign larger_exp = (operand_a.exp > operand_b.exp) ? operand_a.exp : operand_b.exp;
-  assign shift_a    = larger_exp - operand_a.exp;
-  assign shift_b    = larger_exp - operand_b.exp;
-  assign aligned_a  = operand_a.mant >>> ((shift_a >= FLT_EXP_W'(FLT_MANT_W)) ? FLT_EXP_W'(FLT_MANT_W - 1) : shift_a);
-  assign aligned_b  = operand_b.mant >>> ((shift_b >= FLT_EXP_W'(FLT_MANT_W)) ? FLT_EXP_W'(FLT_MANT_W - 1) : shift_b);
+  assign aligning   = (state == S_VECTOR) && (wait_count == 5'(VECTOR_WAIT));
+  assign larger_exp = (vector_a.exp > vector_b.exp) ? vector_a.exp : vector_b.exp;
+  assign shift_a    = larger_exp - vector_a.exp;
+  assign shift_b    = larger_exp - vector_b.exp;
+  assign aligned_a  = vector_a.mant >>> ((shift_a >= FLT_EXP_W'(FLT_MANT_W)) ? FLT_EXP_W'(FLT_MANT_W - 1) : shift_a);
+  assign aligned_b  = vector_b.mant >>> ((shift_b >= FLT_EXP_W'(FLT_MANT_W)) ? FLT_EXP_W'(FLT_MANT_W - 1) : shift_b);
 
   always_ff @(posedge clk) begin
     if (run_blocking && current.op == OP_VECT) begin
+      vector_a <= operand_a;
+      vector_b <= operand_b;
+    end
+    if (aligning) begin
       borrow_x   <= to_vector(aligned_a);
       borrow_y   <= to_vector(aligned_b);
       vector_exp <= larger_exp + FLT_EXP_W'(VECTOR_DROP);
     end
   end
 
+  // The magnitude is ready in the cycle before its write, and is converted
+  // there.
+  always_ff @(posedge clk) begin
+    if (state == S_VECTOR && wait_count == 5'd1) begin
+      vector_float <= to_float(FIXED_W'(vector_magnitude), vector_exp);
+    end
+  end
+
   // ROTATION
-  // The resonance angle turns the unit vector 2^22 + j0.
+  // The resonance angle turns the unit vector 2^22 + j0. The rotator's last
+  // sum is registered, its leading sign bits are counted in the next cycle
+  // and it is shifted in the one after, all inside the wait.
+  logic        [ROTATE_OUT_W-1:0] rotated_i;
+  logic        [ROTATE_OUT_W-1:0] rotated_q;
+  logic signed [ROTATE_OUT_W-1:0] rotated_held  [2];  // cosine, sine
+  logic signed [ROTATE_OUT_W-1:0] rotated_late  [2];
+  logic        [             5:0] rotated_run   [2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [     FIXED_W-1:0] rotated_shift [2];  // only the top half is the mantissa
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign theta_res = theta_ref - (fixed[G_ATAN_E][ANGLE_W-1:0] << 1);
 
   lr_norm_rotate #(
@@ -366,21 +404,51 @@ module lr_fit_seq
       .out_q(rotated_q)
   );
 
+  always_comb begin
+    for (int part = 0; part < 2; part++) begin
+      rotated_shift[part] = FIXED_W'(rotated_late[part]) << rotated_run[part];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == S_ROTATE) begin
+      rotated_held[0] <= rotated_i;
+      rotated_held[1] <= rotated_q;
+      for (int part = 0; part < 2; part++) begin
+        rotated_late[part] <= rotated_held[part];
+        rotated_run[part]  <= sign_run(FIXED_W'(rotated_held[part]));
+        if (rotated_late[part] == '0) begin
+          rotated_float[part] <= FLT_ZERO;
+        end else begin
+          rotated_float[part] <= '{
+              mant: rotated_shift[part][FIXED_W-1-:FLT_MANT_W],
+              exp: FLT_EXP_W'(FIXED_W - FLT_MANT_W) - FLT_EXP_W'(rotated_run[part])
+          };
+        end
+      end
+    end
+  end
+
   // CONTROL
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       state      <= S_IDLE;
       pc         <= '0;
+      current    <= RESET_INSTR;
       wait_count <= '0;
       borrow     <= 1'b0;
       done       <= 1'b0;
     end else begin
       done <= 1'b0;
+      if (advance) begin
+        current <= following;
+      end
       case (state)
         S_IDLE: begin
           if (start) begin
-            state <= S_RUN;
-            pc    <= start_pc;
+            state   <= S_RUN;
+            pc      <= start_pc;
+            current <= first;
           end
         end
         S_RUN: begin
@@ -390,7 +458,6 @@ module lr_fit_seq
             case (current.op)
               OP_VECT: begin
                 state      <= S_VECTOR;
-                borrow     <= 1'b1;
                 wait_count <= 5'(VECTOR_WAIT);
               end
               OP_ROT: begin
@@ -405,6 +472,9 @@ module lr_fit_seq
           end
         end
         default: begin
+          if (aligning) begin
+            borrow <= 1'b1;
+          end
           if (wait_count == '0) begin
             state  <= S_RUN;
             borrow <= 1'b0;
