@@ -253,10 +253,12 @@ registers and 16 fixed-point result registers.
      - Operation
    * - ``lr_fit_fmul``
      - 4
-     - Product through a 32 x 32 ``lr_mul``, normalized by one or two bits
+     - Product through a 32 x 32 ``lr_mul`` with parts of at most 10 bits,
+       normalized by one or two bits
    * - ``lr_fit_fadd``
      - 4
-     - Order, align, add and normalize. Also the ``<= 0`` compare that sets
+     - Order, align and add, count the leading sign bits, normalize. Also
+       the ``<= 0`` compare that sets
        a flag
    * - ``lr_fit_fload``
      - 4
@@ -273,7 +275,7 @@ registers and 16 fixed-point result registers.
      - 9
      - Reciprocal through ``lr_norm_recip``, within 2\ :sup:`-16`
    * - Vectoring
-     - 26
+     - 27
      - Magnitude and angle of a pair of values through the shared CORDIC
    * - Rotation
      - 17
@@ -286,6 +288,21 @@ cycle. The vectoring and rotation operations wait until nothing is in
 flight. The program order interleaves independent chains (the three
 crossings, the square root and the closed form) so that most reciprocals
 overlap other work.
+
+The pipeline is cut for the clock in these places:
+
+- The operation at ``pc`` is held decoded in a register, which is loaded
+  from the program at ``pc + 1`` whenever ``pc`` moves on. The program's
+  decode therefore never precedes a register file read.
+- A vectoring holds its two operands in its first cycle and aligns them to
+  the CORDIC's input in the next, when ``borrow`` rises. This cycle makes
+  the vectoring one cycle longer than the CORDIC alone.
+- The vectoring's magnitude is converted to a value in the cycle before
+  its write. The rotation's two outputs are registered and converted in the
+  two cycles before theirs, which lie inside its wait.
+- The adder counts the leading sign bits of its sum a cycle before the
+  normalizing shift, so only the shift lies before the register file's
+  write.
 
 The square root of the residual takes three Newton steps from the first
 guess. ``1/N`` gets one Newton step, because the residual subtracts two
@@ -338,22 +355,27 @@ window is presented.
      - 66
      - 1,058
    * - Closing arithmetic
-     - 271
-     - 271
+     - 273
+     - 273
    * - Report
      - 5
      - 5
    * - Total
-     - 556
-     - 3,532
+     - 558
+     - 3,534
    * - Limit ``4 N + 512``
      - 640
      - 4,608
 
-Without the ``3 N`` cycles of entries the total is 460 cycles, and it
-changes by 4 for every cycle of store latency. That leaves the store 84
+Without the ``3 N`` cycles of entries the total is 462 cycles, and it
+changes by 4 for every cycle of store latency. That leaves the store 82
 cycles at ``N = 32``. The checker allows
 the datapath ``4 N + 504`` cycles from acceptance.
+
+The other phases were not measured again after the vectoring gained its
+alignment cycle. The closing arithmetic holds both vectorings, and the
+fit's end moved by exactly 2 cycles at every ``N`` from 32 to 1,024 in the
+testbench, so its row and the total carry those 2 cycles.
 
 Accuracy
 ~~~~~~~~
