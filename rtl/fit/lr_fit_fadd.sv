@@ -24,7 +24,7 @@ module lr_fit_fadd
   logic signed [    EXT_W-1:0] larger;
   logic signed [    EXT_W-1:0] smaller;
   logic        [          5:0] shift;
-  logic signed [FLT_EXP_W-1:0] exp_larger     [2];
+  logic signed [FLT_EXP_W-1:0] exp_larger     [3];
 
   assign a_ext    = EXT_W'(a.mant);
   assign b_ext    = subtract ? -EXT_W'(b.mant) : EXT_W'(b.mant);
@@ -62,19 +62,15 @@ module lr_fit_fadd
   // COUNT
   // The leading sign bits are counted a cycle ahead of the shift, to keep
   // the count out of the register file's write.
-  logic        [          5:0] count;
   logic signed [    SUM_W-1:0] total_held;
   logic        [          5:0] run;
   logic                        zero;
-  logic signed [FLT_EXP_W-1:0] exp_sum;
-
-  assign count = sign_run({total, (64 - SUM_W)'(0)});
 
   always_ff @(posedge clk) begin
-    total_held <= total;
-    run        <= count;
-    zero       <= (total == '0);
-    exp_sum    <= exp_larger[1] + FLT_EXP_W'(SUM_W - FLT_MANT_W - GUARD_W) - FLT_EXP_W'(count);
+    total_held    <= total;
+    run           <= sign_run({total, (64 - SUM_W)'(0)});
+    zero          <= (total == '0);
+    exp_larger[2] <= exp_larger[1];
   end
 
   // NORMALIZE
@@ -84,6 +80,16 @@ module lr_fit_fadd
 
   assign shifted   = {total_held, (64 - SUM_W)'(0)} << run;
   assign not_above = total_held[SUM_W-1] || zero;
-  assign sum       = zero ? FLT_ZERO : '{mant: shifted[63-:FLT_MANT_W], exp: exp_sum};
+
+  always_comb begin
+    if (zero) begin
+      sum = FLT_ZERO;
+    end else begin
+      sum = '{
+          mant: shifted[63-:FLT_MANT_W],
+          exp: exp_larger[2] + FLT_EXP_W'(SUM_W - FLT_MANT_W - GUARD_W) - FLT_EXP_W'(run)
+      };
+    end
+  end
 
 endmodule

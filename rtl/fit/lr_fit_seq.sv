@@ -331,17 +331,18 @@ module lr_fit_seq
   end
 
   // VECTORING
-  // The operands are held in the cycle of the operation and aligned in the
-  // next, when borrow rises. Both are aligned to the larger exponent and cut
-  // to the CORDIC's width, and the magnitude comes back at that exponent.
+  // The exponents are compared and the operands held in the cycle of the
+  // operation, and the mantissas are aligned in the next, when borrow rises.
+  // Both are aligned to the larger exponent and cut to the CORDIC's width,
+  // and the magnitude comes back at that exponent.
   logic                         aligning;
-  fit_float_t                   vector_a;
-  fit_float_t                   vector_b;
   logic signed [FLT_EXP_W-1:0]  larger_exp;
   logic        [FLT_EXP_W-1:0]  shift_a;
   logic        [FLT_EXP_W-1:0]  shift_b;
-  logic signed [FLT_MANT_W-1:0] aligned_a;
-  logic signed [FLT_MANT_W-1:0] aligned_b;
+  logic signed [FLT_MANT_W-1:0] vector_mant_a;
+  logic signed [FLT_MANT_W-1:0] vector_mant_b;
+  logic        [FLT_EXP_W-1:0]  vector_shift_a;
+  logic        [FLT_EXP_W-1:0]  vector_shift_b;
   logic        [FLT_EXP_W-1:0]  vector_exp;
 
   function automatic logic signed [VECTOR_W-1:0] to_vector(logic signed [FLT_MANT_W-1:0] value);
@@ -351,21 +352,21 @@ module lr_fit_seq
   endfunction
 
   assign aligning   = (state == S_VECTOR) && (wait_count == 5'(VECTOR_WAIT));
-  assign larger_exp = (vector_a.exp > vector_b.exp) ? vector_a.exp : vector_b.exp;
-  assign shift_a    = larger_exp - vector_a.exp;
-  assign shift_b    = larger_exp - vector_b.exp;
-  assign aligned_a  = vector_a.mant >>> ((shift_a >= FLT_EXP_W'(FLT_MANT_W)) ? FLT_EXP_W'(FLT_MANT_W - 1) : shift_a);
-  assign aligned_b  = vector_b.mant >>> ((shift_b >= FLT_EXP_W'(FLT_MANT_W)) ? FLT_EXP_W'(FLT_MANT_W - 1) : shift_b);
+  assign larger_exp = (operand_a.exp > operand_b.exp) ? operand_a.exp : operand_b.exp;
+  assign shift_a    = larger_exp - operand_a.exp;
+  assign shift_b    = larger_exp - operand_b.exp;
 
   always_ff @(posedge clk) begin
     if (run_blocking && current.op == OP_VECT) begin
-      vector_a <= operand_a;
-      vector_b <= operand_b;
+      vector_mant_a  <= operand_a.mant;
+      vector_mant_b  <= operand_b.mant;
+      vector_shift_a <= (shift_a >= FLT_EXP_W'(FLT_MANT_W)) ? FLT_EXP_W'(FLT_MANT_W - 1) : shift_a;
+      vector_shift_b <= (shift_b >= FLT_EXP_W'(FLT_MANT_W)) ? FLT_EXP_W'(FLT_MANT_W - 1) : shift_b;
+      vector_exp     <= larger_exp + FLT_EXP_W'(VECTOR_DROP);
     end
     if (aligning) begin
-      borrow_x   <= to_vector(aligned_a);
-      borrow_y   <= to_vector(aligned_b);
-      vector_exp <= larger_exp + FLT_EXP_W'(VECTOR_DROP);
+      borrow_x <= to_vector(vector_mant_a >>> vector_shift_a);
+      borrow_y <= to_vector(vector_mant_b >>> vector_shift_b);
     end
   end
 
