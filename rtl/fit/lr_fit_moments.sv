@@ -192,6 +192,8 @@ module lr_fit_moments
   end
 
   // THIRD MOMENTS
+  // Parts of at most 9 bits shorten the partial products, which were near
+  // the clock in synthesis with the default parts.
   logic signed [CUBE_W:0] uw;
   logic signed [CUBE_W:0] vw;
 
@@ -199,7 +201,8 @@ module lr_fit_moments
       .A_W     (MOMENT_W),
       .B_W     (KEPT_W + 1),
       .B_SIGNED(1'b0),
-      .P_W     (CUBE_W + 1)
+      .P_W     (CUBE_W + 1),
+      .PART_MAX(9)
   ) u_mul_uw (
       .clk (clk),
       .load(1'b1),
@@ -212,7 +215,8 @@ module lr_fit_moments
       .A_W     (MOMENT_W),
       .B_W     (KEPT_W + 1),
       .B_SIGNED(1'b0),
-      .P_W     (CUBE_W + 1)
+      .P_W     (CUBE_W + 1),
+      .PART_MAX(9)
   ) u_mul_vw (
       .clk (clk),
       .load(1'b1),

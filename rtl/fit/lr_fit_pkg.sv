@@ -17,17 +17,25 @@ package lr_fit_pkg;
 
   localparam fit_float_t FLT_ZERO = '{mant: '0, exp: FLT_EXP_ZERO};
 
-  // Leading bits equal to the sign, not counting the sign itself
+  // Leading bits equal to the sign, not counting the sign itself. The first
+  // byte with a bit unlike the sign is found before the bit within it, which
+  // keeps the count shallow. A stop bit below bit 0 ends the count at 63.
   function automatic logic [5:0] sign_run(logic [63:0] value);
-    logic [5:0] run;
-    logic       done;
-    run  = '0;
-    done = 1'b0;
-    for (int bit_index = 62; bit_index >= 0; bit_index--) begin
-      if (!done && value[bit_index] == value[63]) begin
-        run = run + 6'd1;
-      end else begin
+    logic [63:0] differs;
+    logic [ 5:0] run;
+    logic        done;
+    differs = {value[62:0] ^ {63{value[63]}}, 1'b1};
+    run     = '0;
+    done    = 1'b0;
+    for (int group = 7; group >= 0; group--) begin
+      if (!done && differs[group*8+:8] != '0) begin
         done = 1'b1;
+        run[5:3] = 3'(7 - group);
+        for (int bit_index = 0; bit_index < 8; bit_index++) begin
+          if (differs[group*8+bit_index]) begin
+            run[2:0] = 3'(7 - bit_index);
+          end
+        end
       end
     end
     return run;
