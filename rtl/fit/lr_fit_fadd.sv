@@ -46,36 +46,43 @@ module lr_fit_fadd
     end
   end
 
-  // ALIGN
+  // ALIGN AND ADD
   logic signed [ALIGN_W-1:0] larger_aligned;
   logic signed [ALIGN_W-1:0] smaller_aligned;
+  logic signed [  SUM_W-1:0] total;
+
+  assign larger_aligned  = {larger, GUARD_W'(0)};
+  assign smaller_aligned = $signed({smaller, GUARD_W'(0)}) >>> shift;
 
   always_ff @(posedge clk) begin
-    larger_aligned   <= {larger, GUARD_W'(0)};
-    smaller_aligned <= $signed({smaller, GUARD_W'(0)}) >>> shift;
-    exp_larger[1]    <= exp_larger[0];
+    total         <= SUM_W'(larger_aligned) + SUM_W'(smaller_aligned);
+    exp_larger[1] <= exp_larger[0];
   end
 
-  // ADD
-  logic signed [SUM_W-1:0] total;
+  // COUNT
+  // The leading sign bits are counted a cycle ahead of the shift, to keep
+  // the count out of the register file's write.
+  logic signed [    SUM_W-1:0] total_held;
+  logic        [          5:0] run;
+  logic                        zero;
 
   always_ff @(posedge clk) begin
-    total      <= SUM_W'(larger_aligned) + SUM_W'(smaller_aligned);
+    total_held    <= total;
+    run           <= sign_run({total, (64 - SUM_W)'(0)});
+    zero          <= (total == '0);
     exp_larger[2] <= exp_larger[1];
   end
 
   // NORMALIZE
-  logic [ 5:0] run;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [63:0] shifted;  // only the top half is the mantissa
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign run       = sign_run({total, (64 - SUM_W)'(0)});
-  assign shifted   = {total, (64 - SUM_W)'(0)} << run;
-  assign not_above = total[SUM_W-1] || (total == '0);
+  assign shifted   = {total_held, (64 - SUM_W)'(0)} << run;
+  assign not_above = total_held[SUM_W-1] || zero;
 
   always_comb begin
-    if (total == '0) begin
+    if (zero) begin
       sum = FLT_ZERO;
     end else begin
       sum = '{
