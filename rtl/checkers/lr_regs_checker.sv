@@ -12,7 +12,8 @@ module lr_regs_checker
     input logic [           3:0] pstrb,
     input logic                  pready,
     input logic                  pslverr,
-    input logic                  irq
+    input logic                  irq,
+    input logic [           5:0] request_word
 );
 
   // Checks start after the first reset, because a clock edge may come before
@@ -58,6 +59,11 @@ module lr_regs_checker
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pslverr |-> psel && penable && pready)
   else $error("apb pslverr outside an access phase");
 
+  // The decode taken in the setup cycle is the one the access answers
+  decode_from_setup :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) psel && penable |-> request_word == paddr[7:2])
+  else $error("apb access decoded from another address than its setup cycle");
+
   irq_known :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !$isunknown(irq))
   else $error("irq unknown");
@@ -65,15 +71,16 @@ module lr_regs_checker
 endmodule
 
 bind lr_regs lr_regs_checker u_lr_regs_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .psel   (psel),
-    .penable(penable),
-    .pwrite (pwrite),
-    .paddr  (paddr),
-    .pwdata (pwdata),
-    .pstrb  (pstrb),
-    .pready (pready),
-    .pslverr(pslverr),
-    .irq    (irq)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .psel        (psel),
+    .penable     (penable),
+    .pwrite      (pwrite),
+    .paddr       (paddr),
+    .pwdata      (pwdata),
+    .pstrb       (pstrb),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .irq         (irq),
+    .request_word(request_word)
 );

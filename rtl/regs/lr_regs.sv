@@ -90,7 +90,6 @@ module lr_regs
   // ACCESS PHASES
   logic setup_phase;
   logic access_phase;
-  logic write_access;
 
   assign pready       = rst_n;
   assign setup_phase  = psel && !penable;
@@ -113,11 +112,8 @@ module lr_regs
   logic              ring_is_register;
   logic              addr_mapped;
   logic              addr_read_only;
-  logic              ring_config_blocked;
+  logic              write_allowed;
   logic              ring_size_refused;
-  logic              push_refused;
-  logic              mem_load_blocked;
-  logic              access_error;
 
   assign addr_aligned     = (paddr[1:0] == 2'b00);
   assign page_desc        = (paddr[11:5] == PAGE_DESC);
@@ -171,29 +167,119 @@ module lr_regs
     end
   end
 
+  // REQUEST REGISTERS
+  // APB holds the request stable from the setup cycle through the access
+  // cycle, so the decode is registered in the setup cycle. Only the queue and
+  // side state can change in between, and those terms stay in the access cycle.
+  typedef struct packed {
+    logic desc;
+    logic cfg;
+    logic ring;
+    logic tone_stage;
+    logic tone_commit;
+    logic push;
+    logic irq_status;
+    logic irq_enable;
+    logic mem_select;
+    logic mem_addr;
+    logic mem_data;
+  } write_target_t;
+
+  write_target_t        target_next;
+  write_target_t        target;
+  write_target_t        write_enable;
+  logic                 refused_next;
+  logic                 ring_config_next;
+  logic          [ 2:0] cmd_next;
+  logic                 request_refused;  // refused whatever the state
+  logic                 request_ring_config;  // write to a ring's BASE or SIZE
+  logic          [ 5:0] request_word;
+  logic          [ 2:0] request_cmd;
+  logic          [31:0] strobe_mask;
+
+  assign write_allowed = pwrite && addr_mapped && !addr_read_only && !ring_size_refused;
+  assign refused_next = !addr_mapped || (pwrite && (addr_read_only || ring_size_refused));
+  assign ring_config_next = write_allowed && ring_is_register &&
+      ((32'(ring_field) == RING_BASE) || (32'(ring_field) == RING_SIZE));
+  assign cmd_next = (write_allowed && (paddr == ADDR_CMD)) ? (pwdata[2:0] & strobe_mask[2:0]) : 3'b0;
+
+  always_comb begin
+    target_next.desc        = write_allowed && page_desc;
+    target_next.cfg         = write_allowed && page_cfg;
+    target_next.ring        = write_allowed && ring_is_register;
+    target_next.tone_stage  = write_allowed && page_tone_stage;
+    target_next.tone_commit = write_allowed && (paddr == ADDR_TONE_COMMIT);
+    target_next.push        = write_allowed && (paddr == ADDR_PUSH);
+    target_next.irq_status  = write_allowed && (paddr == ADDR_IRQ_STATUS);
+    target_next.irq_enable  = write_allowed && (paddr == ADDR_IRQ_ENABLE);
+    target_next.mem_select  = write_allowed && (paddr == ADDR_MEM_SELECT);
+    target_next.mem_addr    = write_allowed && (paddr == ADDR_MEM_ADDR);
+    target_next.mem_data    = write_allowed && (paddr == ADDR_MEM_DATA);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      target              <= '0;
+      request_refused     <= 1'b0;
+      request_ring_config <= 1'b0;
+      request_word        <= '0;
+      request_cmd         <= '0;
+    end else if (setup_phase) begin
+      target              <= target_next;
+      request_refused     <= refused_next;
+      request_ring_config <= ring_config_next;
+      request_word        <= paddr[7:2];
+      request_cmd         <= cmd_next;
+    end
+  end
+
+  // Fields of the registered word address
+  logic [       2:0] write_desc_index;
+  logic [       5:0] write_cfg_index;
+  logic [       1:0] write_ring_index;
+  logic [       2:0] write_ring_field;
+  logic [SLOT_W-1:0] write_tone_slot;
+  logic [       1:0] write_tone_field;
+
+  assign write_desc_index = request_word[2:0];
+  assign write_cfg_index  = request_word;
+  assign write_ring_index = request_word[4:3];
+  assign write_ring_field = request_word[2:0];
+  assign write_tone_slot  = request_word[5:2];
+  assign write_tone_field = request_word[1:0];
+
   // ERROR RESPONSE
   logic [QUEUE_COUNT_W-1:0] queue_count;
   logic                     queue_full;
   logic [              1:0] head_waiting;
   logic [              3:0] ring_side_busy;
+  logic                     mem_side_busy;
+  logic                     push_refused;
+  logic                     ring_config_blocked;
+  logic                     mem_load_blocked;
 
   assign ring_side_busy[RING_TRACE] = sweep_job.active || head_waiting[SIDE_SWEEP];
   assign ring_side_busy[RING_REPORT] = sweep_job.active || head_waiting[SIDE_SWEEP];
   assign ring_side_busy[RING_READOUT] = pulse_job.active || head_waiting[SIDE_PULSE];
   assign ring_side_busy[3] = 1'b0;
 
-  assign ring_config_blocked = ring_is_register && ring_side_busy[ring_index] &&
-      ((32'(ring_field) == RING_BASE) || (32'(ring_field) == RING_SIZE));
-  assign push_refused = (paddr == ADDR_PUSH) && queue_full;
-  assign access_error = !addr_mapped || (pwrite && (addr_read_only || push_refused ||
-      ring_config_blocked || ring_size_refused || mem_load_blocked));
+  assign push_refused = target.push && queue_full;
+  assign ring_config_blocked = request_ring_config && ring_side_busy[write_ring_index];
+  assign mem_load_blocked = target.mem_data && mem_side_busy;
 
-  assign pslverr = access_phase && access_error;
-  assign write_access = access_phase && pwrite && !access_error;
+  assign pslverr = access_phase &&
+      (request_refused || push_refused || ring_config_blocked || mem_load_blocked);
+
+  // Only these three targets have a live refusal, so the other enables do
+  // not wait on the queue or side state.
+  always_comb begin
+    write_enable          = access_phase ? target : '0;
+    write_enable.push     = write_enable.push && !queue_full;
+    write_enable.ring     = write_enable.ring && !ring_config_blocked;
+    write_enable.mem_data = write_enable.mem_data && !mem_side_busy;
+  end
 
   // STROBES
-  logic [31:0] strobe_mask;
-
   always_comb begin
     for (int b = 0; b < 4; b++) begin
       strobe_mask[8*b+:8] = {8{pstrb[b]}};
@@ -206,13 +292,11 @@ module lr_regs
   endfunction
 
   // COMMANDS
-  logic       write_cmd;
   logic [2:0] cmd_bits;
   logic       write_push;
 
-  assign write_cmd  = write_access && (paddr == ADDR_CMD);
-  assign cmd_bits   = write_cmd ? (pwdata[2:0] & strobe_mask[2:0]) : 3'b0;
-  assign write_push = write_access && (paddr == ADDR_PUSH);
+  assign cmd_bits   = access_phase ? request_cmd : 3'b0;
+  assign write_push = write_enable.push;
 
   // DESCRIPTOR STAGING
   logic [DESC_WORDS-1:0][31:0] desc_stage;
@@ -220,8 +304,9 @@ module lr_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       desc_stage <= '0;
-    end else if (write_access && page_desc) begin
-      desc_stage[desc_index] <= merge_bytes(desc_stage[desc_index], pwdata, strobe_mask);
+    end else if (write_enable.desc) begin
+      desc_stage[write_desc_index] <=
+          merge_bytes(desc_stage[write_desc_index], pwdata, strobe_mask);
     end
   end
 
@@ -258,7 +343,14 @@ module lr_regs
     endcase
   end
 
-  assign cfg_new = merge_bytes(cfg_word, pwdata, strobe_mask);
+  // The merged word is taken in the setup cycle, off the access cycle's path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_new <= '0;
+    end else if (setup_phase) begin
+      cfg_new <= merge_bytes(cfg_word, pwdata, strobe_mask);
+    end
+  end
 
   always_comb begin
     if (cfg_new[3:0] < SG_TAPS_MIN) begin
@@ -284,8 +376,8 @@ module lr_regs
       cfg.thresh_mode        <= THRESH_MODE_RESET;
       cfg.min_spacing        <= MIN_SPACING_RESET;
       cfg.fit_residual_limit <= FIT_RESIDUAL_RESET;
-    end else if (write_access && page_cfg) begin
-      case (cfg_index)
+    end else if (write_enable.cfg) begin
+      case (write_cfg_index)
         6'd0: cfg.delay <= cfg_new[23:0];
         6'd1: {cfg.clamp_exp, cfg.clamp_mant} <= cfg_new;
         6'd2: cfg.mag_shift <= cfg_new[7:0];
@@ -390,7 +482,7 @@ module lr_regs
     done_event[SIDE_PULSE],
     done_event[SIDE_SWEEP]
   };
-  assign irq_clear = (write_access && (paddr == ADDR_IRQ_STATUS)) ?
+  assign irq_clear = write_enable.irq_status ?
       (pwdata[IRQ_BITS-1:0] & strobe_mask[IRQ_BITS-1:0]) : '0;
 
   always_ff @(posedge clk) begin
@@ -403,7 +495,7 @@ module lr_regs
       irq_status     <= (irq_status & ~irq_clear) | irq_set;
       bus_fault_seen <= dma_csr.bus_fault;
       irq            <= |(irq_status & irq_enable);
-      if (write_access && (paddr == ADDR_IRQ_ENABLE)) begin
+      if (write_enable.irq_enable) begin
         irq_enable <= IRQ_BITS'(merge_bytes(32'(irq_enable), pwdata, strobe_mask));
       end
     end
@@ -451,8 +543,8 @@ module lr_regs
     end else begin
       ring_init <= '0;
       for (int r = 0; r < NUM_RINGS; r++) begin
-        if (write_access && ring_is_register && (32'(ring_index) == r)) begin
-          case (32'(ring_field))
+        if (write_enable.ring && (32'(write_ring_index) == r)) begin
+          case (32'(write_ring_field))
             RING_BASE: begin
               ring_base[r] <= merge_bytes(ring_base[r], pwdata, strobe_mask) & ~32'h7;
               ring_init[r] <= 1'b1;
@@ -488,12 +580,12 @@ module lr_regs
   ) u_tone_table (
       .clk             (clk),
       .rst_n           (rst_n),
-      .stage_write     (write_access && page_tone_stage),
-      .stage_slot      (tone_slot),
-      .stage_field     (tone_field),
+      .stage_write     (write_enable.tone_stage),
+      .stage_slot      (write_tone_slot),
+      .stage_field     (write_tone_field),
       .stage_wdata     (pwdata),
       .stage_wstrb     (pstrb),
-      .host_commit     (write_access && (paddr == ADDR_TONE_COMMIT)),
+      .host_commit     (write_enable.tone_commit),
       .host_commit_mask(tone_commit_mask),
       .stage           (tone_stage),
       .tone_table      (tone_table),
@@ -514,7 +606,6 @@ module lr_regs
 
   logic [ 1:0] mem_select;
   logic [15:0] mem_addr;
-  logic        mem_side_busy;
 
   // The design list belongs to the sweep side, the other memories to the
   // pulse side. A dispatch in the access cycle counts as busy, because the
@@ -522,7 +613,6 @@ module lr_regs
   assign mem_side_busy = (mem_select == MEM_DESIGN_LIST) ?
       (sweep_job.active || head_waiting[SIDE_SWEEP]) :
       (pulse_job.active || head_waiting[SIDE_PULSE]);
-  assign mem_load_blocked = (paddr == ADDR_MEM_DATA) && mem_side_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -534,13 +624,13 @@ module lr_regs
       host_mem_wdata <= '0;
     end else begin
       host_mem_wr <= 1'b0;
-      if (write_access && (paddr == ADDR_MEM_SELECT)) begin
+      if (write_enable.mem_select) begin
         mem_select <= 2'(merge_bytes(32'(mem_select), pwdata, strobe_mask));
       end
-      if (write_access && (paddr == ADDR_MEM_ADDR)) begin
+      if (write_enable.mem_addr) begin
         mem_addr <= 16'(merge_bytes(32'(mem_addr), pwdata, strobe_mask));
       end
-      if (write_access && (paddr == ADDR_MEM_DATA)) begin
+      if (write_enable.mem_data) begin
         host_mem_wr    <= 1'b1;
         host_mem_sel   <= mem_select;
         host_mem_addr  <= mem_addr;
