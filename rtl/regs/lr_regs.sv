@@ -169,8 +169,9 @@ module lr_regs
 
   // REQUEST REGISTERS
   // APB holds the request stable from the setup cycle through the access
-  // cycle, so the decode is registered in the setup cycle. Only the queue and
-  // side state can change in between, and those terms stay in the access cycle.
+  // cycle, so the decode registered in every cycle is the setup cycle's decode
+  // in the access cycle. Only the queue and side state can change in between,
+  // and those terms stay in the access cycle.
   typedef struct packed {
     logic desc;
     logic cfg;
@@ -224,7 +225,7 @@ module lr_regs
       request_ring_config <= 1'b0;
       request_word        <= '0;
       request_cmd         <= '0;
-    end else if (setup_phase) begin
+    end else begin
       target              <= target_next;
       request_refused     <= refused_next;
       request_ring_config <= ring_config_next;
@@ -343,11 +344,11 @@ module lr_regs
     endcase
   end
 
-  // The merged word is taken in the setup cycle, off the access cycle's path
+  // Merged a cycle ahead, like the decode, off the access cycle's path
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cfg_new <= '0;
-    end else if (setup_phase) begin
+    end else begin
       cfg_new <= merge_bytes(cfg_word, pwdata, strobe_mask);
     end
   end
