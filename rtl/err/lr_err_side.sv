@@ -92,15 +92,43 @@ module lr_err_side
   end
 
   // CYCLES AND WATCHDOG
-  logic [31:0] cycles;
+  // The descriptor is held from the start cycle on, so W - 1 and the zero
+  // test are taken into registers and valid from the cycle after the start,
+  // before the first deadline can come.
+  logic [31:0] watchdog_less;  // W - 1
+  logic        watchdog_on;  // W is not zero
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycles <= '0;
+      watchdog_less <= '0;
+      watchdog_on   <= 1'b0;
+    end else begin
+      watchdog_less <= watchdog - 32'd1;
+      watchdog_on   <= (watchdog != '0);
+    end
+  end
+
+  // The saturation flag and the watchdog match are formed a cycle ahead of
+  // the count they describe, so that neither the count's enable nor the
+  // deadline waits for a 32-bit compare. In the start cycle W - 1 is not
+  // registered yet, so the match is taken from W itself.
+  logic [31:0] cycles;
+  logic        cycles_full;  // cycles is all ones
+  logic        cycles_match;  // cycles equals W
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles       <= '0;
+      cycles_full  <= 1'b0;
+      cycles_match <= 1'b0;
     end else if (start) begin
-      cycles <= 32'd1;
-    end else if (active && (cycles != '1)) begin
-      cycles <= cycles + 32'd1;
+      cycles       <= 32'd1;
+      cycles_full  <= 1'b0;
+      cycles_match <= (watchdog == 32'd1);
+    end else if (active && !cycles_full) begin
+      cycles       <= cycles + 32'd1;
+      cycles_full  <= (cycles == 32'hFFFF_FFFE);
+      cycles_match <= (cycles == watchdog_less);
     end
   end
 
@@ -137,8 +165,7 @@ module lr_err_side
   logic        give_up;
 
   // The cycle count saturates, so a watchdog of all ones would match again.
-  assign deadline = active && !overdue && (state != STATE_IDLE) && (watchdog != '0) &&
-      (cycles == watchdog);
+  assign deadline = active && !overdue && (state != STATE_IDLE) && watchdog_on && cycles_match;
 
   // The zero flag is kept beside the count, so the count's enable does not
   // wait for a 32-bit compare.
@@ -149,8 +176,8 @@ module lr_err_side
       late_zero <= 1'b1;
     end else if (deadline) begin
       overdue   <= 1'b1;
-      late_left <= watchdog - 32'd1;
-      late_zero <= (watchdog == 32'd1);
+      late_left <= watchdog_less;
+      late_zero <= (watchdog_less == '0);
     end else if (overdue && !late_zero) begin
       late_left <= late_left - 32'd1;
       late_zero <= (late_left == 32'd1);
