@@ -10,6 +10,7 @@ module tb_lr_err_mon
     input  logic                  sweep_active,
     input  logic                  sweep_abort,
     input  logic [     TAG_W-1:0] sweep_tag,
+    input  logic [          31:0] sweep_watchdog,
     output logic                  sweep_halt,
     output logic                  sweep_done,
     output logic [           3:0] sweep_status,
@@ -24,6 +25,7 @@ module tb_lr_err_mon
     input  logic                  cand_ready,
     input  logic                  sweep_chain_done,
     input  logic                  sweep_units_idle,
+    input  logic                  sweep_rings_idle,
     input  logic                  pulse_chain_done,
     input  logic                  pulse_result,
     output logic                  sweep_rec_valid,
@@ -49,19 +51,20 @@ module tb_lr_err_mon
 
   // JOBS
   always_comb begin
-    sweep_job.start     = sweep_start;
-    sweep_job.active    = sweep_active;
-    sweep_job.desc      = '0;
-    sweep_job.desc.tag  = sweep_tag;
-    sweep_job.cfg       = '0;
-    sweep_job.abort     = sweep_abort;
-    pulse_job.start     = pulse_start;
-    pulse_job.active    = pulse_active;
-    pulse_job.desc      = '0;
-    pulse_job.desc.tag  = pulse_tag;
-    pulse_job.desc.kind = JOB_READOUT;
-    pulse_job.cfg       = '0;
-    pulse_job.abort     = 1'b0;
+    sweep_job.start         = sweep_start;
+    sweep_job.active        = sweep_active;
+    sweep_job.desc          = '0;
+    sweep_job.desc.tag      = sweep_tag;
+    sweep_job.desc.watchdog = sweep_watchdog;
+    sweep_job.cfg           = '0;
+    sweep_job.abort         = sweep_abort;
+    pulse_job.start         = pulse_start;
+    pulse_job.active        = pulse_active;
+    pulse_job.desc          = '0;
+    pulse_job.desc.tag      = pulse_tag;
+    pulse_job.desc.kind     = JOB_READOUT;
+    pulse_job.cfg           = '0;
+    pulse_job.abort         = 1'b0;
   end
 
   assign sweep_halt   = sweep_job.halt;
@@ -80,6 +83,15 @@ module tb_lr_err_mon
     err_events.bus_fault     = 1'b0;
     err_events.fifo_overflow = '0;
     err_events.cand_overflow = 1'b0;
+  end
+
+  // RINGS
+  logic [NUM_RINGS-1:0] ring_idle;
+
+  always_comb begin
+    ring_idle              = '1;
+    ring_idle[RING_TRACE]  = sweep_rings_idle;
+    ring_idle[RING_REPORT] = sweep_rings_idle;
   end
 
   // COUNTED STREAMS
@@ -117,7 +129,7 @@ module tb_lr_err_mon
       .sweep_desc_error   (1'b0),
       .sweep_chain_done   (sweep_chain_done),
       .sweep_units_idle   (sweep_units_idle),
-      .ring_idle          ('1),
+      .ring_idle          (ring_idle),
       .ring_size          ({NUM_RINGS{RING_BYTES}}),
       .pulse_desc_error   (1'b0),
       .pulse_chain_done   (pulse_chain_done),

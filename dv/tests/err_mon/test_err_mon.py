@@ -15,6 +15,9 @@ ERROR_WORDS = 4
 DONE_WORDS = 2
 STATUS_OK = 0
 STATUS_HOST_ABORT = 1
+STATUS_WATCHDOG = 2
+FLAG_WATCHDOG = 1 << 36  # error record word 3
+FLAG_HOST_ABORT = 1 << 40
 COUNT_MAX = 0xFFFF
 RECORD_TIMEOUT = 2000  # cycles from the end of the traffic to done
 GUARD_CYCLES = 16
@@ -120,11 +123,12 @@ def check_records(side, tag, status, candidates, points, start_cycle):
 
 
 async def reset(dut):
-    for name in ("sweep_start", "sweep_active", "sweep_abort", "sweep_tag", "pulse_start", "pulse_active",
+    for name in ("sweep_start", "sweep_active", "sweep_abort", "sweep_tag", "sweep_watchdog", "pulse_start", "pulse_active",
                  "pulse_tag", "point_valid", "point_ready", "cand_valid", "cand_ready", "sweep_chain_done",
                  "pulse_chain_done", "pulse_result", "sweep_rec_ready", "pulse_rec_ready"):
         getattr(dut, name).value = 0
     dut.sweep_units_idle.value = 1
+    dut.sweep_rings_idle.value = 1
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 4)
     await FallingEdge(dut.clk)
@@ -338,6 +342,114 @@ async def drain_waits_for_busy_units(dut):
     await halted_sweep_job(dut, late_abort=False)
     await halted_sweep_job(dut, late_abort=True)
     # A normal job after them still ends with its records
+    await sweep_job(dut, random.randrange(1, 64))
+
+
+async def watched_sweep_job(dut, watchdog, chain_done_at=None, rings_idle=True):
+    """One sweep job with the given watchdog, ended by the watchdog unless chain_done_at ends it first.
+
+    Cycle n is the n-th cycle after the start cycle. The inputs and the
+    outputs are read on the falling edge inside each cycle. Returns the
+    cycles with halt, the cycle with done, the cycle in which the first
+    record beat was presented, the record beats and the status.
+    """
+    sweep = Side(dut, "sweep")
+    limit = 2 * watchdog + RECORD_TIMEOUT
+    halts = []
+    done_at = None
+
+    await FallingEdge(dut.clk)
+    dut.sweep_start.value = 1
+    dut.sweep_active.value = 1
+    dut.sweep_tag.value = random.randrange(256)
+    dut.sweep_watchdog.value = watchdog
+    for cycle in range(1, limit):
+        await FallingEdge(dut.clk)
+        dut.sweep_start.value = 0
+        dut.sweep_chain_done.value = int(cycle == chain_done_at)
+        dut.sweep_rings_idle.value = int(rings_idle)
+        if int(dut.sweep_halt.value):
+            halts.append(cycle)
+        if int(dut.sweep_done.value):
+            done_at = cycle
+            status = int(dut.sweep_status.value)
+            break
+        # Ready set here is taken at the edge that ends this cycle
+        ready = int(random.random() < 0.6)
+        dut.sweep_rec_ready.value = ready
+        if int(dut.sweep_rec_valid.value):
+            if sweep.first_valid is None:
+                sweep.first_valid = cycle
+            if ready:
+                sweep.beats.append((int(dut.sweep_rec_data.value), int(dut.sweep_rec_last.value)))
+    assert done_at is not None, f"watchdog {watchdog}: no done within {limit} cycles"
+
+    # The dispatcher drops active in the cycle after done
+    await RisingEdge(dut.clk)
+    dut.sweep_active.value = 0
+    dut.sweep_rec_ready.value = 0
+    dut.sweep_rings_idle.value = 1
+    await ClockCycles(dut.clk, random.randrange(1, 4), rising=False)
+    return halts, done_at, sweep, status
+
+
+@cocotb.test()
+async def watchdog_halts_at_its_cycle(dut):
+    """The watchdog W halts the job in cycle W + 1 and, if the rings never drain, ends it in cycle 2 W + 1.
+
+    The expected cycles are those of Error monitor, sections Abnormal end and
+    Late end. The watchdogs come in a random order, so that each job starts
+    with the watchdog of the last one still in the side.
+    """
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    await reset(dut)
+
+    # Halt at W + 1, then the end records after the drain
+    halted = [random.randrange(60, 400) for _ in range(3)] + [0xFFFF_FFFF]
+    # Rings held busy, so the job ends at 2 W + 1 without records
+    stuck = [1, 2, 3, GUARD_CYCLES, random.randrange(4, 200), random.randrange(200, 600)]
+    # Chain done some cycles before, in or after the deadline cycle
+    met = [(watchdog, watchdog + offset) for watchdog in random.sample(range(60, 400), 2) for offset in (-5, 0, 1)]
+    cases = [("halted", watchdog, None) for watchdog in halted]
+    cases += [("stuck", watchdog, None) for watchdog in stuck]
+    cases += [("met", watchdog, chain_done_at) for watchdog, chain_done_at in met]
+    random.shuffle(cases)
+
+    for kind, watchdog, chain_done_at in cases:
+        what = f"{kind} job with watchdog {watchdog}"
+        if kind == "halted" and watchdog == 0xFFFF_FFFF:
+            # Far beyond a simulation, so the job ends by its chain instead
+            halts, done_at, sweep, status = await watched_sweep_job(dut, watchdog, chain_done_at=30)
+            assert halts == [], f"{what}: halt in cycles {halts}"
+            assert status == STATUS_OK, f"{what}: status {status}"
+            assert len(sweep.beats) == ERROR_WORDS + DONE_WORDS, f"{what}: {len(sweep.beats)} record beats"
+            continue
+
+        halts, done_at, sweep, status = await watched_sweep_job(dut, watchdog, chain_done_at=chain_done_at,
+                                                              rings_idle=(kind != "stuck"))
+        dut._log.info(f"{what}: halt in cycles {halts}, done in cycle {done_at}, status {status}")
+        assert status == STATUS_WATCHDOG, f"{what}: status {status}"
+        if kind == "stuck":
+            assert halts == [watchdog + 1, 2 * watchdog + 1], f"{what}: halt in cycles {halts}"
+            assert done_at == 2 * watchdog + 1, f"{what}: done in cycle {done_at}"
+            assert sweep.beats == [], f"{what}: {len(sweep.beats)} record beats"
+            continue
+
+        assert halts == [watchdog + 1], f"{what}: halt in cycles {halts}"
+        assert done_at <= 2 * watchdog + 1, f"{what}: done in cycle {done_at}"
+        assert len(sweep.beats) == ERROR_WORDS + DONE_WORDS, f"{what}: {len(sweep.beats)} record beats"
+        flags = sweep.beats[3][0]
+        assert flags & FLAG_WATCHDOG, f"{what}: watchdog flag clear in {flags:#x}"
+        assert not flags & FLAG_HOST_ABORT, f"{what}: host abort flag set in {flags:#x}"
+        body = sweep.beats[5][0]
+        assert body & 0xF == STATUS_WATCHDOG, f"{what}: done record status {body & 0xF}"
+        # The count is n in cycle n, and the done record holds that of the
+        # cycle before the error header
+        assert body >> 32 == sweep.first_valid - 1, \
+            f"{what}: {body >> 32} cycles, error header first presented in cycle {sweep.first_valid}"
+
+    # A job without watchdog after them ends normally
+    dut.sweep_watchdog.value = 0
     await sweep_job(dut, random.randrange(1, 64))
 
 
