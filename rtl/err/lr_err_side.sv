@@ -108,27 +108,42 @@ module lr_err_side
     end
   end
 
-  // The saturation flag and the watchdog match are formed a cycle ahead of
-  // the count they describe, so that neither the count's enable nor the
-  // deadline waits for a 32-bit compare. In the start cycle W - 1 is not
-  // registered yet, so the match is taken from W itself.
-  logic [31:0] cycles;
-  logic        cycles_full;  // cycles is all ones
-  logic        cycles_match;  // cycles equals W
+  // The flags are formed a cycle ahead of the count they describe, so that
+  // neither the count's enable nor the deadline waits for a 32-bit compare,
+  // and the upper half takes its carry from a flag. In the start cycle W - 1
+  // is not registered yet, so the match is taken from W itself.
+  localparam int unsigned HALF_W = 16;
+
+  logic [      31:0] cycles;
+  logic [HALF_W-1:0] cycles_low;
+  logic [HALF_W-1:0] cycles_high;
+  logic              low_full;  // cycles_low is all ones
+  logic              cycles_full;  // cycles is all ones
+  logic              cycles_match;  // cycles equals W
+
+  assign cycles = {cycles_high, cycles_low};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycles       <= '0;
+      cycles_low   <= '0;
+      cycles_high  <= '0;
+      low_full     <= 1'b0;
       cycles_full  <= 1'b0;
       cycles_match <= 1'b0;
     end else if (start) begin
-      cycles       <= 32'd1;
+      cycles_low   <= HALF_W'(1);
+      cycles_high  <= '0;
+      low_full     <= 1'b0;
       cycles_full  <= 1'b0;
       cycles_match <= (watchdog == 32'd1);
     end else if (active && !cycles_full) begin
-      cycles       <= cycles + 32'd1;
+      cycles_low   <= cycles_low + 1'b1;
+      low_full     <= (cycles_low == {{(HALF_W - 1) {1'b1}}, 1'b0});
       cycles_full  <= (cycles == 32'hFFFF_FFFE);
       cycles_match <= (cycles == watchdog_less);
+      if (low_full) begin
+        cycles_high <= cycles_high + 1'b1;
+      end
     end
   end
 
