@@ -405,9 +405,10 @@ async def watchdog_halts_at_its_cycle(dut):
     await reset(dut)
 
     # Halt at W + 1, then the end records after the drain
-    halted = [random.randrange(60, 400) for _ in range(3)] + [0xFFFF_FFFF]
+    halted = [random.randrange(60, 400) for _ in range(3)] + [random.randrange(1 << 16, 80_000), 0xFFFF_FFFF]
     # Rings held busy, so the job ends at 2 W + 1 without records
-    stuck = [1, 2, 3, GUARD_CYCLES, random.randrange(4, 200), random.randrange(200, 600)]
+    stuck = [1, 2, 3, GUARD_CYCLES, random.randrange(4, 200), random.randrange(200, 600),
+             random.randrange(1 << 15, 1 << 16)]
     # Chain done some cycles before, in or after the deadline cycle
     met = [(watchdog, watchdog + offset) for watchdog in random.sample(range(60, 400), 2) for offset in (-5, 0, 1)]
     cases = [("halted", watchdog, None) for watchdog in halted]
