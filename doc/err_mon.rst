@@ -379,6 +379,22 @@ within three cycles of its rise. In the second, a late abort in the drain
 must assert ``halt`` at once and end the job within two cycles of the rise,
 without records.
 
+The watchdog has a test of its own in the same testbench, which numbers the
+cycles from the start cycle and expects the halt in cycle ``W + 1``:
+
+- Jobs that nothing else ends (three ``W`` from 60 to 400, 65,536 and
+  65,537) must then write their end records with status 2 and the watchdog
+  flag before cycle ``2 W + 1``.
+- Jobs whose trace and report rings never go idle (``W`` of 1, 2, 3, 16,
+  two random values up to 600 and one from 32,768 to 65,535) must halt
+  again and end in cycle ``2 W + 1``, without records.
+- Jobs whose ``sweep_chain_done`` comes 5 cycles before, in or one cycle
+  after cycle ``W`` must still halt in cycle ``W + 1`` with status 2.
+- A job with ``W`` all ones must end normally without any halt.
+
+The jobs run in a random order, so that every job starts while the side
+still holds the watchdog of the one before.
+
 The side's checker asserts that no end record is presented and no ``done``
 is pulsed while the side's units are busy. The top level's checker asserts
 the drain bounds above, and that no tone table commit of a sweep-side job

@@ -404,8 +404,9 @@ async def watchdog_halts_at_its_cycle(dut):
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
     await reset(dut)
 
-    # Halt at W + 1, then the end records after the drain
-    halted = [random.randrange(60, 400) for _ in range(3)] + [random.randrange(1 << 16, 80_000), 0xFFFF_FFFF]
+    # Halt at W + 1, then the end records after the drain. Two of them meet
+    # the count in the cycle where it first passes 16 bits.
+    halted = [random.randrange(60, 400) for _ in range(3)] + [1 << 16, (1 << 16) + 1, 0xFFFF_FFFF]
     # Rings held busy, so the job ends at 2 W + 1 without records
     stuck = [1, 2, 3, GUARD_CYCLES, random.randrange(4, 200), random.randrange(200, 600),
              random.randrange(1 << 15, 1 << 16)]
