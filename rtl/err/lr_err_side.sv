@@ -91,27 +91,9 @@ module lr_err_side
     end
   end
 
-  // CYCLES AND WATCHDOG
-  // The descriptor is held from the start cycle on, so W - 1 and the zero
-  // test are taken into registers and valid from the cycle after the start,
-  // before the first deadline can come.
-  logic [31:0] watchdog_less;  // W - 1
-  logic        watchdog_on;  // W is not zero
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      watchdog_less <= '0;
-      watchdog_on   <= 1'b0;
-    end else begin
-      watchdog_less <= watchdog - 32'd1;
-      watchdog_on   <= (watchdog != '0);
-    end
-  end
-
-  // The flags are formed a cycle ahead of the count they describe, so that
-  // neither the count's enable nor the deadline waits for a 32-bit compare,
-  // and the upper half takes its carry from a flag. In the start cycle W - 1
-  // is not registered yet, so the match is taken from W itself.
+  // CYCLES
+  // The saturation flag and the carry into the upper half are formed a cycle
+  // ahead, so that the count's enable waits for no 32-bit compare.
   localparam int unsigned HALF_W = 16;
 
   logic [      31:0] cycles;
@@ -119,28 +101,24 @@ module lr_err_side
   logic [HALF_W-1:0] cycles_high;
   logic              low_full;  // cycles_low is all ones
   logic              cycles_full;  // cycles is all ones
-  logic              cycles_match;  // cycles equals W
 
   assign cycles = {cycles_high, cycles_low};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycles_low   <= '0;
-      cycles_high  <= '0;
-      low_full     <= 1'b0;
-      cycles_full  <= 1'b0;
-      cycles_match <= 1'b0;
+      cycles_low  <= '0;
+      cycles_high <= '0;
+      low_full    <= 1'b0;
+      cycles_full <= 1'b0;
     end else if (start) begin
-      cycles_low   <= HALF_W'(1);
-      cycles_high  <= '0;
-      low_full     <= 1'b0;
-      cycles_full  <= 1'b0;
-      cycles_match <= (watchdog == 32'd1);
+      cycles_low  <= HALF_W'(1);
+      cycles_high <= '0;
+      low_full    <= 1'b0;
+      cycles_full <= 1'b0;
     end else if (active && !cycles_full) begin
-      cycles_low   <= cycles_low + 1'b1;
-      low_full     <= (cycles_low == {{(HALF_W - 1) {1'b1}}, 1'b0});
-      cycles_full  <= (cycles == 32'hFFFF_FFFE);
-      cycles_match <= (cycles == watchdog_less);
+      cycles_low  <= cycles_low + 1'b1;
+      low_full    <= (cycles_low == {{(HALF_W - 1) {1'b1}}, 1'b0});
+      cycles_full <= (cycles == 32'hFFFF_FFFE);
       if (low_full) begin
         cycles_high <= cycles_high + 1'b1;
       end
@@ -168,39 +146,66 @@ module lr_err_side
   // its normal end meets that cycle, so that a record left half written in a
   // ring is dropped and the end records can follow. A job that has not ended
   // another W cycles later ends without its records.
-  logic        deadline;
-  logic        watchdog_fired;
-  logic        overdue;
-  logic [31:0] late_left;
-  logic        late_zero;  // late_left is zero
-  logic        late_end;
-  logic        abort_late;
-  logic        abort_held;
-  logic        units_wait;
-  logic        give_up;
+  logic              deadline;
+  logic              watchdog_fired;
+  logic              watchdog_on;  // W is not zero
+  logic              overdue;
+  logic [HALF_W-1:0] left_low;
+  logic [HALF_W-1:0] left_high;
+  logic              left_low_zero;  // left_low is zero
+  logic              left_one;  // cycle W, or cycle 2 W once overdue
+  logic              late_end;
+  logic              abort_late;
+  logic              abort_held;
+  logic              units_wait;
+  logic              give_up;
 
-  // The cycle count saturates, so a watchdog of all ones would match again.
-  assign deadline = active && !overdue && (state != STATE_IDLE) && watchdog_on && cycles_match;
+  // The descriptor is held from the start cycle on, and no deadline comes
+  // before the cycle after it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watchdog_on <= 1'b0;
+    end else begin
+      watchdog_on <= (watchdog != '0);
+    end
+  end
 
-  // The zero flag is kept beside the count, so the count's enable does not
-  // wait for a 32-bit compare.
+  assign deadline = active && !overdue && (state != STATE_IDLE) && watchdog_on && left_one;
+
+  // One down count takes W at the start and again at the deadline, and is
+  // at one in cycle W and in cycle 2 W. It is loaded from the descriptor
+  // without arithmetic, and its flags are formed a cycle ahead, so that
+  // neither the deadline nor the count waits for a 32-bit compare or carry.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      left_low      <= '0;
+      left_high     <= '0;
+      left_low_zero <= 1'b1;
+      left_one      <= 1'b0;
+    end else if (start || deadline) begin
+      {left_high, left_low} <= watchdog;
+      left_low_zero         <= (watchdog[HALF_W-1:0] == '0);
+      left_one              <= (watchdog == 32'd1);
+    end else if (active && !left_one) begin
+      left_low      <= left_low - 1'b1;
+      left_low_zero <= (left_low == HALF_W'(1));
+      left_one      <= ({left_high, left_low} == 32'd2);
+      if (left_low_zero) begin
+        left_high <= left_high - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      overdue   <= 1'b0;
-      late_left <= '0;
-      late_zero <= 1'b1;
+      overdue <= 1'b0;
     end else if (deadline) begin
-      overdue   <= 1'b1;
-      late_left <= watchdog_less;
-      late_zero <= (watchdog_less == '0);
-    end else if (overdue && !late_zero) begin
-      late_left <= late_left - 32'd1;
-      late_zero <= (late_left == 32'd1);
+      overdue <= 1'b1;
     end
   end
 
   assign watchdog_fired = deadline && collecting && !bus_fault_level;
-  assign late_end = overdue && late_zero && (state != STATE_IDLE);
+  assign late_end = overdue && left_one && (state != STATE_IDLE);
   assign abort_late = abort && (ending || (collecting && halted));
 
   // A late abort that finds a unit still busy in the drain is held until the
