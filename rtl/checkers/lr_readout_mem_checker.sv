@@ -2,11 +2,14 @@
 module lr_readout_mem_checker
   import lr_pkg::*;
 #(
-    parameter  int unsigned NUM_SLOTS = 16,
-    localparam int unsigned ROW_W     = NUM_SLOTS * WEIGHT_W,
-    localparam int unsigned PAIRS     = NUM_SLOTS / 2,
-    localparam int unsigned PAIR_W    = $clog2(PAIRS),
-    localparam int unsigned PAIR_BITS = 2 * WEIGHT_W
+    parameter  int unsigned NUM_SLOTS   = 16,
+    localparam int unsigned ROW_W       = NUM_SLOTS * WEIGHT_W,
+    localparam int unsigned PAIRS       = NUM_SLOTS / 2,
+    localparam int unsigned PAIR_W      = $clog2(PAIRS),
+    localparam int unsigned PAIR_BITS   = 2 * WEIGHT_W,
+    localparam int unsigned BANKS       = 4,
+    localparam int unsigned BANK_W      = $clog2(BANKS),
+    localparam int unsigned BANK_ADDR_W = ENV_ADDR_W - BANK_W
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -21,7 +24,12 @@ module lr_readout_mem_checker
     input logic                  ram_select,
     input logic                  ram_write,
     input logic [ENV_ADDR_W-1:0] ram_addr,
-    input logic [     ROW_W-1:0] ram_wdata
+    input logic [     ROW_W-1:0] ram_wdata,
+
+    // Each bank's own copy of the decode
+    input logic [BANKS-1:0]                  bank_select,
+    input logic [BANKS-1:0]                  bank_write,
+    input logic [BANKS-1:0][BANK_ADDR_W-1:0] bank_addr
 );
 
   // Checks start after the first reset, which may follow a clock edge.
@@ -105,6 +113,15 @@ module lr_readout_mem_checker
       read_data[expect_pair*PAIR_BITS+:PAIR_BITS] == expect_data)
   else $error("row read served without the host word that waits for the row");
 
+  // BANK COPIES
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    bank_copy_as_decoded :
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+        bank_select[bank] == (ram_select && (ram_addr[ENV_ADDR_W-1-:BANK_W] == BANK_W'(bank)))
+        && bank_write[bank] == ram_write && bank_addr[bank] == ram_addr[BANK_ADDR_W-1:0])
+    else $error("bank %0d decodes another access than the memory's port", bank);
+  end
+
 endmodule
 
 bind lr_readout_mem lr_readout_mem_checker #(
@@ -123,5 +140,8 @@ bind lr_readout_mem lr_readout_mem_checker #(
     .ram_select (ram_select),
     .ram_write  (ram_write),
     .ram_addr   (ram_addr),
-    .ram_wdata  (merged)
+    .ram_wdata  (merged),
+    .bank_select({g_bank[3].select, g_bank[2].select, g_bank[1].select, g_bank[0].select}),
+    .bank_write ({g_bank[3].write, g_bank[2].write, g_bank[1].write, g_bank[0].write}),
+    .bank_addr  ({g_bank[3].address, g_bank[2].address, g_bank[1].address, g_bank[0].address})
 );

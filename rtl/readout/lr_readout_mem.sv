@@ -153,18 +153,43 @@ module lr_readout_mem
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic bank_select;
+    // Each bank decodes its own address, select and write from the inputs,
+    // and dont_touch keeps the copies apart in synthesis. One shared net
+    // would drive the pins of every macro at the end of the late path from
+    // the play start, and synthesis leaves its buffers to the layout.
+    (* dont_touch = "true" *) logic select;
+    (* dont_touch = "true" *) logic write;
+    (* dont_touch = "true" *) logic [BANK_ADDR_W-1:0] address;
+    logic access;
+    logic [ENV_ADDR_W-1:0] row;
 
-    assign bank_select = ram_select && (ram_addr[ENV_ADDR_W-1-:BANK_W] == BANK_W'(bank));
+    always_comb begin
+      access = 1'b0;
+      write  = 1'b0;
+      row    = read_row;
+      if (read) begin
+        access = 1'b1;
+      end else if (merge) begin
+        access = 1'b1;
+        write  = 1'b1;
+        row    = waiting_row;
+      end else if (fetch) begin
+        access = 1'b1;
+        row    = waiting ? waiting_row : load_row;
+      end
+    end
+
+    assign select  = access && (row[ENV_ADDR_W-1-:BANK_W] == BANK_W'(bank));
+    assign address = row[BANK_ADDR_W-1:0];
 
     lr_ram_sp #(
         .DEPTH(BANK_ROWS),
         .WIDTH(ROW_W)
     ) u_ram (
         .clk  (clk),
-        .cs   (bank_select),
-        .we   (ram_write),
-        .addr (ram_addr[BANK_ADDR_W-1:0]),
+        .cs   (select),
+        .we   (write),
+        .addr (address),
         .wdata(merged),
         .rdata(bank_data[bank])
     );
