@@ -45,6 +45,15 @@ the memory is four banks of 256 rows behind ``lr_ram_sp``, which maps each
 bank to 64-bit wide single-port macros of 256 words (16 macros per memory in
 the large build, 8 in the small one). No new macro model was needed.
 
+Every bank decodes its own address, chip select and write enable from the
+memory's inputs, and synthesis keeps the four copies apart (``dont_touch``).
+The row of a play's first read comes from the command in the issue cycle, so
+the address is late, and with one shared decode a single gate drove the
+address pins of all 16 macros of a memory at the end of that path. The copies
+compute the same values in the same cycle as the shared decode, which still
+sets the bank of the read data, and the memory's checker asserts that they
+agree in every cycle.
+
 The host writes 32 bits (two slots) at a time, but the wrapper writes whole
 rows, so the loader merges each host word into its row. It reads the row in
 the cycle in which the word arrives and writes the merged row in the next
