@@ -45,15 +45,6 @@ the memory is four banks of 256 rows behind ``lr_ram_sp``, which maps each
 bank to 64-bit wide single-port macros of 256 words (16 macros per memory in
 the large build, 8 in the small one). No new macro model was needed.
 
-Every bank decodes its own address, chip select and write enable from the
-memory's inputs, and synthesis keeps the four copies apart (``dont_touch``).
-The row of a play's first read comes from the command in the issue cycle, so
-the address is late, and with one shared decode a single gate drove the
-address pins of all 16 macros of a memory at the end of that path. The copies
-compute the same values in the same cycle as the shared decode, which still
-sets the bank of the read data, and the memory's checker asserts that they
-agree in every cycle.
-
 The host writes 32 bits (two slots) at a time, but the wrapper writes whole
 rows, so the loader merges each host word into its row. It reads the row in
 the cycle in which the word arrives and writes the merged row in the next
@@ -81,6 +72,17 @@ wait behind a play or an acquisition, and the register file refuses memory
 loads while a pulse job is active. The memory's own checker
 (``lr_readout_mem_checker``) flags a word that arrives while another still
 waits.
+
+Every bank decodes its own address, chip select and write enable from the
+memory's inputs, and synthesis keeps the four copies apart (``dont_touch``).
+The row of a play's first read comes from the command in the issue cycle, so
+the address is late. With one shared decode, a single weak gate drove the
+address pins of every macro of a memory (16 in the large build) at the end of
+that path, and the large build missed the clock there by 0.77 ns. With the
+copies, no path to these pins comes within 1 ns of the clock in either build.
+The copies compute the same values in the same cycle as the shared decode,
+which still sets the bank of the read data, and the memory's checker asserts
+that they agree in every cycle.
 
 Plays
 -----
