@@ -1,0 +1,559 @@
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from model import registers as regs
+from model.assign import Candidate, masked_slots
+from model.circle_fit import STATUS_NAMES, fit_window
+from model.descriptor import JOB_TRACK, SEGMENT_STEPS, Descriptor
+from model.feedline import Resonator
+from model.nco import PHASE_MASK, to_signed
+from model.point import FLAG_UNLOCK
+from model.records import CAUSE_ABORT, STATUS_ABORT, STATUS_OK, TYPE_DIP, TYPE_DONE, TYPE_ERROR, TYPE_FIT, TYPE_SEGMENT
+from model.track import LOST, RETUNE, TYPE_TRACK, UNLOCK_RAN, WIDE_RAN, Tracker
+
+from . import coverage
+from .fit import RESIDUAL_LIMIT_RESET, check_fit_record, check_fit_records, last_windows, traced_windows, write_fit_config
+from .job_end import RING_IDS
+from .research import check_tone_table, fmt_entry, read_active, watchdog_cycles, window_segment_count
+from .scenario import default_config, drain_until_idle, write_config
+from .sweep_check import check_job_end
+from .tracking import check_track_job, dips_of_pass, track_fields, track_windows, write_track_config
+from .windows import JobPlan, WindowModel, WindowStep, key_of, window_runs
+
+MASK32 = 0xFFFFFFFF
+
+# SCENE
+HOME_SPACING_HZ = 12e6  # between the tone frequencies of neighbouring slots
+WIDE_SPAN_HZ = 8e6  # largest span of a wide re-search
+STEP_HZ = (20e3, 100e3)
+LINEWIDTH_STEPS = (4.0, 14.0)
+DEPTH_RATIO = (0.35, 0.9)
+MISMATCH = 0.5
+LO_HZ = (4e9, 8e9)
+AMPLITUDE = 16000
+AMPLITUDE_LOW = 8000
+RESTAGE_HZ = 4e6  # a slot retuned this far from home is staged at home again
+
+# Where each masked slot's resonance lies against its tone, with weights
+SLOT_CASES = {
+    "hold": 3,
+    "retune": 3,
+    "edge": 1,
+    "wide": 2,
+    "far": 1,
+    "none": 1,
+    "pair": 1,
+}
+
+
+@dataclass
+class Unlock:
+    slot: int
+    points: int
+    step: int
+    cycles: int
+    windows: int  # windows of this slot and size in which it fires
+    fired: list = field(default_factory=list)
+
+
+@dataclass
+class Abort:
+    anchor: str  # "push" or "last step"
+    slot: int
+    delay: int
+    fired: list = field(default_factory=list)
+
+
+@dataclass
+class RandomJob:
+    """One track job of a random item and everything that was drawn for it."""
+
+    descriptor: object
+    config: dict
+    thresholds: tuple
+    lo_freq: int
+    residual_limit: int
+    cases: dict
+    resonators: list
+    lower: bool
+    unlock: Unlock = None
+    abort: Abort = None
+    late_config: bool = False
+    status: int = None
+    records: list = field(default_factory=list)
+    outcomes: dict = field(default_factory=dict)
+    fit_status: dict = field(default_factory=dict)
+    kinds: dict = field(default_factory=dict)
+
+    @property
+    def name(self):
+        return f"job {self.descriptor.tag:#04x}"
+
+    def describe(self):
+        d = self.descriptor
+        step = to_signed(d.step, 32)
+        parts = [f"mask {d.slot_mask:#06x}", f"P {d.points}", f"step {step:+d}", f"repeats {d.repeats_log2}", f"dwell {d.dwell}", f"settle {d.settle}",
+                 f"fit {int(d.fit)}", f"{'lower' if self.lower else 'upper'} sideband", f"LO_FREQ {self.lo_freq:#010x}",
+                 f"FIT_RESIDUAL_LIMIT {self.residual_limit:#010x}", f"RT {self.thresholds[0]:#x}", f"CR {self.thresholds[1]:#x}", f"cases {self.cases}"]
+        if self.unlock:
+            u = self.unlock
+            parts.append(f"unlock of {u.cycles} cycles at step {u.step} of slot {u.slot}'s {u.points}-point window, {u.windows} time(s)")
+        if self.abort:
+            parts.append(f"abort {self.abort.delay} cycles after the {self.abort.anchor}" + (f" of slot {self.abort.slot}" if self.abort.anchor == "last step" else ""))
+        if self.late_config:
+            parts.append("configuration rewritten in mid-job")
+        return ", ".join(parts)
+
+
+# DRAWING
+def home_hz(build, slot, jitter):
+    """Tone frequency a slot starts from, spread over both halves of the band."""
+    first = -(build.num_slots - 1) / 2 * HOME_SPACING_HZ
+    return first + slot * HOME_SPACING_HZ + jitter
+
+
+def hz_to_word(build, hz):
+    return int(round(hz / build.sample_rate * 2**32)) & MASK32
+
+
+def word_to_hz(build, word):
+    return to_signed(word & MASK32, 32) / 2**32 * build.sample_rate
+
+
+def draw_mask(rng, build):
+    count = rng.randint(1, min(3, build.num_slots))
+    slots = rng.sample(range(build.num_slots), count)
+    mask = sum(1 << slot for slot in slots)
+    if build.num_slots < 16 and rng.random() < 0.15:
+        mask |= 1 << rng.randrange(build.num_slots, 16)
+    return mask
+
+
+def draw_thresholds(rng, points, step_word):
+    """RETUNE_THRESHOLD and CAPTURE_RANGE in frequency words."""
+    size = abs(to_signed(step_word, 32))
+    choice = rng.random()
+    if choice < 0.05:
+        return 0, 0
+    retune = rng.uniform(0.5, 6.0)
+    if choice < 0.2:
+        capture = rng.uniform(0.0, retune)
+    else:
+        capture = rng.uniform(retune, 1.2 * points)
+    return int(retune * size), int(capture * size)
+
+
+def draw_residual_limit(rng):
+    choice = rng.random()
+    if choice < 0.4:
+        return RESIDUAL_LIMIT_RESET
+    if choice < 0.5:
+        return 0
+    if choice < 0.6:
+        return MASK32
+    return int(2.0 ** rng.uniform(-14, -1) * 2**24)
+
+
+def draw_drift(rng, case, points, retune_steps, capture_steps, linewidth):
+    """Resonance minus tone in steps for one slot's case."""
+    half = points / 2
+    sign = rng.choice((-1, 1))
+    if case == "hold":
+        return sign * rng.uniform(0, 0.9 * retune_steps)
+    if case == "retune":
+        high = min(max(capture_steps, retune_steps), half - 3)
+        return sign * rng.uniform(min(retune_steps, high), high)
+    if case == "edge":
+        return sign * (half + rng.uniform(-3, 3))
+    if case == "wide":
+        low, high = half + linewidth, points - linewidth / 2
+        return sign * rng.uniform(low, max(low, high))
+    if case == "far":
+        return sign * (points + 3 * linewidth + rng.uniform(0, 20))
+    return None
+
+
+def draw_job(rng, test, tag, slot_entries, last=False, fit=None):
+    """A random track job over the current tone table entries."""
+    build = test.build
+    feedline = test.feedline
+    fit = rng.random() < 0.8 if fit is None else fit
+    points = rng.randint(32, 128) if fit or rng.random() < 0.7 else rng.randint(8, 31)
+    largest = min(STEP_HZ[1], WIDE_SPAN_HZ / (2 * points))
+    step_hz = rng.uniform(min(STEP_HZ[0], largest), largest) * rng.choice((-1, 1))
+    step_word = hz_to_word(build, step_hz)
+    descriptor = Descriptor(job_type=JOB_TRACK, tag=tag, slot_mask=draw_mask(rng, build), points=points, step=step_word,
+                            settle=rng.choice((24, 24, 32, 40)), dwell=rng.choice((16, 16, 32)), trace=True, trace_normalized=True,
+                            done_irq=True, fit=fit, repeats_log2=1 if points <= 64 and rng.random() < 0.2 else 0)
+    slots = masked_slots(descriptor, build)
+    descriptor.watchdog = watchdog_cycles(descriptor, build, 4 * len(slots), 2 * points) + len(slots) * (8 * points + 512)
+
+    # FEEDLINE AND FIT REGISTERS
+    lower = rng.random() < 0.5
+    feedline.lower_sideband = lower
+    feedline.lo_frequency = rng.uniform(*LO_HZ)
+    feedline.noise_rms = rng.uniform(0.5, 3.0)
+    lo_freq = feedline.lo_register()
+    if rng.random() < 0.1:
+        lo_freq &= regs.LO_FREQ_LOWER
+    residual_limit = draw_residual_limit(rng)
+    thresholds = draw_thresholds(rng, points, step_word)
+    size = abs(to_signed(step_word, 32))
+    retune_steps, capture_steps = thresholds[0] / size, thresholds[1] / size
+
+    # RESONANCES
+    cases = {}
+    resonators = []
+    for slot in slots:
+        case = rng.choices(list(SLOT_CASES), weights=list(SLOT_CASES.values()))[0]
+        cases[slot] = case
+        tone_hz = word_to_hz(build, slot_entries[slot][0])
+        drifts = []
+        linewidth = rng.uniform(*LINEWIDTH_STEPS)
+        if case == "pair":
+            first = draw_drift(rng, rng.choice(("hold", "retune")), points, retune_steps, capture_steps, linewidth)
+            second = first + rng.choice((-1, 1)) * rng.uniform(2.5 * linewidth, points / 2)
+            drifts = [first, second]
+        else:
+            drift = draw_drift(rng, case, points, retune_steps, capture_steps, linewidth)
+            drifts = [] if drift is None else [drift]
+        for drift in drifts:
+            centre = tone_hz + drift * abs(step_hz)
+            loaded_q = feedline.rf_frequency(centre) / (linewidth * abs(step_hz))
+            ratio = rng.uniform(*DEPTH_RATIO)
+            resonators.append(Resonator(frequency=centre, loaded_q=loaded_q, coupling_q=loaded_q / ratio, mismatch=rng.uniform(-MISMATCH, MISMATCH)))
+    feedline.resonators = resonators
+
+    config = default_config(test, descriptor, AMPLITUDE, divide=False)
+    job = RandomJob(descriptor, config, thresholds, lo_freq, residual_limit, cases, resonators, lower)
+
+    # FAULTS
+    if rng.random() < 0.3:
+        slot = rng.choice(slots)
+        wide = cases[slot] in ("edge", "wide", "far", "none") and rng.random() < 0.5
+        window = 2 * points if wide else points
+        job.unlock = Unlock(slot, window, rng.randrange(window), rng.randint(20, 500), 2 if rng.random() < 0.2 else 1)
+    if not last and rng.random() < 0.3:
+        if rng.random() < 0.5:
+            first_pass = len(slots) * points * (descriptor.step_cycles(build) + 2)
+            job.abort = Abort("push", None, rng.randint(0, first_pass + 4 * points + 800))
+        else:
+            job.abort = Abort("last step", rng.choice(slots), rng.randint(0, 4 * points + 700))
+    job.late_config = rng.random() < 0.4
+    return job
+
+
+def estimated_cycles(job, build):
+    """Rough length of a job, for the item's budget: first windows, likely wide windows, unlock re-measures."""
+    d = job.descriptor
+    points = 0
+    for slot, case in job.cases.items():
+        points += d.points
+        if case in ("edge", "wide", "far", "none"):
+            points += 2 * d.points
+    if job.unlock:
+        points += job.unlock.points * job.unlock.windows
+    return points * (d.step_cycles(build) + 2) + 4 * 2 * d.points + 3000
+
+
+# HOOKS
+def arm_unlock(test, job):
+    """Drive lo_lock low from a chosen step of a chosen window, once in each of its first windows."""
+    unlock = job.unlock
+    state = {"previous": None, "windows": 0}
+
+    def listener(event):
+        label = event.label
+        if not isinstance(label, WindowStep):
+            return
+        previous = state["previous"]
+        state["previous"] = label
+        if label.key.slot != unlock.slot or label.key.points != unlock.points:
+            return
+        # same rule as the start of a window run
+        if previous is None or previous.key != label.key or (label.step == 0 and previous.step >= SEGMENT_STEPS):
+            state["windows"] += 1
+        if label.step == unlock.step and len(unlock.fired) < min(state["windows"], unlock.windows):
+            unlock.fired.append(event.cycle)
+            test.loop.lock_low.update(range(event.cycle + 3, event.cycle + 3 + unlock.cycles))
+            coverage.sample_event("lo_unlock")
+
+    return listener
+
+
+def arm_abort(test, job, closed):
+    abort = job.abort
+
+    async def fire(cycles):
+        await ClockCycles(test.dut.clk, cycles)
+        if closed:
+            return
+        abort.fired.append(test.loop.cycle)
+        await test.apb.write(regs.CMD, regs.CMD_SWEEP_ABORT)
+        coverage.sample_event("host_abort")
+
+    if abort.anchor == "push":
+        cocotb.start_soon(fire(abort.delay))
+        return None
+
+    armed = []
+
+    def listener(event):
+        label = event.label
+        if isinstance(label, WindowStep) and label.key.slot == abort.slot and label.step == label.key.points - 1 and not armed:
+            armed.append(event.cycle)
+            cocotb.start_soon(fire(abort.delay))
+
+    return listener
+
+
+def arm_late_config(test, rng, job, closed):
+    """Rewrite every shadowed register the job reads once it is measuring, which must not reach it."""
+    values = [rng.getrandbits(32), rng.getrandbits(32), rng.getrandbits(32), rng.getrandbits(32), rng.getrandbits(24)]
+    armed = []
+
+    async def write(delay):
+        await ClockCycles(test.dut.clk, delay)
+        if closed:
+            return
+        lo_freq, limit, retune, capture, delay_value = values
+        await write_fit_config(test, lo_freq, limit)
+        await write_track_config(test, retune, capture)
+        await test.apb.write(regs.DELAY, delay_value)
+
+    def listener(event):
+        if isinstance(event.label, WindowStep) and not armed:
+            armed.append(event.cycle)
+            cocotb.start_soon(write(rng.randint(0, 60)))
+
+    return listener
+
+
+# ONE JOB
+async def write_job_config(test, job):
+    await write_config(test, job.config)
+    await write_track_config(test, *job.thresholds)
+    await write_fit_config(test, job.lo_freq, job.residual_limit)
+
+
+async def run_random_job(test, rng, job):
+    """Push one drawn job with its faults and check its records, whichever way it ends."""
+    build = test.build
+    board = test.scoreboard
+    descriptor = job.descriptor
+    await write_job_config(test, job)
+    before = await read_active(test)
+    amplitudes = {slot: entry[1] for slot, entry in before.items()}
+    test.loop.tracker.plan = JobPlan(descriptor, build, amplitudes, track_windows(descriptor, build, before), search=False)
+    first_event = len(test.loop.tracker.events)
+    test.logger.info(f"{job.name}: {job.describe()}, entries {[(slot, fmt_entry(before[slot])) for slot in masked_slots(descriptor, build)]}")
+
+    closed = []
+    listeners = []
+    if job.unlock:
+        listeners.append(arm_unlock(test, job))
+    if job.late_config:
+        listeners.append(arm_late_config(test, rng, job, closed))
+    test.loop.tracker.listeners.extend(listeners)
+    await test.host.push(descriptor)
+    if job.abort:
+        listener = arm_abort(test, job, closed)
+        if listener is not None:
+            listeners.append(listener)
+            test.loop.tracker.listeners.append(listener)
+    try:
+        trace, report = await drain_until_idle(test, 2 * descriptor.watchdog + 40_000)
+    finally:
+        closed.append(True)
+        for listener in listeners:
+            test.loop.tracker.listeners.remove(listener)
+    events = test.loop.tracker.events[first_event:]
+    job.records = report
+    done = report[-1].done() if report and report[-1].kind == TYPE_DONE else None
+    job.status = done["status"] if done else None
+    fired = bool(job.abort and job.abort.fired)
+    test.logger.info(f"{job.name}: ended with status {job.status}, abort {'at cycle ' + str(job.abort.fired[0]) if fired else 'none'}, "
+                     f"unlocks at {job.unlock.fired if job.unlock else []}, {len(trace)} trace and {len(report)} report records")
+    dips = [(record.header.aux, record.dip()) for record in report if record.kind == TYPE_DIP]
+    test.logger.info(f"{job.name}: DIP records (slot, step, fraction, flags, depth, prominence): "
+                     f"{[(slot, dip['left_step'], round(dip['fraction'], 4), hex(dip['flags']), dip['depth'], dip['prominence']) for slot, dip in dips]}, "
+                     f"hysteresis {job.config['hysteresis']}, prominence {job.config['prominence']}")
+    if job.status == STATUS_OK or not fired:
+        # an abort that came after the done record has nothing to halt
+        await check_normal_job(test, job, before, events, trace, report)
+    else:
+        board.check(job.status == STATUS_ABORT, f"{job.name}: done status {job.status} after a host abort, expected {STATUS_ABORT}")
+        await check_aborted_job(test, job, before, events, trace, report)
+    return job
+
+
+async def check_normal_job(test, job, before, events, trace, report):
+    descriptor = job.descriptor
+    run = check_track_job(test, descriptor, job.config, job.name, before, job.thresholds, events, trace, report)
+    check_tone_table(test.scoreboard, before, await read_active(test), run.result.commits, job.name)
+    note_outcomes(job, run.result.records)
+    if descriptor.fit:
+        fits = check_fit_records(test, descriptor, run, events, trace, report, job.lo_freq, job.residual_limit, job.name)
+        note_fits(job, fits)
+
+
+
+# ABORTED JOB
+def model_decisions(test, job, before, events, report):
+    """The tracking model run over a job's measured windows and DIP records, or None when a window is missing."""
+    descriptor = job.descriptor
+    model = Tracker(descriptor, test.build, job.thresholds[0], job.thresholds[1], job.config["delay"], before)
+    runs = window_runs(events)
+    window_model = WindowModel(descriptor, test.build, test.loop)
+    windows = model.first_pass()
+    used = 0
+    segments = 0
+    boundaries = []
+    problems = []
+    while windows:
+        segments += sum(window_segment_count(window.points) for window in windows)
+        boundaries.append(segments)
+        taken = runs[used : used + len(windows)]
+        used += len(windows)
+        if [run.key for run in taken] != [key_of(window) for window in windows]:
+            problems.append(f"windows on the DAC port {[(r.key.slot, hex(r.key.start), r.key.points) for r in taken]}, model {[(w.slot, hex(w.start), w.points) for w in windows]}")
+            return None, problems
+        unlocked = set()
+        for run, window in zip(taken, windows):
+            problems += window_model.measure(run)
+            if any(point.flags & FLAG_UNLOCK for _, point in run.rows):
+                unlocked.add(window.slot)
+        candidates = {}
+        for order, record in enumerate(dips_of_pass(report, boundaries, len(boundaries) - 1)):
+            candidates.setdefault(record.header.aux, []).append(Candidate.from_dip_body(record.body, order))
+        windows = model.decide(windows, candidates, unlocked)
+    if used != len(runs):
+        problems.append(f"{len(runs)} windows on the DAC port, the model measures {used}")
+    return model.finish(), problems
+
+
+async def check_aborted_job(test, job, before, events, trace, report):
+    """Records of a job halted by the host: a prefix of the normal records, then the end records."""
+    board = test.scoreboard
+    build = test.build
+    descriptor = job.descriptor
+    name = job.name
+    check_job_end(board, report, descriptor.tag, STATUS_ABORT, None, name, descriptor)
+    errors = [record for record in report if record.kind == TYPE_ERROR]
+    board.check(bool(errors) and errors[-1].error()["causes"] & CAUSE_ABORT, f"{name}: error record lacks the abort cause")
+    board.check(all(record.header.tag == descriptor.tag for record in report + trace), f"{name}: records of other tags among the job's")
+
+    # ORDER
+    slots = masked_slots(descriptor, build)
+    kinds = [record.kind for record in report]
+    body = kinds[:-2] if kinds[-2:] == [TYPE_ERROR, TYPE_DONE] else kinds
+    tracks = [record for record in report if record.kind == TYPE_TRACK]
+    fits = [record for record in report if record.kind == TYPE_FIT]
+    board.check([record.header.aux for record in tracks] == slots[: len(tracks)], f"{name}: TRACK records for slots {[r.header.aux for r in tracks]}, a prefix of {slots} expected")
+    board.check([record.header.aux for record in fits] == slots[: len(fits)], f"{name}: FIT records for slots {[r.header.aux for r in fits]}, a prefix of {slots} expected")
+    board.check(not fits or (descriptor.fit and len(tracks) == len(slots)), f"{name}: {len(fits)} FIT records landed with {len(tracks)} of {len(slots)} TRACK records")
+    if tracks or fits:
+        first = body.index(TYPE_TRACK) if tracks else body.index(TYPE_FIT)
+        board.check(body[first:] == [TYPE_TRACK] * len(tracks) + [TYPE_FIT] * len(fits), f"{name}: records from the first TRACK or FIT record on are {[hex(k) for k in kinds[first:]]}")
+        board.check(all(kind in (TYPE_SEGMENT, TYPE_DIP) for kind in body[:first]), f"{name}: records before the TRACK records are {sorted(set(hex(k) for k in body[:first]))}")
+    else:
+        board.check(all(kind in (TYPE_SEGMENT, TYPE_DIP) for kind in body), f"{name}: records before the end records are {sorted(set(hex(k) for k in body))}")
+
+    # RECORDS THAT LANDED AGAINST THE MODEL
+    commits = []
+    if tracks:
+        result, problems = model_decisions(test, job, before, events, report)
+        for problem in problems:
+            board.fail(f"{name}: {problem}")
+        if result is not None:
+            for record, (slot, info, words) in zip(tracks, result.records):
+                if (record.header.aux, record.header.info, record.body) != (slot, info, words):
+                    board.fail(f"{name}: landed TRACK record {track_fields(record)}, model slot {slot} information {info:#x} body {[hex(w) for w in words]}")
+            note_outcomes(job, result.records[: len(tracks)])
+        for record in tracks:
+            seen = track_fields(record)
+            if seen["outcome"] == RETUNE:
+                _, amp, _, threshold = before[seen["slot"]]
+                commits.append((seen["slot"], (seen["new"], amp, seen["angle"], threshold)))
+    if fits:
+        runs, groups = traced_windows(events, trace)
+        board.check(len(runs) == len(groups), f"{name}: {len(runs)} windows on the DAC port and {len(groups)} in the trace ring, with FIT records landed")
+        last = last_windows(runs, groups)
+        checked = {}
+        for record in fits:
+            slot = record.header.aux
+            fitted = last.get(slot)
+            if not board.check(fitted is not None and len(fitted.records) == fitted.window.points, f"{name}: FIT record of slot {slot} landed without its whole window in the trace ring"):
+                continue
+            expected = fit_window(fitted.words(), fitted.window.start, descriptor.step, job.lo_freq, job.residual_limit, fitted.kind)
+            checked[slot] = (check_fit_record(board, record, expected, fitted, descriptor.step, name), expected, fitted)
+        note_fits(job, checked)
+
+    # TONE TABLE
+    # A TRACK record lands exactly when its retune is committed (Tracking decisions)
+    check_tone_table(board, before, await read_active(test), commits, name)
+
+
+# ITEM CHECKS
+def check_trace_before_done(board, watch, done_at, name):
+    """No trace ring write of a job is answered after its done record's write (Errors and job end)."""
+    late = []
+    for burst in watch.bursts:
+        if burst.ident != RING_IDS[regs.RING_TRACE]:
+            continue
+        header = burst.header()
+        if header is None or header.tag not in done_at:
+            continue
+        if burst.done is None or burst.done > done_at[header.tag]:
+            late.append((hex(header.tag), hex(burst.address), burst.done, done_at[header.tag]))
+    board.check(not late, f"{name}: trace records answered after their job's done record (tag, address, response cycle, done cycle): {late}")
+
+
+# SUMMARY
+def note_outcomes(job, records):
+    for slot, info, _ in records:
+        job.outcomes[slot] = info
+        outcome = info & 3
+        coverage.sample_event({0: "track_hold", RETUNE: "track_retune", LOST: "track_lost"}.get(outcome, "track_lost"))
+        if info & WIDE_RAN:
+            coverage.sample_event("track_wide_research")
+        if info & UNLOCK_RAN:
+            coverage.sample_event("track_unlock_remeasure")
+
+
+def note_fits(job, checked):
+    for slot, (seen, _, fitted) in checked.items():
+        job.fit_status[slot] = seen.status
+        job.kinds[slot] = fitted.kind
+
+
+def status_names(status):
+    names = [text for bit, text in STATUS_NAMES.items() if status & bit]
+    return "+".join(names) if names else "ok"
+
+
+def summary(jobs):
+    """Counts of what an item reached, for its log."""
+    counts = {}
+
+    def add(key):
+        counts[key] = counts.get(key, 0) + 1
+
+    for job in jobs:
+        add(f"end {job.status}")
+        if job.unlock and job.unlock.fired:
+            add("unlocks")
+        if job.late_config:
+            add("mid-job configuration")
+        for info in job.outcomes.values():
+            add(("hold", "retune", "lost", "?")[info & 3])
+            if info & WIDE_RAN:
+                add("wide re-search")
+            if info & UNLOCK_RAN:
+                add("unlock re-measure")
+        for slot, status in job.fit_status.items():
+            add(f"FIT {status_names(status)}")
+            add(f"kind {job.kinds[slot]}")
+    return dict(sorted(counts.items()))
