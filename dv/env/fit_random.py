@@ -1,14 +1,18 @@
 from dataclasses import dataclass, field
 
+import numpy as np
+
 import cocotb
 from cocotb.triggers import ClockCycles
+from scipy.signal import savgol_filter
 
 from model import registers as regs
 from model.assign import Candidate, masked_slots
 from model.circle_fit import STATUS_NAMES, fit_window
+from model.dips import crossings, reference_dips, side_maximum, topographic_prominence
 from model.descriptor import JOB_TRACK, SEGMENT_STEPS, Descriptor
 from model.feedline import Resonator
-from model.nco import PHASE_MASK, to_signed
+from model.nco import to_signed
 from model.point import FLAG_UNLOCK
 from model.records import CAUSE_ABORT, STATUS_ABORT, STATUS_OK, TYPE_DIP, TYPE_DONE, TYPE_ERROR, TYPE_FIT, TYPE_SEGMENT
 from model.track import LOST, RETUNE, TYPE_TRACK, UNLOCK_RAN, WIDE_RAN, Tracker
@@ -20,7 +24,7 @@ from .research import check_tone_table, fmt_entry, read_active, watchdog_cycles,
 from .scenario import default_config, drain_until_idle, write_config
 from .sweep_check import check_job_end
 from .tracking import check_track_job, dips_of_pass, track_fields, track_windows, write_track_config
-from .windows import JobPlan, WindowModel, WindowStep, key_of, window_runs
+from .windows import JobPlan, WindowModel, WindowStep, key_of, window_runs, window_values
 
 MASK32 = 0xFFFFFFFF
 
@@ -35,6 +39,12 @@ LO_HZ = (4e9, 8e9)
 AMPLITUDE = 16000
 AMPLITUDE_LOW = 8000
 RESTAGE_HZ = 4e6  # a slot retuned this far from home is staged at home again
+
+# Detector settings of default_config, in units of the baseline at AMPLITUDE
+HALF_TAPS = 3
+HYSTERESIS = 0.004
+PROMINENCE = 0.15
+JUDGE_MARGIN = 0.25
 
 # Where each masked slot's resonance lies against its tone, with weights
 SLOT_CASES = {
@@ -156,6 +166,12 @@ def draw_residual_limit(rng):
     return int(2.0 ** rng.uniform(-14, -1) * 2**24)
 
 
+def resonator_at(feedline, centre, linewidth_hz, rng):
+    loaded_q = feedline.rf_frequency(centre) / linewidth_hz
+    ratio = rng.uniform(*DEPTH_RATIO)
+    return Resonator(frequency=centre, loaded_q=loaded_q, coupling_q=loaded_q / ratio, mismatch=rng.uniform(-MISMATCH, MISMATCH))
+
+
 def draw_drift(rng, case, points, retune_steps, capture_steps, linewidth):
     """Resonance minus tone in steps for one slot's case."""
     half = points / 2
@@ -173,6 +189,51 @@ def draw_drift(rng, case, points, retune_steps, capture_steps, linewidth):
     if case == "far":
         return sign * (points + 3 * linewidth + rng.uniform(0, 20))
     return None
+
+
+def judged_exactly(magnitudes, half, hysteresis, threshold):
+    """True when the environment's float dip model decides a window's candidates as the detector does.
+
+    That model takes a dip's history from point 0, its window up to the last point and has
+    no start window, while the detector sees only the centres h to N - 1 - h, with the
+    first carrying min(m[0..h]) (Derivative filter, Dip detector, section Start window).
+    Every crossing is therefore taken both ways, and the window is kept only when both
+    sides of the threshold agree with a margin and no start candidate comes near it.
+    """
+    values = np.asarray(magnitudes, dtype=float)
+    count = len(values)
+    if count <= 2 * half + 1:
+        return True
+    derivative = savgol_filter(values, 2 * half + 1, 2, deriv=1, mode="interp")
+    derivative[:half] = np.nan
+    derivative[count - half :] = np.nan
+    found = crossings(derivative, hysteresis)
+    seen = values.copy()
+    seen[half] = values[: half + 1].min()
+    seen[:half] = -np.inf
+    for index, dip in enumerate(found):
+        c = dip.left + 1
+        end = min(c + 32, count)
+        if index + 1 < len(found):
+            end = min(end, found[index + 1].left + 2)
+        full = topographic_prominence(values, c, end)
+        centres = topographic_prominence(seen, c, min(end, count - half))
+        if min(abs(full - threshold), abs(centres - threshold)) < JUDGE_MARGIN * threshold or (full >= threshold) != (centres >= threshold):
+            return False
+    first_end = min(half + 32, count - half, found[0].left + 2 if found else count)
+    start_min = values[: half + 1].min()
+    return side_maximum(seen[half:first_end], start_min) - start_min < (1 - JUDGE_MARGIN) * threshold
+
+
+def window_magnitudes(feedline, resonators, tone_hz, step_hz, points, first, scale):
+    """Noiseless magnitudes of a slot's window in units of the configured baseline."""
+    start = first // 2 if first == points else points
+    frequencies = tone_hz + (np.arange(first) - start) * step_hz
+    saved = feedline.resonators
+    feedline.resonators = resonators
+    values = np.abs(feedline.notches(frequencies)) * scale
+    feedline.resonators = saved
+    return values
 
 
 def draw_job(rng, test, tag, slot_entries, last=False, fit=None):
@@ -198,6 +259,9 @@ def draw_job(rng, test, tag, slot_entries, last=False, fit=None):
     lo_freq = feedline.lo_register()
     if rng.random() < 0.1:
         lo_freq &= regs.LO_FREQ_LOWER
+    elif rng.random() < 0.05:
+        # a host that names the wrong sideband, so the circle turns against RF order
+        lo_freq ^= regs.LO_FREQ_LOWER
     residual_limit = draw_residual_limit(rng)
     thresholds = draw_thresholds(rng, points, step_word)
     size = abs(to_signed(step_word, 32))
@@ -210,20 +274,23 @@ def draw_job(rng, test, tag, slot_entries, last=False, fit=None):
         case = rng.choices(list(SLOT_CASES), weights=list(SLOT_CASES.values()))[0]
         cases[slot] = case
         tone_hz = word_to_hz(build, slot_entries[slot][0])
-        drifts = []
         linewidth = rng.uniform(*LINEWIDTH_STEPS)
-        if case == "pair":
-            first = draw_drift(rng, rng.choice(("hold", "retune")), points, retune_steps, capture_steps, linewidth)
-            second = first + rng.choice((-1, 1)) * rng.uniform(2.5 * linewidth, points / 2)
-            drifts = [first, second]
+        for _ in range(20):
+            if case == "pair":
+                first = draw_drift(rng, rng.choice(("hold", "retune")), points, retune_steps, capture_steps, linewidth)
+                drifts = [first, first + rng.choice((-1, 1)) * rng.uniform(2.5 * linewidth, points / 2)]
+            else:
+                drift = draw_drift(rng, case, points, retune_steps, capture_steps, linewidth)
+                drifts = [] if drift is None else [drift]
+            placed = [resonator_at(feedline, tone_hz + drift * abs(step_hz), linewidth * abs(step_hz), rng) for drift in drifts]
+            scale = slot_entries[slot][1] / AMPLITUDE
+            if all(judged_exactly(window_magnitudes(feedline, placed, tone_hz, step_hz, points, size, scale), HALF_TAPS, HYSTERESIS, PROMINENCE)
+                   for size in (points, 2 * points)):
+                break
         else:
-            drift = draw_drift(rng, case, points, retune_steps, capture_steps, linewidth)
-            drifts = [] if drift is None else [drift]
-        for drift in drifts:
-            centre = tone_hz + drift * abs(step_hz)
-            loaded_q = feedline.rf_frequency(centre) / (linewidth * abs(step_hz))
-            ratio = rng.uniform(*DEPTH_RATIO)
-            resonators.append(Resonator(frequency=centre, loaded_q=loaded_q, coupling_q=loaded_q / ratio, mismatch=rng.uniform(-MISMATCH, MISMATCH)))
+            cases[slot] = "none"
+            placed = []
+        resonators += placed
     feedline.resonators = resonators
 
     config = default_config(test, descriptor, AMPLITUDE, divide=False)
@@ -312,9 +379,10 @@ def arm_abort(test, job, closed):
 def arm_late_config(test, rng, job, closed):
     """Rewrite every shadowed register the job reads once it is measuring, which must not reach it."""
     values = [rng.getrandbits(32), rng.getrandbits(32), rng.getrandbits(32), rng.getrandbits(32), rng.getrandbits(24)]
+    delay = rng.randint(0, 60)
     armed = []
 
-    async def write(delay):
+    async def write():
         await ClockCycles(test.dut.clk, delay)
         if closed:
             return
@@ -326,7 +394,7 @@ def arm_late_config(test, rng, job, closed):
     def listener(event):
         if isinstance(event.label, WindowStep) and not armed:
             armed.append(event.cycle)
-            cocotb.start_soon(write(rng.randint(0, 60)))
+            cocotb.start_soon(write())
 
     return listener
 
@@ -391,13 +459,31 @@ async def run_random_job(test, rng, job):
 
 async def check_normal_job(test, job, before, events, trace, report):
     descriptor = job.descriptor
+    failures = len(test.scoreboard.failures)
     run = check_track_job(test, descriptor, job.config, job.name, before, job.thresholds, events, trace, report)
+    if len(test.scoreboard.failures) > failures:
+        log_window_dips(test, job, run)
     check_tone_table(test.scoreboard, before, await read_active(test), run.result.commits, job.name)
     note_outcomes(job, run.result.records)
     if descriptor.fit:
         fits = check_fit_records(test, descriptor, run, events, trace, report, job.lo_freq, job.residual_limit, job.name)
         note_fits(job, fits)
 
+
+
+def log_window_dips(test, job, run):
+    """Every crossing of the float dip model with its prominence, on the model's and on the traced magnitudes, for a failing job."""
+    config = job.config
+    scale = 2.0 ** (24 - config["mag_shift"])
+    for window, window_run, records in run.measured:
+        values = window_values(window_run, window.walk(job.descriptor.points), job.descriptor, config["delay"])
+        sources = {"model": [abs(values[n][0]) * scale for n, _ in window_run.rows], "trace": [abs(record.points()[0].value) * scale for record in records]}
+        found = {}
+        for source, mags in sources.items():
+            if len(mags) > 2 * config["half_taps"] + 1:
+                found[source] = [(round(dip.position, 3), int(dip.depth)) for dip in reference_dips(mags, config["half_taps"], config["hysteresis"], 0)]
+        test.logger.info(f"{job.name}: window of slot {window.slot} from {window.start:#x}, {window.points} points: float crossings (step in the window, prominence) {found}, "
+                         f"prominence threshold {config['prominence']}")
 
 
 # ABORTED JOB
