@@ -92,6 +92,7 @@ class RandomJob:
     abort: Abort = None
     late_config: bool = False
     status: int = None
+    landed: tuple = None  # TRACK and FIT records in memory at a halt
     records: list = field(default_factory=list)
     outcomes: dict = field(default_factory=dict)
     fit_status: dict = field(default_factory=dict)
@@ -303,11 +304,14 @@ def draw_job(rng, test, tag, slot_entries, last=False, fit=None):
         window = 2 * points if wide else points
         job.unlock = Unlock(slot, window, rng.randrange(window), rng.randint(20, 500), 2 if rng.random() < 0.2 else 1)
     if not last and rng.random() < 0.3:
-        if rng.random() < 0.5:
+        anchor = rng.random()
+        if anchor < 0.4:
             first_pass = len(slots) * points * (descriptor.step_cycles(build) + 2)
             job.abort = Abort("push", None, rng.randint(0, first_pass + 4 * points + 800))
-        else:
+        elif anchor < 0.7:
             job.abort = Abort("last step", rng.choice(slots), rng.randint(0, 4 * points + 700))
+        else:
+            job.abort = Abort("first TRACK write", None, rng.randint(0, 40 * len(slots) + 100))
     job.late_config = rng.random() < 0.4
     return job
 
@@ -363,6 +367,25 @@ def arm_abort(test, job, closed):
 
     if abort.anchor == "push":
         cocotb.start_soon(fire(abort.delay))
+        return None
+
+    if abort.anchor == "first TRACK write":
+
+        async def watch_records():
+            # halts among the TRACK and FIT record writes
+            bursts = test.watch.bursts
+            index = len(bursts)
+            while not closed:
+                while index < len(bursts) and bursts[index].words:
+                    burst = bursts[index]
+                    index += 1
+                    header = burst.header()
+                    if burst.ident == RING_IDS[regs.RING_REPORT] and header is not None and header.tag == job.descriptor.tag and header.kind == TYPE_TRACK:
+                        await fire(abort.delay)
+                        return
+                await ClockCycles(test.dut.clk, 1)
+
+        cocotb.start_soon(watch_records())
         return None
 
     armed = []
@@ -537,6 +560,7 @@ async def check_aborted_job(test, job, before, events, trace, report):
     body = kinds[:-2] if kinds[-2:] == [TYPE_ERROR, TYPE_DONE] else kinds
     tracks = [record for record in report if record.kind == TYPE_TRACK]
     fits = [record for record in report if record.kind == TYPE_FIT]
+    job.landed = (len(tracks), len(fits))
     board.check([record.header.aux for record in tracks] == slots[: len(tracks)], f"{name}: TRACK records for slots {[r.header.aux for r in tracks]}, a prefix of {slots} expected")
     board.check([record.header.aux for record in fits] == slots[: len(fits)], f"{name}: FIT records for slots {[r.header.aux for r in fits]}, a prefix of {slots} expected")
     board.check(not fits or (descriptor.fit and len(tracks) == len(slots)), f"{name}: {len(fits)} FIT records landed with {len(tracks)} of {len(slots)} TRACK records")
@@ -629,6 +653,8 @@ def summary(jobs):
 
     for job in jobs:
         add(f"end {job.status}")
+        if job.landed is not None:
+            add(f"halt with {job.landed[0]} TRACK and {job.landed[1]} FIT records landed")
         if job.unlock and job.unlock.fired:
             add("unlocks")
         if job.late_config:

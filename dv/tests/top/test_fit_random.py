@@ -35,7 +35,7 @@ class RandomFitJobs(LurioTest):
         await self.host.setup_rings(trace_size=rng.choice((0x400, 0x1000, 0x8000)), report_size=rng.choice((0x100, 0x400, 0x2000)))
         self.feedline.gain = rng.uniform(0.3, 0.7) * np.exp(1j * rng.uniform(-3, 3))
         self.feedline.cable_delay = rng.uniform(0, 40e-9)
-        watch = WriteWatch(self.dut, self.loop)
+        self.watch = watch = WriteWatch(self.dut, self.loop)
 
         # TONE TABLE
         every = Descriptor(job_type=JOB_TRACK, slot_mask=(1 << build.num_slots) - 1)
