@@ -19,7 +19,7 @@ from model.track import LOST, RETUNE, TYPE_TRACK, UNLOCK_RAN, WIDE_RAN, Tracker
 
 from . import coverage
 from .fit import RESIDUAL_LIMIT_RESET, check_fit_record, check_fit_records, last_windows, traced_windows, write_fit_config
-from .job_end import RING_IDS
+from .job_end import RING_IDS, side_run
 from .research import check_tone_table, fmt_entry, read_active, watchdog_cycles, window_segment_count
 from .scenario import default_config, drain_until_idle, write_config
 from .sweep_check import check_job_end
@@ -45,6 +45,10 @@ HALF_TAPS = 3
 HYSTERESIS = 0.004
 PROMINENCE = 0.15
 JUDGE_MARGIN = 0.25
+
+# Cycles from the start of the abort's register write to the done record's response within
+# which either end is allowed
+ABORT_SLACK = 4
 
 # Where each masked slot's resonance lies against its tone, with weights
 SLOT_CASES = {
@@ -93,6 +97,7 @@ class RandomJob:
     late_config: bool = False
     status: int = None
     landed: tuple = None  # TRACK and FIT records in memory at a halt
+    done_record: bool = False
     records: list = field(default_factory=list)
     outcomes: dict = field(default_factory=dict)
     fit_status: dict = field(default_factory=dict)
@@ -463,8 +468,19 @@ async def run_random_job(test, rng, job):
     events = test.loop.tracker.events[first_event:]
     job.records = report
     done = report[-1].done() if report and report[-1].kind == TYPE_DONE else None
-    job.status = done["status"] if done else None
+    job.done_record = done is not None
+    if done is not None:
+        job.status = done["status"]
+    else:
+        _, _, last_tag, last_status = await side_run(test.apb, False)
+        job.status = last_status if last_tag == descriptor.tag else None
     fired = bool(job.abort and job.abort.fired)
+    if fired and job.status == STATUS_OK:
+        answered = [burst.done for burst in test.watch.ring_bursts(regs.RING_REPORT)
+                    if burst.done is not None and (header := burst.header()) is not None and header.tag == descriptor.tag and header.kind == TYPE_DONE]
+        # an abort is taken until done, which follows the done record's response
+        board.check(bool(answered) and job.abort.fired[0] + ABORT_SLACK >= answered[0],
+                    f"{job.name}: the abort written from cycle {job.abort.fired[0]} did not halt the job, whose done record was answered at {answered[:1]}")
     test.logger.info(f"{job.name}: ended with status {job.status}, abort {'at cycle ' + str(job.abort.fired[0]) if fired else 'none'}, "
                      f"unlocks at {job.unlock.fired if job.unlock else []}, {len(trace)} trace and {len(report)} report records")
     dips = [(record.header.aux, record.dip()) for record in report if record.kind == TYPE_DIP]
@@ -549,18 +565,26 @@ async def check_aborted_job(test, job, before, events, trace, report):
     build = test.build
     descriptor = job.descriptor
     name = job.name
-    check_job_end(board, report, descriptor.tag, STATUS_ABORT, None, name, descriptor)
-    errors = [record for record in report if record.kind == TYPE_ERROR]
-    board.check(bool(errors) and errors[-1].error()["causes"] & CAUSE_ABORT, f"{name}: error record lacks the abort cause")
-    board.check(all(record.header.tag == descriptor.tag for record in report + trace), f"{name}: records of other tags among the job's")
-
-    # ORDER
     slots = masked_slots(descriptor, build)
     kinds = [record.kind for record in report]
-    body = kinds[:-2] if kinds[-2:] == [TYPE_ERROR, TYPE_DONE] else kinds
     tracks = [record for record in report if record.kind == TYPE_TRACK]
     fits = [record for record in report if record.kind == TYPE_FIT]
     job.landed = (len(tracks), len(fits))
+    board.check(all(record.header.tag == descriptor.tag for record in report + trace), f"{name}: records of other tags among the job's")
+    if job.done_record:
+        check_job_end(board, report, descriptor.tag, STATUS_ABORT, None, name, descriptor)
+        errors = [record for record in report if record.kind == TYPE_ERROR]
+        board.check(bool(errors) and errors[-1].error()["causes"] & CAUSE_ABORT, f"{name}: error record lacks the abort cause")
+        body = kinds[:-2] if kinds[-2:] == [TYPE_ERROR, TYPE_DONE] else kinds
+    else:
+        # Only an abort after the error record was handed to the ring ends a job without its
+        # done record, and that record follows every TRACK and FIT record (Errors and job end)
+        board.check(job.status == STATUS_ABORT, f"{name}: ended without a done record, RUN gives status {job.status}")
+        body = kinds[:-1] if kinds[-1:] == [TYPE_ERROR] else kinds
+        board.check(len(tracks) == len(slots) and len(fits) == (len(slots) if descriptor.fit else 0),
+                    f"{name}: ended without a done record after {len(tracks)} TRACK and {len(fits)} FIT records of {len(slots)} slots")
+
+    # ORDER
     board.check([record.header.aux for record in tracks] == slots[: len(tracks)], f"{name}: TRACK records for slots {[r.header.aux for r in tracks]}, a prefix of {slots} expected")
     board.check([record.header.aux for record in fits] == slots[: len(fits)], f"{name}: FIT records for slots {[r.header.aux for r in fits]}, a prefix of {slots} expected")
     board.check(not fits or (descriptor.fit and len(tracks) == len(slots)), f"{name}: {len(fits)} FIT records landed with {len(tracks)} of {len(slots)} TRACK records")
@@ -607,6 +631,26 @@ async def check_aborted_job(test, job, before, events, trace, report):
 
 
 # ITEM CHECKS
+def check_report_order(board, records, jobs, name):
+    """Each job's records together in push order, its error and done records last, and none of another job among them."""
+    runs = []
+    for record in records:
+        if runs and runs[-1][0] == record.header.tag:
+            runs[-1][1].append(record.kind)
+        else:
+            runs.append((record.header.tag, [record.kind]))
+    tags = [job.descriptor.tag for job in jobs]
+    seen = [tag for tag, _ in runs]
+    board.check(seen == [tag for tag in tags if tag in seen], f"{name}: jobs in the order {[hex(t) for t in seen]}, pushed {[hex(t) for t in tags]}")
+    ends = {job.descriptor.tag: job.done_record for job in jobs}
+    for tag, kinds in runs:
+        if ends.get(tag, True):
+            board.check(kinds[-2:] == [TYPE_ERROR, TYPE_DONE] and kinds.count(TYPE_ERROR) == 1 and kinds.count(TYPE_DONE) == 1,
+                        f"{name}: job {tag:#x} records end with {[hex(k) for k in kinds[-4:]]}, expected one error and one done record last")
+        else:
+            board.check(TYPE_DONE not in kinds and TYPE_ERROR not in kinds[:-1], f"{name}: job {tag:#x}, ended without its done record, has records ending {[hex(k) for k in kinds[-4:]]}")
+
+
 def check_trace_before_done(board, watch, done_at, name):
     """No trace ring write of a job is answered after its done record's write (Errors and job end)."""
     late = []

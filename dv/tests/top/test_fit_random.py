@@ -5,7 +5,7 @@ import pytest
 from pyuvm import test
 
 from env.env import LurioTest
-from env.fit_random import AMPLITUDE, AMPLITUDE_LOW, RESTAGE_HZ, draw_job, estimated_cycles, home_hz, hz_to_word, run_random_job, summary, word_to_hz, check_trace_before_done
+from env.fit_random import AMPLITUDE, AMPLITUDE_LOW, RESTAGE_HZ, check_report_order, check_trace_before_done, draw_job, estimated_cycles, home_hz, hz_to_word, run_random_job, summary, word_to_hz
 from env.job_end import WriteWatch, check_no_late_writes, check_ring_order
 from env.research import read_active, stage_entries
 from env.scenario import set_sweep_amplitude
@@ -70,10 +70,11 @@ class RandomFitJobs(LurioTest):
         tags = [job.descriptor.tag for job in jobs]
         report = self.host.rings[regs.RING_REPORT].records
         trace = self.host.rings[regs.RING_TRACE].records
-        check_ring_order(board, report, tags, "report ring")
+        ended = [job.descriptor.tag for job in jobs if job.done_record]
+        check_report_order(board, report, jobs, "report ring")
         check_ring_order(board, trace, tags, "trace ring", without_end=tags)
-        done_at = check_no_late_writes(board, watch, regs.RING_REPORT, tags, "report ring")
-        board.check(sorted(done_at) == sorted(tags), f"done record writes seen for tags {[hex(t) for t in sorted(done_at)]}, jobs {[hex(t) for t in tags]}")
+        done_at = check_no_late_writes(board, watch, regs.RING_REPORT, ended, "report ring")
+        board.check(sorted(done_at) == sorted(ended), f"done record writes seen for tags {[hex(t) for t in sorted(done_at)]}, jobs with a done record {[hex(t) for t in ended]}")
         check_trace_before_done(board, watch, done_at, "trace ring")
         self.logger.info(f"{len(jobs)} jobs, estimated {used} cycles: {summary(jobs)}")
 
