@@ -251,7 +251,12 @@ def draw_job(rng, test, tag, slot_entries, last=False, fit=None):
     largest = min(STEP_HZ[1], WIDE_SPAN_HZ / (2 * points))
     step_hz = rng.uniform(min(STEP_HZ[0], largest), largest) * rng.choice((-1, 1))
     step_word = hz_to_word(build, step_hz)
-    descriptor = Descriptor(job_type=JOB_TRACK, tag=tag, slot_mask=draw_mask(rng, build), points=points, step=step_word,
+    mask = draw_mask(rng, build)
+    if last:
+        # a short closing job, so the item keeps to its time
+        points = min(points, 64)
+        mask &= -mask | ~build.mask_bits
+    descriptor = Descriptor(job_type=JOB_TRACK, tag=tag, slot_mask=mask, points=points, step=step_word,
                             settle=rng.choice((24, 24, 32, 40)), dwell=rng.choice((16, 16, 32)), trace=True, trace_normalized=True,
                             done_irq=True, fit=fit, repeats_log2=1 if points <= 64 and rng.random() < 0.2 else 0)
     slots = masked_slots(descriptor, build)
@@ -316,7 +321,7 @@ def draw_job(rng, test, tag, slot_entries, last=False, fit=None):
         elif anchor < 0.7:
             job.abort = Abort("last step", rng.choice(slots), rng.randint(0, 4 * points + 700))
         else:
-            job.abort = Abort("first TRACK write", None, rng.randint(0, 40 * len(slots) + 100))
+            job.abort = Abort("first TRACK write", None, rng.randint(0, 60 * len(slots) + 250))
     job.late_config = rng.random() < 0.4
     return job
 

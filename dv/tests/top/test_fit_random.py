@@ -17,7 +17,7 @@ from tests.top.top_runner import run_top
 SEEDS = (3, 8)
 REGRESS_SEEDS = (14, 21, 29, 37)
 
-CYCLE_BUDGET = 35_000  # estimated job cycles of one item
+CYCLE_BUDGET = 32_000  # estimated job cycles of one item
 FIRST_TAG = 0x40
 MAX_JOBS = 12
 
