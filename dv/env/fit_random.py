@@ -49,6 +49,7 @@ JUDGE_MARGIN = 0.25
 # Cycles from the start of the abort's register write to the done record's response within
 # which either end is allowed
 ABORT_SLACK = 4
+START_CYCLES = 50
 
 # Where each masked slot's resonance lies against its tone, with weights
 SLOT_CASES = {
@@ -317,7 +318,8 @@ def draw_job(rng, test, tag, slot_entries, last=False, fit=None):
         anchor = rng.random()
         if anchor < 0.4:
             first_pass = len(slots) * points * (descriptor.step_cycles(build) + 2)
-            job.abort = Abort("push", None, rng.randint(0, first_pass + 4 * points + 800))
+            # not before the job has surely started, since a queued job takes no abort
+            job.abort = Abort("push", None, rng.randint(START_CYCLES, first_pass + 4 * points + 800))
         elif anchor < 0.7:
             job.abort = Abort("last step", rng.choice(slots), rng.randint(0, 4 * points + 700))
         else:
