@@ -302,7 +302,13 @@ The pipeline is cut for the clock in these places:
   two cycles before theirs, which lie inside its wait.
 - The adder counts the leading sign bits of its sum a cycle before the
   normalizing shift, so only the shift lies before the register file's
-  write.
+  write. Every leading sign count of the fit finds the first byte that
+  holds a bit unlike the sign before the bit within it.
+- The sequencer's multiplier and the report's ``f0`` multiplier cut their
+  32-bit operands into parts of at most 10 bits, and the third moments'
+  multipliers into parts of at most 9 bits.
+- The report forms ``phi`` in a register that runs freely on the settled
+  results, a cycle ahead of its capture.
 
 The square root of the residual takes three Newton steps from the first
 guess. ``1/N`` gets one Newton step, because the residual subtracts two
