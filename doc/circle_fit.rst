@@ -459,6 +459,17 @@ the descriptor input, and the centre's distance in the angle shift step.
 It has about 96,300 cells and 11,500 registers (1.37 mm\ :sup:`2` of cell
 area). The layout was not run.
 
+Before the pipeline cuts of *Sequencer*, the whole block's synthesis missed
+the clock in both builds. Its latest path ran from ``pc`` through the
+program and the register file to ``borrow_x``, and in the large build 234
+endpoints failed from the rotation's output into the register file. With
+the cuts, ``make synth`` on commit 6112dae met the clock with +0.05 ns
+(large) and +0.70 ns (small) of worst slack, outside the fitter. The
+fitter's nearest endpoint had +0.37 ns in the large build, a third moment
+multiplier's partial product, and none was within 1 ns in the small build.
+The latest path of synthesis's own estimate lay in the feedback sequencer
+in both builds.
+
 Points to note
 ~~~~~~~~~~~~~~
 
