@@ -302,7 +302,13 @@ The pipeline is cut for the clock in these places:
   two cycles before theirs, which lie inside its wait.
 - The adder counts the leading sign bits of its sum a cycle before the
   normalizing shift, so only the shift lies before the register file's
-  write.
+  write. Every leading sign count of the fit finds the first byte that
+  holds a bit unlike the sign before the bit within it.
+- The sequencer's multiplier and the report's ``f0`` multiplier cut their
+  32-bit operands into parts of at most 10 bits, and the third moments'
+  multipliers into parts of at most 9 bits.
+- The report forms ``phi`` in a register that runs freely on the settled
+  results, a cycle ahead of its capture.
 
 The square root of the residual takes three Newton steps from the first
 guess. ``1/N`` gets one Newton step, because the residual subtracts two
@@ -452,6 +458,17 @@ clock with 1.37 ns of slack. The worst paths are the step's magnitude, from
 the descriptor input, and the centre's distance in the angle shift step.
 It has about 96,300 cells and 11,500 registers (1.37 mm\ :sup:`2` of cell
 area). The layout was not run.
+
+Before the pipeline cuts of *Sequencer*, the whole block's synthesis missed
+the clock in both builds. Its latest path ran from ``pc`` through the
+program and the register file to ``borrow_x``, and in the large build 234
+endpoints failed from the rotation's output into the register file. With
+the cuts, ``make synth`` on commit 6112dae met the clock with +0.05 ns
+(large) and +0.70 ns (small) of worst slack, outside the fitter. The
+fitter's nearest endpoint had +0.37 ns in the large build, a third moment
+multiplier's partial product, and none was within 1 ns in the small build.
+The latest path of synthesis's own estimate lay in the feedback sequencer
+in both builds.
 
 Points to note
 ~~~~~~~~~~~~~~
