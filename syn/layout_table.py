@@ -53,11 +53,26 @@ def row(folder):
     return (info["unit"], info["build"], info["slots"], cells, die, routing, *slacks, proof, wall)
 
 
+def print_markdown(rows):
+    # The README's table: no slot and wall time columns, proofs as yes or no
+    print("| Unit | Build | Cells | Die (um) | Unrouted / DRC | Setup slow | Hold slow | Setup fast | Hold fast | Equal to RTL |")
+    print("| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |")
+    for unit, build, _slots, cells, die, routing, *rest in rows:
+        *slacks, proof, _wall = rest
+        equal = "yes" if proof == "exit 0" else f"no ({proof})"
+        cells = cells.replace(" SRAM)", " SRAMs)").replace("(1 SRAMs)", "(1 SRAM)").replace(" (", " and ").rstrip(")")
+        print(f"| {unit} | {build} | {cells} | {die} | {routing} | {' | '.join(slacks)} | {equal} |")
+
+
 def main():
-    root = Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
+    arguments = [argument for argument in sys.argv[1:] if argument != "--markdown"]
+    root = Path(arguments[0] if arguments else "build/pnr")
     rows = [row(run.parent) for run in sorted(root.glob("*/*/run.txt"), key=lambda path: path.stat().st_mtime)]
     if not rows:
         print(f"no layouts under {root}")
+        return 0
+    if "--markdown" in sys.argv[1:]:
+        print_markdown(rows)
         return 0
     table = [HEADER, *rows]
     widths = [max(len(str(line[column])) for line in table) for column in range(len(HEADER))]
