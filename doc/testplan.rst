@@ -1759,6 +1759,12 @@ itself.
      - Register reset values, every case of the design-list refusal, and a
        ``TOLERANCE`` write from three cycles before to three after the
        dispatch decision, against the shadow rule of *Register map*
+   * - ``tests/regs`` regs_access
+     - A ring ``BASE`` write, a design-list load and a ``PUSH``, each from
+       two cycles before to two after its side ends or a job is
+       dispatched, so that the setup cycle and the access cycle see
+       different state. ``pslverr`` and the write's effect must follow the
+       state of the access cycle
    * - ``tests/readout_mem``
      - A host word in every cycle from 6 before to 9 after the first row
        read of a burst, single words in long bursts, and random traffic,
