@@ -99,6 +99,7 @@ class RandomJob:
     status: int = None
     landed: tuple = None  # TRACK and FIT records in memory at a halt
     done_record: bool = False
+    queued: bool = False  # pushed while the job before it ran
     records: list = field(default_factory=list)
     outcomes: dict = field(default_factory=dict)
     fit_status: dict = field(default_factory=dict)
@@ -121,6 +122,8 @@ class RandomJob:
             parts.append(f"abort {self.abort.delay} cycles after the {self.abort.anchor}" + (f" of slot {self.abort.slot}" if self.abort.anchor == "last step" else ""))
         if self.late_config:
             parts.append("configuration rewritten in mid-job")
+        if self.queued:
+            parts.append("queued behind the job before")
         return ", ".join(parts)
 
 
@@ -328,6 +331,26 @@ def draw_job(rng, test, tag, slot_entries, last=False, fit=None):
     return job
 
 
+def queue_behind(rng, test, first, tag):
+    """A fit job on the first job's slots, feedline and step, pushed while the first runs.
+
+    The first job never retunes, so the queued job's windows are known before either starts.
+    """
+    build = test.build
+    first.thresholds = (MASK32, first.thresholds[1])
+    first.late_config = False
+    d = first.descriptor
+    descriptor = Descriptor(job_type=JOB_TRACK, tag=tag, slot_mask=d.slot_mask, points=max(d.points, 32), step=d.step,
+                            settle=rng.choice((24, 32, 40)), dwell=rng.choice((16, 32)), trace=True, trace_normalized=True,
+                            done_irq=True, fit=True, repeats_log2=d.repeats_log2)
+    slots = masked_slots(descriptor, build)
+    descriptor.watchdog = watchdog_cycles(descriptor, build, 4 * len(slots), 2 * descriptor.points) + len(slots) * (8 * descriptor.points + 512)
+    lo_freq = first.lo_freq & regs.LO_FREQ_LOWER if rng.random() < 0.1 else first.lo_freq
+    config = default_config(test, descriptor, AMPLITUDE, divide=False)
+    return RandomJob(descriptor, config, draw_thresholds(rng, descriptor.points, d.step), lo_freq, draw_residual_limit(rng),
+                     dict(first.cases), first.resonators, first.lower, queued=True)
+
+
 def estimated_cycles(job, build):
     """Rough length of a job, for the item's budget: first windows, likely wide windows, unlock re-measures."""
     d = job.descriptor
@@ -441,53 +464,127 @@ async def write_job_config(test, job):
     await write_fit_config(test, job.lo_freq, job.residual_limit)
 
 
-async def run_random_job(test, rng, job):
-    """Push one drawn job with its faults and check its records, whichever way it ends."""
-    build = test.build
-    board = test.scoreboard
-    descriptor = job.descriptor
-    await write_job_config(test, job)
-    before = await read_active(test)
-    amplitudes = {slot: entry[1] for slot, entry in before.items()}
-    test.loop.tracker.plan = JobPlan(descriptor, build, amplitudes, track_windows(descriptor, build, before), search=False)
-    first_event = len(test.loop.tracker.events)
-    test.logger.info(f"{job.name}: {job.describe()}, entries {[(slot, fmt_entry(before[slot])) for slot in masked_slots(descriptor, build)]}")
-
-    closed = []
+def arm_job(test, rng, job, closed):
+    """Listeners of a job's unlock and late writes, added to the tone tracker."""
     listeners = []
     if job.unlock:
         listeners.append(arm_unlock(test, job))
     if job.late_config:
         listeners.append(arm_late_config(test, rng, job, closed))
     test.loop.tracker.listeners.extend(listeners)
-    await test.host.push(descriptor)
+    return listeners
+
+
+def arm_job_abort(test, job, closed, listeners):
     if job.abort:
         listener = arm_abort(test, job, closed)
         if listener is not None:
             listeners.append(listener)
             test.loop.tracker.listeners.append(listener)
+
+
+async def wait_started(test, tag, limit=4000):
+    """Wait until the sweep side runs the job, or has already ended it."""
+    for _ in range(limit // 10):
+        active, running, last, _ = await side_run(test.apb, False)
+        if (active and running == tag) or last == tag:
+            return True
+        await ClockCycles(test.dut.clk, 10)
+    return test.scoreboard.check(False, f"job {tag:#04x} did not start within {limit} cycles")
+
+
+async def run_random_job(test, rng, job, queued=None):
+    """Push one drawn job with its faults, and the job queued behind it if any, and check every record."""
+    build = test.build
+    jobs = [job] + ([queued] if queued else [])
+    await write_job_config(test, job)
+    before = await read_active(test)
+    amplitudes = {slot: entry[1] for slot, entry in before.items()}
+    windows = [window for each in jobs for window in track_windows(each.descriptor, build, before)]
+    test.loop.tracker.plan = JobPlan(job.descriptor, build, amplitudes, windows, search=False)
+    first_event = len(test.loop.tracker.events)
+    for each in jobs:
+        test.logger.info(f"{each.name}: {each.describe()}, entries {[(slot, fmt_entry(before[slot])) for slot in masked_slots(each.descriptor, build)]}")
+
+    closed = []
+    listeners = arm_job(test, rng, job, closed)
+    await test.host.push(job.descriptor)
+    arm_job_abort(test, job, closed, listeners)
+    if queued:
+        # the second job's registers are written while the first runs, and shadowed only at its own dispatch
+        await wait_started(test, job.descriptor.tag)
+        await write_job_config(test, queued)
+        await test.host.push(queued.descriptor)
+    limit = sum(2 * each.descriptor.watchdog for each in jobs) + 40_000
     try:
-        trace, report = await drain_until_idle(test, 2 * descriptor.watchdog + 40_000)
+        trace, report = await drain_until_idle(test, limit)
     finally:
         closed.append(True)
         for listener in listeners:
             test.loop.tracker.listeners.remove(listener)
     events = test.loop.tracker.events[first_event:]
-    job.records = report
-    done = report[-1].done() if report and report[-1].kind == TYPE_DONE else None
+    after = await read_active(test)
+
+    # SHARES OF THE JOBS
+    shares = []
+    for each in jobs:
+        tag = each.descriptor.tag
+        shares.append(([record for record in trace if record.header.tag == tag], [record for record in report if record.header.tag == tag]))
+    for each, (_, records) in zip(jobs, shares):
+        await end_status(test, each, records)
+    if queued and job.abort and job.abort.fired and job.status == STATUS_OK and queued.status != STATUS_OK:
+        # the abort came after the first job's end and halted the queued one
+        queued.abort, job.abort = job.abort, None
+    ends = [end_cycle(test, each) for each in jobs]
+    parts = [events]
+    if queued:
+        # the queued job's first window starts after the first job's end
+        split = next((index for index, event in enumerate(events) if event.cycle > ends[0] and isinstance(event.label, WindowStep) and event.label.step == 0), len(events))
+        parts = [events[:split], events[split:]]
+
+    commits = []
+    for each, part, (job_trace, job_report) in zip(jobs, parts, shares):
+        commits.append(await check_job(test, each, before, part, job_trace, job_report))
+    if queued:
+        test.scoreboard.check(not commits[0], f"{job.name}: commits {commits[0]} in a job that never retunes")
+    check_tone_table(test.scoreboard, before, after, commits[0] + commits[-1] if queued else commits[0], " and ".join(each.name for each in jobs))
+    return jobs
+
+
+async def end_status(test, job, records):
+    """The job's end status from its done record, or from the side's registers for a job that has none."""
+    done = records[-1].done() if records and records[-1].kind == TYPE_DONE else None
     job.done_record = done is not None
     if done is not None:
         job.status = done["status"]
+        return
+    _, _, last_tag, last_status = await side_run(test.apb, False)
+    abort = await test.apb.read(regs.SWEEP_ABORT)
+    if last_tag == job.descriptor.tag:
+        job.status = last_status
+    elif (abort >> 16) & 1 and (abort >> 8) & 0xFF == job.descriptor.tag:
+        job.status = abort & 0xF
     else:
-        _, _, last_tag, last_status = await side_run(test.apb, False)
-        job.status = last_status if last_tag == descriptor.tag else None
+        job.status = None
+
+
+def end_cycle(test, job):
+    """Cycle by which the job has ended: its done record's response, else its abort."""
+    answered = [burst.done for burst in test.watch.ring_bursts(regs.RING_REPORT)
+                if burst.done is not None and (header := burst.header()) is not None and header.tag == job.descriptor.tag and header.kind == TYPE_DONE]
+    if answered:
+        return answered[0]
+    return job.abort.fired[0] if job.abort and job.abort.fired else 0
+
+
+async def check_job(test, job, before, events, trace, report):
+    """Records of one job against the models, whichever way it ended. Returns the commits it must have made."""
+    board = test.scoreboard
     fired = bool(job.abort and job.abort.fired)
     if fired and job.status == STATUS_OK:
-        answered = [burst.done for burst in test.watch.ring_bursts(regs.RING_REPORT)
-                    if burst.done is not None and (header := burst.header()) is not None and header.tag == descriptor.tag and header.kind == TYPE_DONE]
         # an abort is taken until done, which follows the done record's response
-        board.check(bool(answered) and job.abort.fired[0] + ABORT_SLACK >= answered[0],
-                    f"{job.name}: the abort written from cycle {job.abort.fired[0]} did not halt the job, whose done record was answered at {answered[:1]}")
+        done = end_cycle(test, job)
+        board.check(job.abort.fired[0] + ABORT_SLACK >= done, f"{job.name}: the abort written from cycle {job.abort.fired[0]} did not halt the job, whose done record was answered at {done}")
     test.logger.info(f"{job.name}: ended with status {job.status}, abort {'at cycle ' + str(job.abort.fired[0]) if fired else 'none'}, "
                      f"unlocks at {job.unlock.fired if job.unlock else []}, {len(trace)} trace and {len(report)} report records")
     dips = [(record.header.aux, record.dip()) for record in report if record.kind == TYPE_DIP]
@@ -496,25 +593,22 @@ async def run_random_job(test, rng, job):
                      f"hysteresis {job.config['hysteresis']}, prominence {job.config['prominence']}")
     if job.status == STATUS_OK or not fired:
         # an abort that came after the done record has nothing to halt
-        await check_normal_job(test, job, before, events, trace, report)
-    else:
-        board.check(job.status == STATUS_ABORT, f"{job.name}: done status {job.status} after a host abort, expected {STATUS_ABORT}")
-        await check_aborted_job(test, job, before, events, trace, report)
-    return job
+        return check_normal_job(test, job, before, events, trace, report)
+    board.check(job.status == STATUS_ABORT, f"{job.name}: done status {job.status} after a host abort, expected {STATUS_ABORT}")
+    return check_aborted_job(test, job, before, events, trace, report)
 
 
-async def check_normal_job(test, job, before, events, trace, report):
+def check_normal_job(test, job, before, events, trace, report):
     descriptor = job.descriptor
     failures = len(test.scoreboard.failures)
     run = check_track_job(test, descriptor, job.config, job.name, before, job.thresholds, events, trace, report)
     if len(test.scoreboard.failures) > failures:
         log_window_dips(test, job, run)
-    check_tone_table(test.scoreboard, before, await read_active(test), run.result.commits, job.name)
     note_outcomes(job, run.result.records)
     if descriptor.fit:
         fits = check_fit_records(test, descriptor, run, events, trace, report, job.lo_freq, job.residual_limit, job.name)
         note_fits(job, fits)
-
+    return list(run.result.commits)
 
 
 def log_window_dips(test, job, run):
@@ -566,7 +660,7 @@ def model_decisions(test, job, before, events, report):
     return model.finish(), problems
 
 
-async def check_aborted_job(test, job, before, events, trace, report):
+def check_aborted_job(test, job, before, events, trace, report):
     """Records of a job halted by the host: a prefix of the normal records, then the end records."""
     board = test.scoreboard
     build = test.build
@@ -632,9 +726,8 @@ async def check_aborted_job(test, job, before, events, trace, report):
             checked[slot] = (check_fit_record(board, record, expected, fitted, descriptor.step, name), expected, fitted)
         note_fits(job, checked)
 
-    # TONE TABLE
     # A TRACK record lands exactly when its retune is committed (Tracking decisions)
-    check_tone_table(board, before, await read_active(test), commits, name)
+    return commits
 
 
 # ITEM CHECKS
@@ -710,6 +803,8 @@ def summary(jobs):
             add("unlocks")
         if job.late_config:
             add("mid-job configuration")
+        if job.queued:
+            add("queued")
         for info in job.outcomes.values():
             add(("hold", "retune", "lost", "?")[info & 3])
             if info & WIDE_RAN:

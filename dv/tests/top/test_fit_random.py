@@ -5,7 +5,7 @@ import pytest
 from pyuvm import test
 
 from env.env import LurioTest
-from env.fit_random import AMPLITUDE, AMPLITUDE_LOW, RESTAGE_HZ, check_report_order, check_trace_before_done, draw_job, estimated_cycles, home_hz, hz_to_word, run_random_job, summary, word_to_hz
+from env.fit_random import AMPLITUDE, AMPLITUDE_LOW, RESTAGE_HZ, check_report_order, check_trace_before_done, draw_job, estimated_cycles, home_hz, hz_to_word, queue_behind, run_random_job, summary, word_to_hz
 from env.job_end import WriteWatch, check_no_late_writes, check_ring_order
 from env.research import read_active, stage_entries
 from env.scenario import set_sweep_amplitude
@@ -20,6 +20,7 @@ REGRESS_SEEDS = (14, 21, 29, 37)
 CYCLE_BUDGET = 32_000  # estimated job cycles of one item
 FIRST_TAG = 0x40
 MAX_JOBS = 12
+QUEUED = 0.25  # share of jobs with a fit job queued behind them
 
 
 class RandomFitJobs(LurioTest):
@@ -63,8 +64,12 @@ class RandomFitJobs(LurioTest):
                 active = await read_active(self)
             closing = used >= CYCLE_BUDGET
             job = draw_job(rng, self, FIRST_TAG + len(jobs), active, last=closing, fit=True if closing or aborted else None)
+            queued = None
+            if not closing and job.descriptor.points >= 32 and rng.random() < QUEUED:
+                queued = queue_behind(rng, self, job, FIRST_TAG + len(jobs) + 1)
+                used += estimated_cycles(queued, build)
             used += estimated_cycles(job, build)
-            jobs.append(await run_random_job(self, rng, job))
+            jobs += await run_random_job(self, rng, job, queued)
 
         # RINGS OVER THE ITEM
         tags = [job.descriptor.tag for job in jobs]
