@@ -15,7 +15,7 @@ from tests.top.top_runner import run_top
 
 # Seeds of make test, then the further seeds that make regress runs
 SEEDS = (3, 8)
-REGRESS_SEEDS = (14, 21, 29, 37)
+REGRESS_SEEDS = (14, 21, 29, 37, 43)
 
 CYCLE_BUDGET = 32_000  # estimated job cycles of one item
 FIRST_TAG = 0x40
