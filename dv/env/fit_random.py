@@ -319,14 +319,17 @@ def draw_job(rng, test, tag, slot_entries, last=False, fit=None):
         job.unlock = Unlock(slot, window, rng.randrange(window), rng.randint(20, 500), 2 if rng.random() < 0.2 else 1)
     if not last and rng.random() < 0.3:
         anchor = rng.random()
-        if anchor < 0.4:
+        if anchor < 0.35:
             first_pass = len(slots) * points * (descriptor.step_cycles(build) + 2)
             # not before the job has surely started, since a queued job takes no abort
             job.abort = Abort("push", None, rng.randint(START_CYCLES, first_pass + 4 * points + 800))
-        elif anchor < 0.7:
+        elif anchor < 0.6:
             job.abort = Abort("last step", rng.choice(slots), rng.randint(0, 4 * points + 700))
+        elif anchor < 0.8:
+            # the fit of the last window may still run while the TRACK records are written
+            job.abort = Abort("first TRACK write", None, rng.randint(0, 8 * points + 600 + 60 * len(slots)))
         else:
-            job.abort = Abort("first TRACK write", None, rng.randint(0, 60 * len(slots) + 250))
+            job.abort = Abort("first FIT write", None, rng.randint(0, 30 * len(slots) + 40))
     job.late_config = rng.random() < 0.4
     return job
 
@@ -404,7 +407,8 @@ def arm_abort(test, job, closed):
         cocotb.start_soon(fire(abort.delay))
         return None
 
-    if abort.anchor == "first TRACK write":
+    if abort.anchor in ("first TRACK write", "first FIT write"):
+        kind = TYPE_TRACK if abort.anchor == "first TRACK write" else TYPE_FIT
 
         async def watch_records():
             # halts among the TRACK and FIT record writes
@@ -415,7 +419,7 @@ def arm_abort(test, job, closed):
                     burst = bursts[index]
                     index += 1
                     header = burst.header()
-                    if burst.ident == RING_IDS[regs.RING_REPORT] and header is not None and header.tag == job.descriptor.tag and header.kind == TYPE_TRACK:
+                    if burst.ident == RING_IDS[regs.RING_REPORT] and header is not None and header.tag == job.descriptor.tag and header.kind == kind:
                         await fire(abort.delay)
                         return
                 await ClockCycles(test.dut.clk, 1)
