@@ -389,3 +389,21 @@ tests showed.
        the tracker and its model.
      - Top ``test_fit`` FitDownwardStep, which fails on the released
        tracker, and the tracking model's own test
+   * - The tracking rule left open whether a first window lost by a second
+       unlock still gets the wide re-search. The testbench's tracking model
+       ran it, while the tracker, its checker rules and the tracker's own
+       test model end the slot there. A track job with two unlocks in one
+       slot's first windows then disagreed with its model (random fit
+       traffic, seeds 37 and 43).
+     - low
+     - A loss by a second unlock is final, in *Interface specification*,
+       section *Tracking decisions*, and in the tracking model. The released
+       tracker already behaved so.
+     - Top ``test_fit_random`` seeds 37 and 43, the tracking model's own test
+   * - The FIT checks compared a saturated ``|Qc|`` with the model's value
+       before saturation, so a nearly flat wide window failed a correct
+       record (random fit traffic, seed 21).
+     - low
+     - The checks take the model's ``Ql`` and ``|Qc|`` at the record's
+       saturation limit.
+     - Top ``test_fit_random`` seed 21

@@ -853,8 +853,9 @@ A window gives the first outcome of this list that applies:
 
 #. The window held a point with the ``unlock`` flag. If the slot has not
    been re-measured for an unlock yet, the same window (same start, width
-   and repeats) is measured again in the next pass. Otherwise the slot is lost.
-   Such a window never gives a retune or a hold.
+   and repeats) is measured again in the next pass. Otherwise the slot is lost,
+   and this loss by a second unlock is final. Such a window never gives a
+   retune or a hold.
 #. It has no reliable candidate: lost.
 #. ``|d| > CAPTURE_RANGE``: lost.
 #. ``|d| < RETUNE_THRESHOLD``: hold.
@@ -868,8 +869,8 @@ detector drops no candidate and the keep rule acts only in a search, so in
 a track job this does not happen, and every candidate reaches the
 decisions.
 
-A lost outcome from a window of ``P`` points gives the slot one wide
-re-search in the next pass: ``2P`` points (at most 1,024, since ``P`` is at
+A lost outcome from a window of ``P`` points, other than a loss by a second
+unlock, gives the slot one wide re-search in the next pass: ``2P`` points (at most 1,024, since ``P`` is at
 most 512) from ``f0 - P * step``, so it is centred on ``f0``, on the same
 step, with the job's repeats. Its outcome follows the same list, and a lost
 from it is final. A slot therefore gets at most one wide re-search and at

@@ -827,6 +827,28 @@ feedline with no resonator, so the slot is lost and its wide re-search
 holds no circle (``degenerate``). Each item also checks that its scene gave
 the outcome, window kind and status bits it was built for.
 
+``test_fit_random`` runs constrained-random fit traffic at the top, one
+item per seed and build, seeds 3 and 8 in the per-landing set and 14, 21,
+29, 37 and 43 in the full regression. Each item draws AXI back-pressure,
+ring sizes, feedline gain and cable delay, and then a run of track jobs
+with and without the fit bit on random masks (some above ``NUM_SLOTS``),
+``P`` of 32 to 128, steps of either sign, both sidebands, zero or wrong
+``LO_FREQ``, random ``FIT_RESIDUAL_LIMIT``, ``RETUNE_THRESHOLD`` and
+``CAPTURE_RANGE``, resonances that hold, retune, sit at the window's edge,
+lie only in the wide window, far away, not at all or twice. It adds LO
+unlocks (some again in the re-measure), host aborts anchored on the push, a
+window's last step, the first TRACK write or the first FIT write, writes to
+every shadowed register during a job, and a second fit job pushed behind a
+running one. A job that ends normally is checked as in ``test_fit``. Of a
+halted job, the landed TRACK and FIT records must be an ascending prefix of
+the normal ones and match the models, commits follow landed retunes only,
+and no report or trace write is answered after the job's done record. The
+item's last job is a fit job that ends normally. Resonances are kept away
+from window positions where the floating-point dip model and the detector
+can decide differently (``judged_exactly`` in ``dv/env/fit_random.py``),
+because the model has no start window and reads a dip's history from the
+first point.
+
 The fitter has a testbench of its own (``tests/circle_fit``), because its
 numerics need far more windows than the top can run. It drives
 ``lr_circle_fit`` through its ports with 16 and 8 slots: points at least 32
@@ -1004,13 +1026,14 @@ CI runs the per-landing set with ``make test``. It holds, on both builds:
   the noise threshold span and the level beside deep dips,
 - every planted fault of ``tests/dma/test_planted.py`` and every item that a
   row of ``dv/mutants/mutants.tsv`` names,
-- the random traffic of ``test_random`` on seed 11 (RandomSeedA).
+- the random traffic of ``test_random`` on seed 11 (RandomSeedA),
+- the random fit traffic of ``test_fit_random`` on seeds 3 and 8.
 
 ``make formal`` runs beside it. The items left out are repeats of a
 measurement already in the set. They carry the pytest marker ``regress``,
 which ``dv/conftest.py`` sets from the patterns of ``dv/regress.txt`` (a node
 id from ``dv/`` per line, ``*`` standing for any text), so that the list
-lives in one place and not in the test files. The list holds 36 items:
+lives in one place and not in the test files. The list holds 46 items:
 
 .. list-table::
    :header-rows: 1
@@ -1032,6 +1055,8 @@ lives in one place and not in the test files. The list holds 36 items:
    * - ``test_random`` RandomSeedB on seed 11, 2 items
      - A second random scenario beside RandomSeedA, moved out of CI for
        its two-core budget
+   * - ``test_fit_random`` on seeds 14, 21, 29, 37 and 43, 10 items
+     - The random fit traffic of seeds 3 and 8 on further seeds
 
 A full collection (no paths given to pytest) fails when a pattern matches
 no item, so the list cannot go stale, and when it would mark an item that a

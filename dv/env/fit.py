@@ -24,6 +24,9 @@ KIND_REMEASURE = 1
 KIND_WIDE = 2
 KIND_WIDE_REMEASURE = 3
 
+# Largest Ql, |Qc| and Qi of a FIT record, 32 bits with 8 fraction bits
+Q_LARGEST = 0xFFFFFFFF / 256
+
 # Targets against the double-precision fit on the same point words (Interface
 # specification, section Fit accuracy)
 F0_STEPS = 0.01
@@ -207,8 +210,11 @@ def check_fit_record(board, record, expected, fitted, step, name):
         phi_error = math.degrees(abs(math.remainder(values["phi"] - expected.phi_value, 2 * math.pi)))
         board.check(phi_error <= PHI_DEGREES, f"{label}: phi {math.degrees(values['phi']):.4f} deg, model {math.degrees(expected.phi_value):.4f} deg")
     if "ql" in fields:
-        board.check(relative(values["ql"], expected.ql_value) <= Q_RELATIVE, f"{label}: Ql {values['ql']:.2f}, model {expected.ql_value:.2f}")
-        board.check(relative(values["qc"], expected.qc_value) <= Q_RELATIVE, f"{label}: |Qc| {values['qc']:.2f}, model {expected.qc_value:.2f}")
+        # The record saturates Ql and |Qc| at its largest value
+        ql_model = min(expected.ql_value, Q_LARGEST)
+        qc_model = min(expected.qc_value, Q_LARGEST)
+        board.check(relative(values["ql"], ql_model) <= Q_RELATIVE, f"{label}: Ql {values['ql']:.2f}, model {expected.ql_value:.2f}")
+        board.check(relative(values["qc"], qc_model) <= Q_RELATIVE, f"{label}: |Qc| {values['qc']:.2f}, model {expected.qc_value:.2f}")
     if "qi" in fields:
         bound = INV_QI_TIMES_QL / expected.ql_value
         board.check(abs(values["inv_qi"] - expected.inv_qi_value) <= bound, f"{label}: 1/Qi {values['inv_qi']:.3e}, model {expected.inv_qi_value:.3e} (bound {bound:.1e})")

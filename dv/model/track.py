@@ -133,7 +133,7 @@ class Tracker:
                 outcome = LOST
                 state.info |= LOST_DROPPED
                 state.final = True
-            elif outcome == LOST and state.kind == FIRST:
+            elif outcome == LOST and state.kind == FIRST and window.slot not in unlocked:
                 state.kind = WIDE
                 state.wide_ran = True
                 state.info |= WIDE_RAN

@@ -61,15 +61,24 @@ def test_unlock_remeasure_then_lost():
     assert tracker.decide(again, {0: [at(F0 + 300)]}, set()) == []
     slot, info, body = tracker.finish().records[0]
     assert info == tm.RETUNE | tm.UNLOCK_RAN | tm.CHOSEN
+    # A loss by a second unlock is final, with no wide re-search
     tracker = tm.Tracker(job(), LARGE, 100, 1000, 0, {0: (F0, 1, 7, 0)})
     first = tracker.first_pass()
     again = tracker.decide(first, {}, {0})
-    wide = tracker.decide(again, {0: [at(F0 + 200)]}, {0})
+    assert tracker.decide(again, {0: [at(F0 + 200)]}, {0}) == []
+    slot, info, body = tracker.finish().records[0]
+    assert info == tm.LOST | tm.UNLOCK_RAN | tm.LOST_UNLOCK | tm.CHOSEN
+    assert body[0] == F0 | (F0 << 32) and (body[1] >> 48) == 7
+    # A loss without an unlock still gives the wide re-search, whose second unlock is final
+    tracker = tm.Tracker(job(), LARGE, 100, 1000, 0, {0: (F0, 1, 7, 0)})
+    first = tracker.first_pass()
+    wide = tracker.decide(first, {}, set())
     assert [w.points for w in wide] == [128]
-    assert tracker.decide(wide, {0: [at(F0 + 200)]}, {0}) == []
+    again = tracker.decide(wide, {0: [at(F0 + 200)]}, {0})
+    assert [w.points for w in again] == [128]
+    assert tracker.decide(again, {0: [at(F0 + 200)]}, {0}) == []
     slot, info, body = tracker.finish().records[0]
     assert info == tm.LOST | tm.UNLOCK_RAN | tm.WIDE_RAN | tm.LOST_UNLOCK | tm.CHOSEN
-    assert body[0] == F0 | (F0 << 32) and (body[1] >> 48) == 7
 
 
 def test_choice_prefers_deeper_then_first():
