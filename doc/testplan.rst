@@ -1125,14 +1125,18 @@ them out too.
 
 Up to the last full CI run only the search scoreboard sampled the job
 points, and that run reached 113 of the 144 bins then defined. With the job
-monitor, status 7 and the tests of ``test_cover`` there are 149 bins. Five
-are listed, because no stimulus within the register map and the interface
-specification can reach them:
+monitor, status 7, the tests of ``test_cover`` and the fit's cover points
+there are 166 bins. Six are listed, because no stimulus within the register
+map and the interface specification can reach them:
 
 - reads and writes of unmapped addresses, and writes of the read-only status
   registers, always get ``pslverr`` (*Register map*),
 - a search or a track job never ends on a program error, which only a pulse
-  job can have (*Interface specification*, section *Errors and job end*).
+  job can have (*Interface specification*, section *Errors and job end*),
+- a FIT record with ``no result``, because FIT records are written only by
+  a fit job that ends normally, and then every masked slot below
+  ``NUM_SLOTS`` has a fitted window (*Interface specification*, section
+  *Circle fit*).
 
 Every other bin must be hit. The bins that the old sampling missed are
 reached by the tests below. ``dv/common/cover_points.py`` over the folders
@@ -1181,22 +1185,22 @@ branches over both builds, with every test of the suite then, 327 tests
 passing and the two near-noise measurements failing as expected under
 Verilator. Its tests took 16 minutes 13 seconds on eight cores.
 
-The committed subset comes from the full coverage run of every item that
-``make regress`` made on a fresh clone of commit cfe8041 (477 items,
-repeats included), with four workers on six cores shared with unit
-layouts. That half of the target took about 37 minutes. lcov counted 99.3%
-of 4,494 lines and 96.4% of 16,201 branches, and the cover point check found
-144 of the 149 bins at their goal, the other 5 listed as unreachable, none
-failing. The script, which counts branches without lcov's duplicates, gives
-99.2% of 4,494 lines and 98.5% of 11,358 branches for the same data. One
-item failed (``test_job_end`` AbortAfterCause of the large build, on a false
-alarm of the normalizer's checker that was fixed after the run) and is left
-out of the choice. The subset holds 67 items, 912 seconds of Verilator run
-time in that run and four models, and by the script's count reaches 98.3%
-of the lines, 96.9% of the branches and every one of the 144 bins.
-``make coverage`` of the new subset on cfe8041 measured 98.3% of 4,484
-lines and 96.9% of 11,309 branches and 144 of the 149 bins, with 66 items
-passing and one failing as expected, in 6 minutes with four jobs.
+The committed subset comes from a full coverage run of every item
+(``make coverage COVERAGE_TESTS=``, the coverage half of ``make regress``)
+on a fresh clone of commit 0099079, which holds the design of release 1.1
+and its tests but for the last changes of the random fit items, the
+tracking model's rule for a second unlock and the FIT checks' saturation,
+with five workers on six cores shared with layouts and synthesis. It took
+83 minutes for its 586 items: 577 passed and 9 failed as expected. lcov
+counted 96.2% of 5,696 lines and 96.9% of 20,007 branches, and the cover
+point check found 160 of the 166 bins at their goal, the other 6 listed as
+unreachable, none failing. The script, which counts branches without
+lcov's duplicates, gives 96.0% of 5,696 lines and 98.4% of 12,573 branches
+for the same data. The subset holds 59 items, 1,205 seconds of Verilator
+run time in that run and four models, and by the script's count reaches
+95.2% of the lines, 96.8% of the branches and every one of the 160 bins.
+Its ``make coverage`` figures are those of the CI run in the README
+(section *CI time*).
 
 The table below is from the full run before the last one, one commit
 before the error monitor's late-end count was changed, with the same totals
