@@ -303,10 +303,10 @@ The circle fitter and the tracker, which the fit changed, were laid out
 again on commit 5efa062 (the fitter's two runs started on 042a68c with the
 wrapper and unit list that 5efa062 then committed unchanged), by
 ``make pnr-circle_fit`` and ``make pnr-track`` with ``BUILD=0`` and ``1`` and
-``PNR_CORES=2``, and printed by ``python3 syn/layout_table.py``. The other
-units the fit changed (the normalizer, the register file, the sweep
-sequencer and the top's glue) were not laid out again. The tracker's rows
-replace those of the table above.
+``PNR_CORES=2``, and printed by ``python3 syn/layout_table.py``. The
+tracker's rows replace those of the table above. The fitter's rows are
+those of its first RTL, which release 1.1 replaced (section *Release
+1.1*).
 
 ==========  =====  =====  ================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
 Unit        Build  Slots  Cells             Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
@@ -322,6 +322,64 @@ program counter to the register file, which is built of flops (32 words of
 44 bits). Synthesis found its own 7.0 ns build period missed by 0.45 ns on
 the fitter, while the routed layout meets the 10.42 ns clock with the
 margins above.
+
+Release 1.1
+~~~~~~~~~~~
+
+For release 1.1 every unit whose files the circle fit or its timing closure
+changed was laid out again by ``make pnr-UNIT`` with ``BUILD=0`` and ``1``:
+the circle fitter, the register file (decode in the setup cycle), the error
+monitor (cycle and watchdog counts), the readout engine (address decode per
+memory bank), the normalizer (fit word) and the sweep sequencer (the fit
+refusal). The tracker's rows of the section above stand, because its files
+are unchanged since 5efa062. The top's glue, the DMA engine and the other
+units keep their files of release 1.0. The package's configuration and
+descriptor types gained the fit's fields, which only the fitter, the
+tracker, the sweep sequencer and the register file read, so these units
+were not laid out again. The rows were printed by
+``python3 syn/layout_table.py`` over the run folders, and every unit's
+files, wrapper, constraints and flow settings are those of the release
+tree (checked with ``git diff`` over ``rtl/`` and ``syn/``):
+
+- the normalizer and the sweep sequencer on c712356, with ``PNR_CORES=2``,
+- the error monitor on 4acdc2e and the register file on db1ea3b, with
+  ``PNR_CORES=2``,
+- the readout engine on 20330a0, with ``PNR_CORES=3``,
+- the circle fitter on e6188ce, with ``PNR_CORES=2``.
+
+The machine was shared with simulations, synthesis and other layouts at a
+load average of 12 to 25, so the wall times are only a guide.
+
+==========  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+Unit        Build  Slots  Cells              Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
+==========  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+normalizer  large  16     75,379 (7 SRAM)    2809 x 1422  0 / 0           +1.540      +0.465     +2.980      +0.151     exit 0       12 min
+sweep_seq   large  16     28,362 (2 SRAM)    1718 x 877   0 / 0           +2.137      +0.172     +3.223      +0.184     exit 0       2 min
+normalizer  small  8      75,379 (7 SRAM)    2809 x 1422  0 / 0           +1.540      +0.465     +2.980      +0.151     exit 0       11 min
+sweep_seq   small  8      19,739 (2 SRAM)    1551 x 793   0 / 0           +2.086      +0.112     +3.204      +0.187     exit 0       6 min
+err_mon     large  16     4,149              394 x 394    0 / 0           +2.300      +0.539     +3.289      +0.197     exit 0       3 min
+err_mon     small  8      4,220              394 x 394    0 / 0           +2.301      +0.543     +3.293      +0.194     exit 0       3 min
+regs        large  16     72,980             1615 x 1615  0 / 0           +2.375      +0.581     +3.323      +0.174     exit 0       10 min
+regs        small  8      56,667             1437 x 1437  0 / 0           +1.840      +0.646     +3.107      +0.171     exit 0       6 min
+readout     large  16     398,579 (32 SRAM)  6536 x 3285  0 / 0           +1.706      +0.322     +3.151      +0.128     exit 0       25 min
+readout     small  8      203,624 (16 SRAM)  4658 x 2347  0 / 0           +1.483      +0.272     +2.986      +0.062     exit 0       10 min
+circle_fit  large  16     151,813 (2 SRAM)   3763 x 1899  0 / 0           +3.136      +0.441     +5.526      +0.175     exit 0       73 min
+circle_fit  small  8      133,417 (2 SRAM)   3581 x 1808  0 / 0           +3.330      +0.391     +5.652      +0.160     exit 0       4 min
+==========  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  =========
+
+Each row's equivalence was decided by the check of its own
+``make pnr-UNIT`` run, except the circle fitter's. Its check with the
+target's job (two threads, ``PNR_CORES=2``, a budget of 3,600 seconds) ended
+undecided (exit 2) on the large build, with 3,107 compare points open and
+1,074 registers of the RTL without a partner, and was stopped on the small
+build. The same job on the same inputs, with four threads instead of two
+and a budget of 6,600 seconds on the large build, proved both routed
+netlists equal (exit 0) in 8 and 22 minutes. The table's wall times of the
+fitter are those of the target's run, the small one up to its routed
+netlist. At the slow corner the fitter's setup slack is +3.136 ns (large)
+against +1.923 ns for its first RTL, whose latest path ran from the
+sequencer's program counter to its register file. The latest path of the
+new layout was not read.
 
 Gate-level test
 ---------------
