@@ -407,6 +407,15 @@ seconds in the simulator). ``GateIdentificationAndResetValues`` passed in
 453 seconds. The whole target took 14 minutes 41 seconds beside other
 simulations and layouts.
 
+On the release tree of 1.1 (commit b8327cd), ``make gates BUILD=1`` ran on
+the small build's netlist with the circle fitter (1,027,115 cells), after
+``make synth`` of both builds on the same tree. Both tests passed again.
+``ControlsKnownAfterReset`` found the same 13 control outputs unknown before
+the first clock edge and known on all 200 cycles after the reset (1,231
+seconds in the simulator), and ``GateIdentificationAndResetValues`` passed
+in 1,350 seconds. The two tests took 44 minutes 51 seconds one after the
+other, beside other simulations and layouts.
+
 ``make gates BUILD=0`` was tried once on the large build's netlist of the
 same tree (1,851,792 cells), with a memory limit of 16 GiB set on the run so
 that it could not stop other work. Each test grew to the limit and was

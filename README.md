@@ -1,8 +1,6 @@
 # Lurio-VNA
 
-Version 1.0, with the circle fit of track jobs added after it (its
-synthesis, layout, proofs and coverage are not done yet, see *Known
-issues*).
+Version 1.1: release 1.0 and the circle fit of track jobs.
 
 Lurio-VNA is a multiplexed superconducting-qubit readout subsystem in
 SystemVerilog. It sweeps tones across a feedline, measures each resonator's
@@ -110,6 +108,40 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   queue flush, program errors of the sequencer, per-side status registers
   and an interrupt. A halted job ends only once its units are idle, so no
   tone-table commit of a job lands after its done record.
+
+## Release 1.1
+
+Release 1.1 adds the circle fit of track jobs (*Features*) to release 1.0,
+with its cover points and random tests, and the pipeline cuts that bring
+the whole block back within the clock in synthesis: the fitter's sequencer,
+the register file's decode, the error monitor's counts and the readout
+memories' address decode. Its figures were measured on the release tree,
+commit b8327cd, or on the later commit a figure names. The commits after
+b8327cd change the documents, the coverage subset and the table of
+Verilator run times only. No design or test file changed after b8327cd.
+
+Changes of behaviour against release 1.0:
+
+- The tracking rule reads the step word as signed, so a track job with a
+  downward step retunes to the right frequency (*Interface specification*,
+  section *Tracking decisions*). The released tracker multiplied the
+  candidate's fraction by the unsigned step.
+- The same section now states that a loss by a second unlock is final,
+  with no wide re-search. The released tracker already behaved so, and the
+  testbench's tracking model now agrees with it.
+- The register file decodes an APB access in its setup cycle. Every legal
+  APB access answers as before, cycle for cycle. An access phase with no
+  setup cycle before it, which APB does not allow, is answered from the
+  previous cycle's decode.
+
+| Run | Commit | Outcome |
+| --- | --- | --- |
+| `make synth` | b8327cd | met at 96 MHz: +0.21 ns (large), +0.63 ns (small), no failing endpoint |
+| `make pnr-UNIT`, the units the fit or its closure changed, both builds | @LAYOUT_COMMITS@ | @LAYOUT_OUTCOME@ |
+| `.ci/run` on two cores | 37f8ff0 | @CI_OUTCOME@ |
+| `make regress` | b8327cd | @REGRESS_OUTCOME@ |
+| `make coverage COVERAGE_TESTS=`, every item under Verilator, and the subset chosen again | 0099079 | 586 items (577 passed, 9 expected failures): 96.2% of lines, 96.9% of branches, 160 of 166 cover point bins with the 6 unreachable ones listed. Subset of 59 items |
+| `make gates BUILD=1` | b8327cd | @GATES_OUTCOME@ |
 
 ## Release 1.0
 
@@ -392,27 +424,19 @@ busier machine can fail CI on time alone.
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
 
-- The circle fit is not closed yet. Its unit layouts and the tracker's
-  pass every figure on both builds (`make pnr-circle_fit`, `make pnr-track`
-  on 5efa062, *Layout*, section *Circle fit*), but `make synth` misses the
-  clock on the first attempt by 0.66 ns (large) and 0.57 ns (small) (table
-  above), where release 1.0 met it by 0.28 and 0.79 ns. The paths are to
-  be pipelined in the RTL. The layouts of the other units the fit changed (the
-  normalizer, the register file, the sweep sequencer and the top's glue)
-  and the gate-level run have not been made, so those figures above stand
-  for release 1.0 only. The fitter takes 150,291 cells in the large build
-  and 134,234 in the small one, well above the 30,000 to 60,000 cells the
-  plan estimated, and its sequencer's register file is in flops.
-- The circle fit's bank ownership and one result per window are checked by
-  bound assertions in simulation only. No formal proof of them exists yet.
-  The test plan has no cover points yet for the FIT statuses, the window
-  kinds, the sidebands and the step direction.
-- `make regress` has not been run as one command with the circle fit. Its
-  two halves ran separately on the merged tree: every item of `make test`
-  under the simulator (523 passed, 3 expected failures, repeats of
-  `dv/regress.txt` left out) and the coverage of every item under
-  Verilator above.
-- The fit has no accuracy target for its centre, radius, `|P|` and
+- The circle fitter takes @FIT_CELLS@, well above the 30,000 to
+  60,000 cells the plan estimated, and its sequencer's register file is in
+  flops (32 words of 44 bits).
+@EQ_ISSUE@- The circle fit's cover point for a FIT record with `no result` cannot
+  be reached at the top and is listed as missed: FIT records are written
+  only by a fit job that ends normally, and then every masked slot has a
+  fitted window. The fitter's own testbench gives that status.
+- The random fit items (`test_fit_random`) keep resonances away from window
+  positions where the testbench's floating-point dip model and the
+  detector can decide differently, because the model has no start window
+  and reads a dip's history from the first point. A fault that shows only
+  for a dip near a window's start is therefore not sought there.
+@REGRESS_ISSUE@- The fit has no accuracy target for its centre, radius, `|P|` and
   residual. The testbenches hold them to bounds of their own.
 
 - `make pnr` has not been run as one command. Each of the 28 unit layouts
@@ -420,16 +444,22 @@ reason.
   passes. Every unit but the top's glue ends its hold repair below the
   0.2 ns margin the flow aims for at the fast corner (least +0.092 ns,
   large demodulator), though none is negative.
-- Synthesis meets the clock with little room in the large build (+0.28 ns,
-  small build +0.79 ns, on the release tree), and its own layout estimate
-  misses the 7.0 ns build period by 0.26 ns (large) and 0.10 ns (small), on
-  the feedback sequencer's path from the program SRAM output to its state.
-  Runs of nearly equal designs moved by tenths of a nanosecond (+0.39 and
-  +0.44 ns large on the two trees before). Until the dip detector's
-  pipeline advance was registered, synthesis found the build period out of
-  reach in both builds and built the whole design slow, giving -4.78 ns
-  (large) and -4.88 ns (small): at the top level the advance compare drove
-  tens of thousands of enables over the whole die.
+- Synthesis meets the clock with little room in the large build (+0.21 ns,
+  small build +0.63 ns, on the release tree of 1.1), and its own layout
+  estimate misses the 7.0 ns build period by 0.33 ns (large) and 0.27 ns
+  (small), on the feedback sequencer's path from the program SRAM output.
+  Runs of nearly equal designs move by tenths of a nanosecond, and a path
+  that synthesis finds out of reach relaxes the whole design: with the
+  circle fit's first RTL it missed by 0.66 ns (large) and 0.57 ns (small)
+  on paths the fit did not touch, and with the fitter's sequencer cut but
+  not yet the readout memories' shared address decode, the large build
+  missed by 0.77 ns on one unbuffered net to 16 envelope macros (synthesis
+  sizes such a net for the buffers its own estimate counts, which the
+  report does not). Until the dip detector's pipeline advance was
+  registered, synthesis found the build period out of reach in both builds
+  and built the whole design slow, giving -4.78 ns (large) and -4.88 ns
+  (small): at the top level the advance compare drove tens of thousands of
+  enables over the whole die.
 - The sine tables' 8 by 8 slope product keeps a single stage, because the
   full treatment would add two cycles to the tone latency.
 - The large build does not run from X at gate level on this machine. In
@@ -544,7 +574,7 @@ reason.
   of the same tag is not sampled, and accesses driven by hand with
   `raw_access` pass the monitor by. A job end read from `RUN` and later
   collected from the ring as a done record is counted twice.
-- 5 of the 149 cover point bins cannot be reached under the register map
+- 6 of the 166 cover point bins cannot be reached under the register map
   and the interface specification, and are listed with their reasons in
   `dv/cover_waivers.tsv`. The DAC clip point flag is reached on the large
   build only (`test_cover` DacClipEveryLevel), because with two lanes a
@@ -557,9 +587,10 @@ reason.
   edit above it must be followed by hand.
 - Mutant m004 (the reference delay chain built wider) and m029 (the readout
   memory's bank register loaded in idle cycles) are waived as equivalent by
-  reasoning. The recorded proofs of m003, m012, m017 and m026 were made on
+  reasoning. The recorded proofs of m003, m012 and m026 were made on
   earlier trees and were not run again on this one (m012's after the ring
-  changes was). m012 is accepted on a Yosys induction proof rather than eqy.
+  changes was). m017's was made again on the register file's setup-cycle
+  decode. m012 is accepted on a Yosys induction proof rather than eqy.
 - The DMA unit tests' cycle watchdogs are set from the cycles the unchanged
   design takes (ten to fifty times as many). A design change that makes
   the engine much slower trips them.
