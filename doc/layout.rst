@@ -410,9 +410,10 @@ simulations and layouts.
 On the release tree of 1.1 (commit b8327cd), ``make gates BUILD=1`` ran on
 the small build's netlist with the circle fitter (1,027,115 cells), after
 ``make synth`` of both builds on the same tree. Both tests passed again.
-``ControlsKnownAfterReset`` found the same 13 control outputs unknown before
-the first clock edge and known on all 200 cycles after the reset (1,231
-seconds in the simulator), and ``GateIdentificationAndResetValues`` passed
+``ControlsKnownAfterReset`` found the same outputs unknown before the
+first clock edge as on release 1.0, and all 13 control outputs known on
+every one of the 200 cycles after the reset (1,231 seconds in the
+simulator), and ``GateIdentificationAndResetValues`` passed
 in 1,350 seconds. The two tests took 44 minutes 51 seconds one after the
 other, beside other simulations and layouts.
 
