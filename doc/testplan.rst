@@ -1196,9 +1196,12 @@ counted 96.2% of 5,696 lines and 96.9% of 20,007 branches, and the cover
 point check found 160 of the 166 bins at their goal, the other 6 listed as
 unreachable, none failing. The script, which counts branches without
 lcov's duplicates, gives 96.0% of 5,696 lines and 98.4% of 12,573 branches
-for the same data. The subset holds 59 items, 1,205 seconds of Verilator
+for the same data. The subset holds 58 items, 1,205 seconds of Verilator
 run time in that run and four models, and by the script's count reaches
-95.2% of the lines, 96.8% of the branches and every one of the 160 bins.
+95.3% of the lines, 96.8% of the branches and every one of the 160 bins.
+A first choice from the same data named a random fit item that had since
+moved to the regress list, because the script read the list of the run's
+tree. It was chosen again with the current list.
 Its ``make coverage`` figures are those of the CI run in the README
 (section *CI time*).
 

@@ -137,11 +137,11 @@ Changes of behaviour against release 1.0:
 | Run | Commit | Outcome |
 | --- | --- | --- |
 | `make synth` | b8327cd | met at 96 MHz: +0.21 ns (large), +0.63 ns (small), no failing endpoint |
-| `make pnr-UNIT`, the units the fit or its closure changed, both builds | @LAYOUT_COMMITS@ | @LAYOUT_OUTCOME@ |
-| `.ci/run` on two cores | 37f8ff0 | @CI_OUTCOME@ |
-| `make regress` | b8327cd | @REGRESS_OUTCOME@ |
-| `make coverage COVERAGE_TESTS=`, every item under Verilator, and the subset chosen again | 0099079 | 586 items (577 passed, 9 expected failures): 96.2% of lines, 96.9% of branches, 160 of 166 cover point bins with the 6 unreachable ones listed. Subset of 59 items |
-| `make gates BUILD=1` | b8327cd | @GATES_OUTCOME@ |
+| `make pnr-UNIT`, the units the fit or its closure changed, both builds | c712356, 4acdc2e, db1ea3b, 20330a0 and e6188ce, each with the release tree's files of its unit | 12 layouts (circle fitter, register file, error monitor, readout engine, normalizer and sweep sequencer): every net routed, no DRC violation, no negative setup or hold slack at either corner, every routed netlist proved equal to its RTL, the circle fitter's by a second run of its check with four threads (*Known issues*) |
+| `.ci/run` on two cores | 37f8ff0, then `make coverage` on 5fe80ec | failed in `make coverage` after 4 seconds (the subset named an item of the regress list), every other target passed in 50 minutes 52 seconds: 542 items (539 passed, 3 expected failures), 36 mutant rows accepted, 31 proof tasks as expected. With the subset chosen again, `make coverage` alone on two cores: @COV2@ (*CI time*) |
+| `make regress` | b8327cd | not run to its end (*Known issues*) |
+| `make coverage COVERAGE_TESTS=`, every item under Verilator, and the subset chosen again | 0099079 | 586 items (577 passed, 9 expected failures): 96.2% of lines, 96.9% of branches, 160 of 166 cover point bins with the 6 unreachable ones listed. Subset of 58 items |
+| `make gates BUILD=1` | b8327cd | 1,027,115 cells: every control output known after reset, the register test passed |
 
 ## Release 1.0
 
@@ -280,26 +280,49 @@ repeat. The targets are the requirements' figures.
 | Line and branch coverage of the RTL (checkers and SRAM models left out) | 90% of lines and of branches | every item on cfe8041 (`make regress`): 99.3% of 4,494 lines and 96.4% of 16,201 branches over both builds, with the one failed item above. CI's subset of 67 items, chosen again from that run by `scripts/coverage_subset.py`: 98.3% of 4,484 lines and 96.9% of 11,309 branches, measured by `make coverage` on cfe8041 with the new subset (*Test plan*, section *Line and branch coverage*) | `make regress`, `make coverage` |
 | Cover points of the test plan | every bin at its goal | 144 of 149 bins at their goal and the 5 unreachable ones listed with reasons, none failing, both over every item and in the subset, on cfe8041. The subset must reach every bin that the run of every item reached | `make regress`, `make coverage` |
 
-The circle fit's figures were measured by `make test` on the merged tree
-of commit c1a328e (no design file changed after it), whose run passed 523
-items with the 3 expected failures in 15 minutes 38 seconds with 6 jobs.
-Its targets are those of *Interface specification*, section *Fit
-accuracy*.
+The circle fit's figures of release 1.1 were read from the simulator's logs
+of `make test` in the two-core CI run on 37f8ff0, whose design and tests
+are those of the release tree b8327cd, unless a row names another run. Its
+targets are those of *Interface specification*, section *Fit accuracy*.
 
 | Measure | Target | Result | Target run |
 | --- | --- | --- | --- |
 | Fit against the double-precision fit of the same point words | `f0` 0.01 step, `Ql` and `\|Qc\|` 0.1%, `d` 0.03%, `phi` 0.02 degrees, `1/Qi` 0.001 / `Ql` | 150 windows per build, largest errors: `f0` 2.9e-5 step, `Ql` 1.6e-5, `\|Qc\|` 4.5e-5, `d` 3.3e-5, `phi` 0.0029 degrees, `1/Qi` 2.9e-5 / `Ql` | `make test` (`tests/circle_fit` target_model) |
 | Fit against the seeded resonator, no noise | `Ql` and `\|Qc\|` 1%, `f0` 0.02 linewidth | 150 windows per build: `Ql` 0.57%, `\|Qc\|` 0.56%, `f0` 0.0015 linewidth | `make test` (`tests/circle_fit` target_seeded) |
-| Fit against the seeded resonator, 0.1% noise | `Ql` and `\|Qc\|` within 2% on 95% of cases | 201 of 201 cases per build (95th percentile 0.79%, largest 1.59%). The least-squares notch fit of the same points: 201 of 201, 95th percentile 0.30% | `make test` (`tests/circle_fit` target_noise) |
-| Delay-removed point `z1` against double precision | 0.005 dB and 0.02 degrees | 0.000005 dB and 0.0070 degrees over 9,796 words | `make test` (`tests/normalizer` test_delay_bound) |
-| End of a fit after its window's last point | `4 N + 512` cycles | `3 N + 454`: 550 cycles at `N` 32 and 3,533 at 1,024 | `make test` (`tests/circle_fit` fit_latency, back_to_back) |
-| Line and branch coverage with the circle fitter (checkers and SRAM models left out) | 90% of lines and of branches | every item under Verilator on commit 25fe4ed (same design files as c1a328e): 555 passed, 9 expected failures, 96.0% of 5,586 lines and 96.3% of 19,643 branches, 144 of 149 cover point bins with the 5 listed ones missed. The subset chosen again from that run: 66 items, 95.2% of lines and 96.7% of branches by the script's count | `make coverage COVERAGE_TESTS=` (the coverage half of `make regress`) |
-| Circle fit store: bank ownership, one result per stored window, none after a halt, acceptance bound | every proof decided | proved unboundedly with banks of 4 and 8 entries and 2 slots, the datapath replaced by a free stand-in, with five reachability tasks reaching their goals; `make formal` with it: 31 tasks as expected in 285 seconds with 2 jobs (*Formal proofs*, section *Circle fit window store*) | `make formal` |
-| Setup slack at 96 MHz, slow corner, after synthesis, with the circle fit | no negative slack | missed in both builds on 5efa062: -0.66 ns, total -49.8 ns, 1,973,113 cells (large), and -0.57 ns, total -3.0 ns, 1,021,308 cells (small). The worst paths run from the fitter sequencer's program counter to its borrow registers, from `paddr` through the register file's decode to `pslverr`, the ring tails and the queue count, and through the error monitor's 32-bit cycle counters, which the fit did not change (*Known issues*) | `make synth` |
-| Fit job's extra time over the same track job | `4 N + 512 + T_FIT` | 572 (large) and 580 (small) cycles against a bound of 794 (`N` 64, 2 slots) | `make test` (`test_fit` FitExtraTime) |
+| Fit against the seeded resonator, 0.1% noise | `Ql` and `\|Qc\|` within 2% on 95% of cases | 201 of 201 cases per build (95th percentile 0.78% large and 0.79% small, largest 1.59%). The least-squares notch fit of the same points: 201 of 201, 95th percentile 0.30% | `make test` (`tests/circle_fit` target_noise) |
+| Delay-removed point `z1` against double precision | 0.005 dB and 0.02 degrees | 0.000005 dB and 0.0070 degrees over 9,796 and 9,803 words | `make test` (`tests/normalizer` test_delay_bound) |
+| End of a fit after its window's last point | `4 N + 512` cycles | `3 N + 463`: 559 cycles at `N` 32 and 3,535 at 1,024, both builds | `make test` (`tests/circle_fit` fit_latency) |
+| Fit job's extra time over the same track job | `4 N + 512 + T_FIT` | 581 (large) and 589 (small) cycles against a bound of 794 (`N` 64, 2 slots) | `make test` (`test_fit` FitExtraTime) |
+| Line and branch coverage with the circle fitter (checkers and SRAM models left out) | 90% of lines and of branches | every item under Verilator on 0099079: 577 passed, 9 expected failures, 96.2% of 5,696 lines and 96.9% of 20,007 branches, 160 of 166 cover point bins with the 6 listed ones missed. The subset chosen again from that run: 58 items, 95.3% of lines and 96.8% of branches by the script's count (*CI time* for its own run) | `make coverage COVERAGE_TESTS=` (the coverage half of `make regress`) |
+| Circle fit store: bank ownership, one result per stored window, none after a halt, acceptance bound | every proof decided | proved unboundedly with banks of 4 and 8 entries and 2 slots, the datapath replaced by a free stand-in, with five reachability tasks reaching their goals (*Formal proofs*, section *Circle fit window store*). In the two-core CI run on 37f8ff0 every proof task ended as expected in 779 seconds beside the simulations | `make formal` |
+| Setup slack at 96 MHz, slow corner, after synthesis, with the circle fit | no negative slack | met on b8327cd: +0.21 ns, 1,980,306 cells (large), and +0.63 ns, 1,027,115 cells (small), no failing endpoint. The first attempt, before the pipeline cuts of release 1.1, missed by 0.66 and 0.57 ns (*Known issues*) | `make synth` |
 
-The unit layouts of the release tree (*Layout*, section *Results*, which
-names the commit each unit ran on). Slack is in nanoseconds. Every unit is
+The unit layouts of release 1.1, of every unit whose files the circle fit
+or its closure changed, printed by `python3 syn/layout_table.py --markdown`
+over the run folders (*Layout*, section *Release 1.1*, which names the
+commit each unit ran on). Slack is in nanoseconds.
+
+| Unit | Build | Cells | Die (um) | Unrouted / DRC | Setup slow | Hold slow | Setup fast | Hold fast | Equal to RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| normalizer | large | 75,379 and 7 SRAMs | 2809 x 1422 | 0 / 0 | +1.540 | +0.465 | +2.980 | +0.151 | yes |
+| sweep_seq | large | 28,362 and 2 SRAMs | 1718 x 877 | 0 / 0 | +2.137 | +0.172 | +3.223 | +0.184 | yes |
+| normalizer | small | 75,379 and 7 SRAMs | 2809 x 1422 | 0 / 0 | +1.540 | +0.465 | +2.980 | +0.151 | yes |
+| sweep_seq | small | 19,739 and 2 SRAMs | 1551 x 793 | 0 / 0 | +2.086 | +0.112 | +3.204 | +0.187 | yes |
+| err_mon | large | 4,149 | 394 x 394 | 0 / 0 | +2.300 | +0.539 | +3.289 | +0.197 | yes |
+| err_mon | small | 4,220 | 394 x 394 | 0 / 0 | +2.301 | +0.543 | +3.293 | +0.194 | yes |
+| regs | large | 72,980 | 1615 x 1615 | 0 / 0 | +2.375 | +0.581 | +3.323 | +0.174 | yes |
+| regs | small | 56,667 | 1437 x 1437 | 0 / 0 | +1.840 | +0.646 | +3.107 | +0.171 | yes |
+| readout | large | 398,579 and 32 SRAMs | 6536 x 3285 | 0 / 0 | +1.706 | +0.322 | +3.151 | +0.128 | yes |
+| readout | small | 203,624 and 16 SRAMs | 4658 x 2347 | 0 / 0 | +1.483 | +0.272 | +2.986 | +0.062 | yes |
+| circle_fit | large | 151,813 and 2 SRAMs | 3763 x 1899 | 0 / 0 | +3.136 | +0.441 | +5.526 | +0.175 | yes |
+| circle_fit | small | 133,417 and 2 SRAMs | 3581 x 1808 | 0 / 0 | +3.330 | +0.391 | +5.652 | +0.160 | yes |
+
+The tracker's layouts with the fit (`make pnr-track` on 5efa062, whose
+tracker files are those of release 1.1) are in *Layout*, section *Circle
+fit*. The other units keep their files of release 1.0, whose layouts
+follow (*Layout*, section *Results*, which names the commit each unit ran
+on). In this table the rows of the units laid out again stand for release
+1.0 only. Slack is in nanoseconds. Every unit is
 routed with no unrouted net and no DRC violation.
 
 | Unit | Build | Cells | Die (um) | Setup slow | Hold slow | Setup fast | Hold fast | Equal to RTL |
@@ -410,8 +433,30 @@ circle fit store's proof added, passed in 13 minutes 55 seconds for its
 targets on the quiet machine: `make test` 634 seconds (525 passed, 3
 expected failures), `make mutants` 47 seconds, `make coverage` 138 seconds
 (95.2% of lines, 96.7% of branches, 144 of 149 bins), and 31 proof tasks
-as expected in 225 seconds beside the simulations. The two-core time with
-the circle fit has not been measured.
+as expected in 225 seconds beside the simulations.
+
+Two two-core runs were made with the circle fit, each on a fresh clone
+with `taskset -c 0,1`, `JOBS=2`, `CI=true` and an empty `HOME`, while
+layouts, synthesis and other simulations took the other six cores. The
+first, on c712356 (before the pipeline cuts of release 1.1), passed in 54
+minutes 51 seconds, package installs included: lint and elaboration 36
+seconds, `make test` 2,484 seconds (525 passed, 3 expected failures),
+`make mutants` 216 seconds, `make coverage` 548 seconds (95.2% of lines,
+96.7% of branches, 144 of 149 bins) and the proofs 658 seconds beside the
+simulations. The second, on 37f8ff0 with the design and tests of release
+1.1, failed in `make coverage` after 4 seconds, because the subset, chosen
+from a full run made before the further random fit seeds moved to the
+regress list, named one of them. The other targets passed: lint and
+elaboration 40 seconds, `make test` 2,817 seconds (542 items, 539 passed,
+3 expected failures), `make mutants` 185 seconds (30 killed, 4 recorded
+proofs, 2 waived) and 31 proof tasks as expected in 779 seconds beside the
+simulations, 50 minutes 52 seconds in all up to the failure. The subset
+was then chosen again from the same full run with the current regress list
+(commit 5fe80ec), and `make coverage` alone on a fresh clone of it with
+`taskset -c 0,1` and `JOBS=2` took @COV2TIME@, so a whole two-core run of
+the release is estimated at about an hour, within the 100-minute budget.
+That whole run was not made again. A run of `.ci/run` on six cores on a
+fresh clone of 5fe80ec @CI8@.
 
 Every pytest item runs under a wall-clock limit of 900 seconds (times
 `TIMEOUT_SCALE`). Under Verilator on a machine at a load average of about
@@ -424,10 +469,27 @@ busier machine can fail CI on time alone.
 Each line is a feature not built, a missed target or a weakness, with its
 reason.
 
-- The circle fitter takes @FIT_CELLS@, well above the 30,000 to
+- The circle fitter takes 151,813 cells in the large build and 133,417 in
+  the small one after layout, well above the 30,000 to
   60,000 cells the plan estimated, and its sequencer's register file is in
   flops (32 words of 44 bits).
-@EQ_ISSUE@- The circle fit's cover point for a FIT record with `no result` cannot
+- The equivalence check of `make pnr-circle_fit` did not decide the
+  fitter with the two threads of `PNR_CORES=2`: the large build ended
+  undecided (exit 2) at its budget of 3,600 seconds, and the small build's
+  check was stopped. The same job with four threads proved both routed
+  netlists equal in 8 and 22 minutes, outside the make target
+  (*Layout*, section *Release 1.1*). The stage netlists that synthesis
+  writes as hints instantiate the SRAM macros without defining them, so
+  the check drops every stage and cannot pair the registers that synthesis
+  merged or made constant. With the macros' stubs appended to each stage,
+  trial runs of the fitter's large job with two threads ended equal in 185
+  and 781 seconds, but one stalled for 21 minutes, so the make include
+  does not append them yet.
+- No whole `.ci/run` on two cores has passed on the tree of release 1.1.
+  The run on 37f8ff0 failed in `make coverage` on a stale subset, and only
+  that target was run again on two cores after the subset was chosen again
+  (*CI time*).
+- The circle fit's cover point for a FIT record with `no result` cannot
   be reached at the top and is listed as missed: FIT records are written
   only by a fit job that ends normally, and then every masked slot has a
   fitted window. The fitter's own testbench gives that status.
@@ -436,7 +498,18 @@ reason.
   detector can decide differently, because the model has no start window
   and reads a dip's history from the first point. A fault that shows only
   for a dip near a window's start is therefore not sought there.
-@REGRESS_ISSUE@- The fit has no accuracy target for its centre, radius, `|P|` and
+- `make regress` has not been run to its end on the release tree of 1.1.
+  One run on a fresh clone of b8327cd was started twice in the same
+  folder, and the first start's simulations were not all stopped, so two
+  runs shared their build folders and eleven items failed on builds that
+  the other run replaced. It was stopped as its coverage half began. The
+  two halves ran apart instead: every item under Verilator with coverage
+  on 0099079 (*Release 1.1*), and every item of the per-landing set under
+  the simulator in the two-core CI run. In the shared run every other item
+  passed or failed as expected, the repeats of `dv/regress.txt` included,
+  but that is not a clean result. The eleven items were run again alone on
+  b8327cd (*CI time*).
+- The fit has no accuracy target for its centre, radius, `|P|` and
   residual. The testbenches hold them to bounds of their own.
 
 - `make pnr` has not been run as one command. Each of the 28 unit layouts
