@@ -138,7 +138,7 @@ Changes of behaviour against release 1.0:
 | --- | --- | --- |
 | `make synth` | b8327cd | met at 96 MHz: +0.21 ns (large), +0.63 ns (small), no failing endpoint |
 | `make pnr-UNIT`, the units the fit or its closure changed, both builds | c712356, 4acdc2e, db1ea3b, 20330a0 and e6188ce, each with the release tree's files of its unit | 12 layouts (circle fitter, register file, error monitor, readout engine, normalizer and sweep sequencer): every net routed, no DRC violation, no negative setup or hold slack at either corner, every routed netlist proved equal to its RTL, the circle fitter's by a second run of its check with four threads (*Known issues*) |
-| `.ci/run` on two cores | 37f8ff0, then `make coverage` on 5fe80ec | failed in `make coverage` after 4 seconds (the subset named an item of the regress list), every other target passed in 50 minutes 52 seconds: 542 items (539 passed, 3 expected failures), 36 mutant rows accepted, 31 proof tasks as expected. With the subset chosen again, `make coverage` alone on two cores: @COV2@ (*CI time*) |
+| `.ci/run` on two cores | 37f8ff0, then `make coverage` on 5fe80ec | failed in `make coverage` after 4 seconds (the subset named an item of the regress list), every other target passed in 50 minutes 52 seconds: 542 items (539 passed, 3 expected failures), 36 mutant rows accepted, 31 proof tasks as expected. With the subset chosen again, `make coverage` alone on two cores failed on 3 cover point bins that a changed random item no longer reached, and three directed items were added to the subset by hand, not run since (*CI time*) |
 | `make regress` | b8327cd | not run to its end (*Known issues*) |
 | `make coverage COVERAGE_TESTS=`, every item under Verilator, and the subset chosen again | 0099079 | 586 items (577 passed, 9 expected failures): 96.2% of lines, 96.9% of branches, 160 of 166 cover point bins with the 6 unreachable ones listed. Subset of 58 items |
 | `make gates BUILD=1` | b8327cd | 1,027,115 cells: every control output known after reset, the register test passed |
@@ -453,10 +453,16 @@ proofs, 2 waived) and 31 proof tasks as expected in 779 seconds beside the
 simulations, 50 minutes 52 seconds in all up to the failure. The subset
 was then chosen again from the same full run with the current regress list
 (commit 5fe80ec), and `make coverage` alone on a fresh clone of it with
-`taskset -c 0,1` and `JOBS=2` took @COV2TIME@, so a whole two-core run of
-the release is estimated at about an hour, within the 100-minute budget.
-That whole run was not made again. A run of `.ci/run` on six cores on a
-fresh clone of 5fe80ec @CI8@.
+`taskset -c 0,1` and `JOBS=2` took 9 minutes 32 seconds and failed: 57 items passed with 1 expected
+failure, 95.3% of lines and 96.7% of branches, but 3 bins that the full run
+reached were missed (a downward step, the wide re-search event, a track
+job ended by a host abort). Seed 8 of the random fit items reached them in
+the full run, and its stimulus changed after that run. Three directed items
+that reach them in the full run's data (`test_fit` FitDownwardStep and
+FitHaltMidFit, `test_track` LostAndWide, small build) were added to the
+subset by hand, and that subset has not been run by `make coverage`
+before it landed. The whole two-core run would take about an hour by the
+figures above, within the 100-minute budget, but it was not made again.
 
 Every pytest item runs under a wall-clock limit of 900 seconds (times
 `TIMEOUT_SCALE`). Under Verilator on a machine at a load average of about
@@ -486,9 +492,11 @@ reason.
   and 781 seconds, but one stalled for 21 minutes, so the make include
   does not append them yet.
 - No whole `.ci/run` on two cores has passed on the tree of release 1.1.
-  The run on 37f8ff0 failed in `make coverage` on a stale subset, and only
-  that target was run again on two cores after the subset was chosen again
-  (*CI time*).
+  The run on 37f8ff0 failed in `make coverage` on a stale subset, and
+  that target alone, run again on two cores after the subset was chosen
+  again, failed on three cover point bins. The subset that landed holds
+  three directed items added by hand for them and was not run before it
+  landed (*CI time*).
 - The circle fit's cover point for a FIT record with `no result` cannot
   be reached at the top and is listed as missed: FIT records are written
   only by a fit job that ends normally, and then every masked slot has a
