@@ -432,7 +432,7 @@ were:
      - 0.001 / ``Ql``
 
 A second run of 900 windows (with 1% noise and ``LO_FREQ`` zero among
-them) compared the results with the verification team's own model of the
+them) compared the results with an independent model of the
 fit on the same point words. Every status and every zeroed field agreed,
 no target was exceeded, the radius and centre were within 8 units of their
 mantissas and the residual within 4.6 x 10\ :sup:`-6`.

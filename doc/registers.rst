@@ -499,9 +499,10 @@ readout ring to the pulse side.
 Offsets +0x14 to +0x1C of each ring are unmapped. An accepted write to
 ``BASE`` or ``SIZE`` initializes the ring in the next cycle: its head and
 sequence number return to zero. ``MIN_SIZE`` is twice the ring's longest
-record: 16 (``NUM_SLOTS`` + 1) bytes for the trace ring, 64 for the report
-ring and 16 (``NUM_SLOTS`` + 2) for the readout ring (272, 64 and 288 in the
-large build, 144, 64 and 160 in the small one). A write to ``SIZE`` below it
+record: 16 (``NUM_SLOTS`` + 1) bytes for the trace ring, 112 for the report
+ring (its longest record is the 7-word FIT record) and 16 (``NUM_SLOTS`` + 2)
+for the readout ring (272, 112 and 288 in the large build, 144, 112 and 160
+in the small one). A write to ``SIZE`` below it
 gets ``pslverr``, so ``SIZE`` is either 0, its reset value, or at least
 ``MIN_SIZE``. A ring of size 0 takes no record, and a job that starts while a
 ring of its side has size 0 ends with status 6 (*Interface specification*,

@@ -116,9 +116,11 @@ with its cover points and random tests, and the pipeline cuts that bring
 the whole block back within the clock in synthesis: the fitter's sequencer,
 the register file's decode, the error monitor's counts and the readout
 memories' address decode. Its figures were measured on the release tree,
-commit b8327cd, or on the later commit a figure names. The commits after
+commit b8327cd, or on the commit a figure names. The commits after
 b8327cd change the documents, the coverage subset and the table of
 Verilator run times only. No design or test file changed after b8327cd.
+`make regress` and the two-core `.ci/run` ran on 5c64a89, which holds
+b8327cd's design and tests and the coverage subset of release 1.1.
 
 Changes of behaviour against release 1.0:
 
@@ -138,8 +140,8 @@ Changes of behaviour against release 1.0:
 | --- | --- | --- |
 | `make synth` | b8327cd | met at 96 MHz: +0.21 ns (large), +0.63 ns (small), no failing endpoint |
 | `make pnr-UNIT`, the units the fit or its closure changed, both builds | c712356, 4acdc2e, db1ea3b, 20330a0 and e6188ce, each with the release tree's files of its unit | 12 layouts (circle fitter, register file, error monitor, readout engine, normalizer and sweep sequencer): every net routed, no DRC violation, no negative setup or hold slack at either corner, every routed netlist proved equal to its RTL, the circle fitter's by a second run of its check with four threads (*Known issues*) |
-| `.ci/run` on two cores | 37f8ff0, then `make coverage` on 5fe80ec | failed in `make coverage` after 4 seconds (the subset named an item of the regress list), every other target passed in 50 minutes 52 seconds: 542 items (539 passed, 3 expected failures), 36 mutant rows accepted, 31 proof tasks as expected. With the subset chosen again, `make coverage` alone on two cores failed on 3 cover point bins that a changed random item no longer reached, and three directed items were added to the subset by hand, not run since (*CI time*) |
-| `make regress` | b8327cd | not run to its end (*Known issues*) |
+| `.ci/run` on two cores | 5c64a89 | passed in 50 minutes 54 seconds on a fresh clone, package installs included: 542 items (539 passed, 3 expected failures) in 2,297 s, 36 mutant rows accepted (30 killed, 4 recorded proofs, 2 waived) in 190 s, coverage subset of 61 items 95.3% of lines, 96.7% of branches, 160 of 166 bins with the 6 listed ones missed, in 523 s, every proof task as expected in 503 s beside the simulations (*CI time*). An earlier run on 37f8ff0 failed in `make coverage` on a stale subset |
+| `make regress` | 5c64a89 | passed as one command on a fresh clone in 36 minutes (`JOBS=6`, `TIMEOUT_SCALE=3`): 588 items under the simulator (579 passed, 9 expected failures), then every item under Verilator (the same outcome): 96.2% of 5,696 lines, 96.9% of 20,007 branches, 160 of 166 cover point bins with the 6 listed ones missed |
 | `make coverage COVERAGE_TESTS=`, every item under Verilator, and the subset chosen again | 0099079 | 586 items (577 passed, 9 expected failures): 96.2% of lines, 96.9% of branches, 160 of 166 cover point bins with the 6 unreachable ones listed. Subset of 58 items |
 | `make gates BUILD=1` | b8327cd | 1,027,115 cells: every control output known after reset, the register test passed |
 
@@ -379,6 +381,8 @@ full run's other figures are in the table above.
 
 ## CI time
 
+On release 1.1 (5c64a89) a whole `.ci/run` on a fresh clone with two cores (`taskset -c 0,1`, `JOBS=2`, `CI=true`, empty `HOME`) passed in 50 minutes 54 seconds, while `make regress` took the other six cores: lint and elaboration 23 s, `make test` 2,297 s, `make mutants` 190 s, `make coverage` 523 s, and the proofs 503 s beside the simulations.
+
 The requirements aim CI at half an hour once every unit runs at the top
 level, and `.ci/run` must also finish within 100 minutes on two cores
 (`JOBS=2`), because a run not done in 120 minutes does not land. CI runs
@@ -491,12 +495,6 @@ reason.
   trial runs of the fitter's large job with two threads ended equal in 185
   and 781 seconds, but one stalled for 21 minutes, so the make include
   does not append them yet.
-- No whole `.ci/run` on two cores has passed on the tree of release 1.1.
-  The run on 37f8ff0 failed in `make coverage` on a stale subset, and
-  that target alone, run again on two cores after the subset was chosen
-  again, failed on three cover point bins. The subset that landed holds
-  three directed items added by hand for them and was not run before it
-  landed (*CI time*).
 - The circle fit's cover point for a FIT record with `no result` cannot
   be reached at the top and is listed as missed: FIT records are written
   only by a fit job that ends normally, and then every masked slot has a
@@ -506,17 +504,6 @@ reason.
   detector can decide differently, because the model has no start window
   and reads a dip's history from the first point. A fault that shows only
   for a dip near a window's start is therefore not sought there.
-- `make regress` has not been run to its end on the release tree of 1.1.
-  One run on a fresh clone of b8327cd was started twice in the same
-  folder, and the first start's simulations were not all stopped, so two
-  runs shared their build folders and eleven items failed on builds that
-  the other run replaced. It was stopped as its coverage half began. The
-  two halves ran apart instead: every item under Verilator with coverage
-  on 0099079 (*Release 1.1*), and every item of the per-landing set under
-  the simulator in the two-core CI run. In the shared run every other item
-  passed or failed as expected, the repeats of `dv/regress.txt` included,
-  but that is not a clean result. The eleven items were run again alone on
-  b8327cd (*CI time*).
 - The fit has no accuracy target for its centre, radius, `|P|` and
   residual. The testbenches hold them to bounds of their own.
 
