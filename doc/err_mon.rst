@@ -275,11 +275,11 @@ signals. ``pulse_chain_done`` starts the normal end. The wait for idle rings
 before the records waits for the readout ring to be idle and for
 ``pulse_records_idle``, so the last shot record is in memory before the
 error record is written. A descriptor error comes one cycle after the start,
-so ``halt`` follows two cycles after the start cycle, as on the sweep side.
+so ``halt`` follows two cycles after the start cycle.
 
 A program error ends the job like any other cause, with status 7. The cause
-bits of every program error seen while the job runs are ORed into bits 45:41
-of the error record's last word. Words 1 and 2 of a pulse job's error record
+bits of the job's first program error, all those seen in that cycle, are in
+bits 45:41 of the error record's last word. Words 1 and 2 of a pulse job's error record
 are zero, and its done record counts ``pulse_result`` pulses in the points
 field and no candidates.
 

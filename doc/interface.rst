@@ -110,7 +110,9 @@ Ports
    * - ``lo_lock``
      - in
      - 1
-     - LO lock, asynchronous, synchronized by two flops
+     - LO lock, asynchronous, synchronized by two flops. A low level must
+       last at least one clock period plus the synchronizer's setup and hold
+       to be seen.
    * - ``trigger_in``
      - in
      - 1
@@ -324,7 +326,9 @@ not a power of two, or ``P * step`` is not a multiple of
 2\ :sup:`32` / dwell (each neighbouring tone then falls on a null of the
 integrate-and-dump window). A track job is refused when ``P`` exceeds 512,
 and a track job with the fit bit set when ``P`` is below 32. Search and
-pulse-side jobs ignore the fit bit.
+pulse-side jobs ignore the fit bit. A refused job halts two cycles after its
+start on the pulse side and 14 + ``NUM_SLOTS`` cycles after it on the sweep
+side.
 
 Measurement of a point
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -744,8 +748,9 @@ Each assigned slot gets a whole entry through the sweep-side commit port,
 which writes the slot's pending copy:
 
 - ``freq`` is the candidate frequency word ``cf``,
-- ``amp`` and ``threshold`` are kept from the slot's active entry, so the
-  slot keeps the amplitude the job swept with,
+- ``amp`` and ``threshold`` are kept from the slot's active entry, which is
+  the host's entry when a host commit of the slot has become active since
+  the job started,
 - ``angle`` is corrected for the frequency change in the same update.
 
 The angle rule is shared with tracking retunes. With ``delta`` the new
@@ -1678,7 +1683,7 @@ Error record body, counters of points saturating at 65,535:
    * - 3
      - 45:41
      - Illegal instruction, stack overflow, stack underflow, program counter
-       overrun, overlap (bit 41 first)
+       overrun, overlap (bit 41 first), of the first program error
    * - 3
      - 46
      - Ring not set up
@@ -1740,8 +1745,8 @@ minimum is readable in the ring's ``MIN_SIZE`` register.
 
 A ring keeps ``SIZE`` 0 from reset until a size is accepted, and then takes
 no record. A job that starts while a ring of its side is below its minimum
-is refused: it ends with status 6 (ring not set up) as a descriptor error
-does, two cycles after its start and without measuring. Its end records are
+is refused: it ends with status 6 (ring not set up) two cycles after its
+start and without measuring. Its end records are
 written when its end-record ring (report or readout) is set up, and
 otherwise it ends without them and the status registers hold the status.
 
@@ -2157,8 +2162,8 @@ Requests that meet
        or in the cycle one is dispatched
      - ``pslverr``, nothing is written and ``MEM_ADDR`` is unchanged
    * - Host abort or watchdog after a pulse job's ``END``
-     - The job ends abnormally, unless its normal end (*Pulse-side job end*)
-       falls in the same or an earlier cycle
+     - The job ends abnormally until its error record has been handed to the
+       ring (*Errors and job end*)
    * - Trigger edge before a trigger wait's first cycle
      - Lost, the wait takes the next edge
    * - Result in the cycle of a branch
