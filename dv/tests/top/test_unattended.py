@@ -1,10 +1,12 @@
 import itertools
 import math
+import re
 
 import numpy as np
 import pytest
 from pyuvm import test
 
+from common.runner import SimulationFailure
 from env import coverage
 from env.env import LurioTest
 from env.research import load_design_list, read_active, run_assign_search, stage_entries, watchdog_cycles, write_assign_config
@@ -312,13 +314,20 @@ class UnattendedTest(LurioTest):
         self.logger.info(f"{name}: truth {[round(t, 2) for t in truth]}, reported {[round(p, 3) for p in positions]}, find_peaks {list(peaks)}")
         return missed, false
 
-    def check_levels(self, name, records, rms):
-        """Median reported noise level against the expected 1.95 times the rms noise of one point."""
+    def check_levels(self, name, records, rms, misses=None):
+        """Median reported noise level against the expected 1.95 times the rms noise of one point.
+
+        With a misses list, a level out of range is added to it instead of the scoreboard.
+        """
         levels = [(record.body[2] >> 32) / (NOISE_LEVEL_PER_RMS * rms) for record in records]
         self.logger.info(f"{name}: reported level over the expected: {[round(level, 2) for level in levels]}")
         if levels:
             middle = float(np.median(levels))
-            self.scoreboard.check(LEVEL_MEDIAN_RANGE[0] <= middle <= LEVEL_MEDIAN_RANGE[1], f"{name}: median reported level {middle:.2f} times the expected, outside {LEVEL_MEDIAN_RANGE}")
+            message = f"{name}: median reported level {middle:.2f} times the expected, outside {LEVEL_MEDIAN_RANGE}"
+            if misses is None:
+                self.scoreboard.check(LEVEL_MEDIAN_RANGE[0] <= middle <= LEVEL_MEDIAN_RANGE[1], message)
+            elif not LEVEL_MEDIAN_RANGE[0] <= middle <= LEVEL_MEDIAN_RANGE[1]:
+                misses.append(message)
         return levels
 
     async def check_drops(self, name, report, dropped):
@@ -349,6 +358,7 @@ class AbsoluteThresholds(UnattendedTest):
         self.check_positions("absolute", descriptor, records, points, config["prominence"])
 
 
+LEVEL_MISSED = "noise levels out of range"
 NOISE_LEVELS = (0.005, 0.005 * 10**0.5, 0.05)  # rms per quadrature over the baseline, 20 dB apart at the ends
 DEPTH_OVER_NOISE = 10.0  # dips at least 20 dB above the noise of one point
 
@@ -362,6 +372,7 @@ class NoiseLevelsSpan20dB(UnattendedTest):
     async def body(self):
         self.setup_line()
         await self.host.setup_rings()
+        level_misses = []
         for index, relative in enumerate(NOISE_LEVELS):
             name = f"noise {relative:.4f}"
             descriptor = single_tone(self.build, 0x41 + index, points=256, dwell=16, trace_normalized=True)
@@ -374,10 +385,15 @@ class NoiseLevelsSpan20dB(UnattendedTest):
             self.scoreboard.check(min(depths) >= DEPTH_OVER_NOISE * rms, f"{name}: scenario has a dip {min(depths) / rms:.1f} times the noise deep, below {DEPTH_OVER_NOISE}")
             self.logger.info(f"{name}: rms noise {rms:.1f} codes, dips {[round(d / rms, 1) for d in depths]} times the noise")
             self.check_positions(name, descriptor, records, points, self.prominence_floor(records, config, rms))
-            self.check_levels(name, records, rms)
+            self.check_levels(name, records, rms, level_misses)
         for offset, expected in ((regs.THRESH_MODE, regs.THRESH_NOISE), (regs.HYST_MULT, regs.HYST_MULT_RESET), (regs.PROM_MULT, regs.PROM_MULT_RESET), (regs.SG_TAPS, RESET_HALF_TAPS)):
             value = await self.apb.read(offset)
             self.scoreboard.check(value == expected, f"register {offset:#x} reads {value:#x}, expected {expected:#x}")
+
+        # Level misses are posted last as one failure, so a run whose only failed check is
+        # this one missed on the levels alone
+        if level_misses:
+            self.scoreboard.fail(f"{LEVEL_MISSED}: {'; '.join(level_misses)}")
 
 
 LEVEL_PAIR_RANGE = (0.8, 1.25)  # median level beside deep dips over the median without them, each over its own noise
@@ -523,14 +539,33 @@ CASES = ["AbsoluteThresholds", "NoiseLevelsSpan20dB", "DeepBesideShallow", "Many
 KNOWN_FAILURES = {(1, "NoiseLevelsSpan20dB"): "noise level beside deep dips 1.20 to 1.39 times the expected level"}
 
 
+class LevelMissed(AssertionError):
+    pass
+
+
 def cases():
     for small in (0, 1):
         for case in CASES:
             reason = KNOWN_FAILURES.get((small, case))
-            marks = [pytest.mark.xfail(strict=True, raises=AssertionError, reason=reason)] if reason else []
+            marks = [pytest.mark.xfail(strict=True, raises=LevelMissed, reason=reason)] if reason else []
             yield pytest.param(small, case, marks=marks, id=f"{small}-{case}")
 
 
 @pytest.mark.parametrize("small,case", cases())
 def test_unattended(small, case):
-    run_top("test_unattended", small, testcase=case)
+    if (small, case) not in KNOWN_FAILURES:
+        run_top("test_unattended", small, testcase=case)
+        return
+
+    # Only the level miss is expected. The cocotb test must be the one problem the runner
+    # saw, and the scoreboard's one failed check the level message, so a build error, a
+    # time-out, a design assertion or any other failed check still fails the suite.
+    try:
+        run_top("test_unattended", small, testcase=case)
+    except SimulationFailure as failure:
+        text = str(failure)
+        if text.split("\n", 1)[0] != f"test_unattended.{case} failed":
+            raise
+        if not re.search(rf"(?<!\d)1 check\(s\) failed, first: {LEVEL_MISSED}: ", text):
+            raise
+        raise LevelMissed(text) from failure
