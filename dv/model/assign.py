@@ -85,16 +85,23 @@ def frequency_change(new, old):
 
 # RE-SEARCH GRID
 def grid_index(design, start, step, grid):
-    """Nearest index of the job's grid to a design frequency."""
-    offset = to_signed(design & PHASE_MASK, 32) - to_signed(start & PHASE_MASK, 32)
+    """Nearest index of the job's grid to a design frequency, counted along the sweep.
+
+    The distance from the start wraps modulo 2^32 and is read as signed, negated for a
+    downward step, so a sweep down or across 2^31 finds the same index as one upward.
+    """
     step = step & PHASE_MASK
-    if offset < 0:
+    distance = to_signed((design - start) & PHASE_MASK, 32)
+    size = step
+    if step >> 31:
+        distance, size = -distance, (1 << 32) - step
+    if distance < 0:
         index = 0
     elif step == 0:
         index = grid - 1
     else:
-        quotient, remainder = divmod(offset, step)
-        index = quotient + 1 if 2 * remainder >= step else quotient
+        quotient, remainder = divmod(distance, size)
+        index = quotient + 1 if 2 * remainder >= size else quotient
     return min(index, grid - 1)
 
 

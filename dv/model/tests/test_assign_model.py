@@ -52,16 +52,85 @@ def test_candidate_word_against_float():
 
 
 def test_grid_index_against_numpy_rounding():
+    """Upward sweeps that stay below 2^31, with the design word less than half a turn from the start."""
     rng = np.random.default_rng(11)
     for _ in range(2000):
         start = int(rng.integers(-(1 << 30), 1 << 30))
         step = int(rng.integers(1, 1 << 22))
         grid = int(rng.integers(1, 4096))
-        design = start + int(rng.integers(-(1 << 24), grid * step + (1 << 24)))
+        design = start + int(rng.integers(-(1 << 24), min(grid * step + (1 << 24), 1 << 31)))
         design = min(max(design, -(1 << 31)), (1 << 31) - 1)
         expected = int(np.clip(np.floor((design - start) / step + 0.5), 0, grid - 1))
         assert am.grid_index(design & 0xFFFFFFFF, start & 0xFFFFFFFF, step, grid) == expected
     assert am.grid_index(5, 0, 0, 100) == 99
+
+
+def signed_step(step):
+    return step - (1 << 32) if step >> 31 else step
+
+
+def test_grid_index_any_direction_against_numpy_rounding():
+    """Any start and step word, the design word within half a turn along the sweep."""
+    rng = np.random.default_rng(12)
+    for _ in range(4000):
+        start = int(rng.integers(0, 1 << 32))
+        step = int(rng.integers(1, 1 << 32))
+        size = abs(signed_step(step))
+        grid = int(rng.integers(1, 4096))
+        distance = int(rng.integers(-min(64 * size, (1 << 31) - 1), min((grid + 64) * size, (1 << 31) - 1)))
+        design = (start + (distance if step < 1 << 31 else -distance)) & 0xFFFFFFFF
+        expected = int(np.clip(np.floor(distance / size + 0.5), 0, grid - 1))
+        assert am.grid_index(design, start, step, grid) == expected, (hex(design), hex(start), hex(step), grid)
+
+
+def test_grid_index_is_nearest_grid_word():
+    """A design word on the sweep's span lies nearest, modulo 2^32, to the grid word the index names."""
+    rng = np.random.default_rng(13)
+    for _ in range(300):
+        start = int(rng.integers(0, 1 << 32))
+        step = int(rng.integers(1, 1 << 32))
+        size = abs(signed_step(step))
+        grid = int(rng.integers(2, min(512, (1 << 31) // size) + 2)) if size < 1 << 30 else 2
+        design = (start + int(rng.uniform(0, grid - 1)) * signed_step(step) + int(rng.integers(-size // 2, size // 2 + 1))) & 0xFFFFFFFF
+        distances = [abs(signed_step((design - start - g * step) & 0xFFFFFFFF)) for g in range(grid)]
+        nearest = min(distances)
+        # Half-way ties go to the later index
+        expected = max(g for g in range(grid) if distances[g] == nearest)
+        assert am.grid_index(design, start, step, grid) == expected, (hex(design), hex(start), hex(step), grid)
+
+
+REPORT_STEP = 5 << 20
+
+
+def test_research_window_downward_step():
+    """The window of a downward sweep centres on the design word, as the same upward sweep does."""
+    down = search(mask=0xF, points=128, start=0x38000000)
+    down.step = (-REPORT_STEP) & 0xFFFFFFFF
+    up = search(mask=0xF, points=128, start=0x38000000)
+    up.step = REPORT_STEP
+    for steps, first in ((110.4, 64), (70.2, 38), (45.4, 13), (20.3, 0), (-3.0, 0), (140.0, 64)):
+        offset = int(round(steps * REPORT_STEP))
+        window = am.research_window((down.start - offset) & 0xFFFFFFFF, down, LARGE)
+        assert (window.first_pos, window.first_step, window.points) == (0, first, 64), steps
+        assert window.start == (down.start - first * REPORT_STEP) & 0xFFFFFFFF
+        upward = am.research_window((up.start + offset) & 0xFFFFFFFF, up, LARGE)
+        assert upward.first_step == first and upward.start == up.start + first * REPORT_STEP
+
+
+def test_research_window_across_2_31():
+    """Sweeps that cross 2^31 upward and downward, with design words on both sides of it."""
+    up = search(mask=0xF, points=128, start=0x80000000 - 61 * REPORT_STEP // 2)
+    up.step = REPORT_STEP
+    down = search(mask=0xF, points=128, start=0x80000000 + 61 * REPORT_STEP // 2)
+    down.step = (-REPORT_STEP) & 0xFFFFFFFF
+    for steps, first in ((20.3, 0), (45.4, 13), (70.2, 38), (110.4, 64)):
+        offset = int(round(steps * REPORT_STEP))
+        design = (up.start + offset) & 0xFFFFFFFF
+        assert (design >= 0x80000000) == (steps > 30.5)
+        window = am.research_window(design, up, LARGE)
+        assert window.first_step == first and window.start == (up.start + first * REPORT_STEP) & 0xFFFFFFFF, steps
+        window = am.research_window((down.start - offset) & 0xFFFFFFFF, down, LARGE)
+        assert window.first_step == first and window.start == (down.start - first * REPORT_STEP) & 0xFFFFFFFF, steps
 
 
 def test_research_window_grid_and_clipping():
