@@ -145,15 +145,29 @@ def compare_window_normalized(board, values, run, records, name, max_db=0.05, ma
     return worst_db, worst_deg
 
 
-def dip_steps(records, descriptor):
-    """Reported dips as grid positions, in steps from the job's start."""
+def dip_steps(records, descriptor, across=False):
+    """Reported dips as grid positions, in steps from the job's start.
+
+    With across set, for a grid whose words run across 2^31, a word's distance from the
+    start is counted modulo 2^32 in the step's direction.
+    """
     step = to_signed(descriptor.step, 32)
     start = to_signed(descriptor.start, 32)
     result = []
     for record in records:
         dip = record.dip()
-        result.append((to_signed(dip["left_word"], 32) + dip["fraction"] * step - start) / step)
+        if across:
+            distance = ((dip["left_word"] - descriptor.start) * (1 if step > 0 else -1)) & 0xFFFFFFFF
+            result.append(distance / abs(step) + dip["fraction"])
+        else:
+            result.append((to_signed(dip["left_word"], 32) + dip["fraction"] * step - start) / step)
     return result
+
+
+def crosses_2_31(descriptor, build):
+    """The job's grid runs across 2^31, so its words do not rise or fall monotonically when read signed."""
+    last = to_signed(descriptor.start, 32) + (len(descriptor.slots(build)) * descriptor.points - 1) * to_signed(descriptor.step, 32)
+    return not -(1 << 31) <= last < 1 << 31
 
 
 def pair_dips(board, model_positions, reported, tolerance, name):
@@ -251,6 +265,7 @@ def check_assign_search(test, descriptor, config, name, before, events, trace, r
 
     # JOB'S OWN SWEEP
     positions = len(descriptor.slots(build))
+    across = crosses_2_31(descriptor, build)
     model = SweepModel(descriptor, build, test.loop, config)
     problems = []
     rows, words = expected_trace(model, model.attempts(events), problems)
@@ -278,7 +293,7 @@ def check_assign_search(test, descriptor, config, name, before, events, trace, r
             mags = [abs(values[(step, position)][0]) * 2.0 ** (24 - config["mag_shift"]) for step in range(descriptor.points) if (step, position) in values]
             found = reference_dips(mags, config["half_taps"], config["hysteresis"], config["prominence"])
             model_positions += [position * descriptor.points + dip.position for dip in found]
-        pair_dips(board, model_positions, dip_steps(result.first_pass, descriptor), 0.1, name)
+        pair_dips(board, model_positions, dip_steps(result.first_pass, descriptor, across), 0.1, name)
 
     # ASSIGNER MODEL ON THE REPORTED CANDIDATES
     first = [Candidate.from_dip_body(record.body, order) for order, record in enumerate(result.first_pass)]
@@ -322,7 +337,7 @@ def check_assign_search(test, descriptor, config, name, before, events, trace, r
         for origin, mags in research_mags:
             if len(mags) > 2 * config["half_taps"] + 1:
                 model_positions += [origin + dip.position for dip in reference_dips(mags, config["half_taps"], config["hysteresis"], config["prominence"])]
-        pair_dips(board, model_positions, dip_steps(result.research, descriptor), 0.1, f"{name} re-search")
+        pair_dips(board, model_positions, dip_steps(result.research, descriptor, across), 0.1, f"{name} re-search")
 
     # ASSIGN RECORDS, ORDER AND JOB END
     assigns = [record for record in report if record.kind == TYPE_ASSIGN]
