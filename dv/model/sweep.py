@@ -4,6 +4,9 @@ from .point import FLAG_ADC_OVER, FLAG_DAC_CLIP, FLAG_FLAGGED, FLAG_GAP, FLAG_RE
 
 MAX_CLIP_RETRIES = 3
 
+# Tone generator latency from a step's first settle cycle to its first DAC beat
+D_TONE = 8
+
 # SEGMENT VERDICTS
 VERDICT_RELEASE = 0
 VERDICT_RETRY_LOWER = 1
@@ -22,6 +25,15 @@ class Measurement:
     acc: list  # (acc_i, acc_q) per slot position
     flags: int
     unlocked: bool
+
+
+def clip_window(first_settle, settle, integrate):
+    """Port cycles (first, stop) whose DAC clip sets a step's dac_clip flag.
+
+    The window opens with the step's own first beat on the DAC port, D_TONE cycles after
+    its first settle cycle, so the tones played before the step never reach its flag.
+    """
+    return first_settle + D_TONE, first_settle + settle + integrate
 
 
 def integrate(adc_i, adc_q, valid, over, cosine, sine):
