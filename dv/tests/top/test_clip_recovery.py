@@ -196,7 +196,57 @@ class SingleToneCleanAfterOneRetry(LurioTest):
         self.scoreboard.check(level == 1, f"one tone at full amplitude is clip-free from attenuation {level} by the DAC sum, expected 1")
 
 
-@pytest.mark.parametrize("case", ["CombCleanAtLowestLevel", "SingleToneCleanAfterOneRetry"])
+# CLEAN SEGMENT AFTER A CLIPPED ONE
+# Start words found with the model's tone sum over the step timing and the cycles
+# between measurements seen on the DAC port
+TURNING_START = {False: -805_180, True: -819_490}
+TURNING_STEP = 1 << 15
+TURNING_AMPLITUDE = 35_000
+
+
+@test(timeout_time=40, timeout_unit="ms")
+class CleanSegmentAfterClipped(LurioTest):
+    """A single tone whose segment 0 clips at attenuation 0 and whose segment 1 never does.
+
+    The tone sweeps through zero frequency within segment 1, so its phase turns slowly,
+    and 0.6 dB above full scale it saturates the DAC only while its phase is within
+    about 20 degrees of an axis. The start word places the phase so that it leaves that
+    range within the D_TONE beats before segment 1's first beat, after segment 0 was
+    measured again 6 dB lower, and turns back before it reaches the range again. A timing
+    change that moves the crossing fails the item as not reached.
+    """
+
+    async def body(self):
+        board = self.scoreboard
+        name = "clean after clipped"
+        loop_with_gain(self)
+        await self.host.setup_rings()
+        descriptor = clip_search(self.build, 0x53, 1, False)
+        descriptor.start = TURNING_START[self.build.small] & 0xFFFFFFFF
+        descriptor.step = TURNING_STEP
+        level = clip_free_level([TURNING_AMPLITUDE])
+        board.check(level == 1, f"{name}: the tone is clip-free from attenuation {level} by the DAC sum, expected 1")
+        segments, records, traces, events = await run_clip_search(self, descriptor, TURNING_AMPLITUDE, name)
+
+        # segment 0 clips once, segment 1 is clean
+        expected = {0: (1, [VERDICT_RETRY_LOWER, VERDICT_RELEASE], FLAG_RETRIED), 1: (0, [VERDICT_RELEASE], 0)}
+        for index, (attenuation, verdicts, flags) in expected.items():
+            word = records.get(index)
+            wanted = expected_segment(attenuation)
+            board.check(
+                word is not None and all(word[key] == value for key, value in wanted.items()),
+                f"{name}: segment {index} record {word}, expected attenuation {attenuation}, {attenuation} clip retries, verdict {VERDICT_RELEASE}",
+            )
+            seen = segments[16 * index].verdicts
+            board.check(seen == verdicts, f"{name}: segment {index} verdicts from the DAC stream {seen}, expected {verdicts}")
+            check_released(board, f"{name}, segment {index}", [record for record in traces if record.header.info // 16 == index], flags)
+
+        tails = tail_only_steps(self, events, descriptor)
+        self.logger.info(f"{name}: steps that clipped only before their first DAC beat {tails}")
+        board.check((16, 0) in tails, f"{name}: segment 1's first step did not clip only before its first DAC beat, so the case was not reached")
+
+
+@pytest.mark.parametrize("case", ["CombCleanAtLowestLevel", "SingleToneCleanAfterOneRetry", "CleanSegmentAfterClipped"])
 @pytest.mark.parametrize("small", [0, 1])
 def test_clip_recovery(small, case):
     run_top("test_clip_recovery", small, testcase=case)
