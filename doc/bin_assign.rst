@@ -127,11 +127,15 @@ The unit is split into four modules.
   result per design index is its candidate index, a found bit and a
   shared bit, and a taken and a shared bit per entry mark the owners and
   the merged candidates.
-- ``lr_assign_window`` plans one window at a time: a bit-serial restoring
-  divider finds the nearest grid index (32 cycles), a four-step one finds
-  the slot position and step of the first point, and a shift-and-add loop
-  forms the start frequency. A window takes about 55 cycles, which does
-  not matter next to the measurement of the window.
+- ``lr_assign_window`` plans one window at a time. The distance of the
+  design frequency from the sweep start and the step's magnitude are
+  registered first, and the distance is negated for a downward step in a
+  cycle of its own, so that the negate is not chained with the
+  subtraction. A bit-serial restoring divider then finds the nearest grid
+  index (32 cycles), a four-step one finds the slot position and step of
+  the first point, and a shift-and-add loop forms the start frequency. A
+  window takes about 56 cycles, which does not matter next to the
+  measurement of the window.
 - The grid size ``G = K P`` comes from a second ``lr_mul``, whose operand
   registers take the slot count and the point count at the job start.
   ``G`` is ready three cycles after the start. The planner reads it first
@@ -255,6 +259,14 @@ Directed cases:
   than every kept one, must still get a place and be matched,
 - a design list longer than the mask, with windows clipped at both ends of
   the span,
+- a downward sweep, and an upward one that crosses 2\ :sup:`31`, each
+  with the resonance at step 110 of 128 found only by its window at steps
+  64 to 127,
+- windows of upward and downward sweeps at half a step (rounded up), one
+  word below it, beyond the last point (clamped), at a distance of
+  -2\ :sup:`31` and 2\ :sup:`31` - 1, and behind the start, and windows
+  of a step word of 2\ :sup:`31` and of a step of 0, where the planner's
+  nearest grid index is compared with the model as well,
 - an empty pass, and a track job, which the unit must leave alone,
 - a halt while records are being written, then a clean job,
 - a halt at the first commit (every commit must still follow, with no

@@ -603,12 +603,15 @@ of masked slots in a comb and 1 otherwise, and ``P`` the points per slot,
 the grid has ``G = K P`` points, and global index ``g = pos * P + step``
 (``pos`` the slot position, ``step`` the step index) has the frequency word
 ``start + g * step`` (modulo 2\ :sup:`32`). For a missing design frequency
-``D`` the nearest grid index ``g*`` is found as follows, with
-``x = D - start`` as a signed 33-bit difference and the step read unsigned:
+``D`` the nearest grid index ``g*`` is found from the distance ``x`` of
+``D`` along the sweep. ``x`` is ``(D - start) mod 2^32`` read as a signed
+32-bit value, and negated when the step is downward (a step word of
+2\ :sup:`31` or more), so that ``-2^31`` becomes ``2^31`` for a downward
+step. ``|step|`` is the magnitude of the step read as signed.
 
 - ``x < 0`` gives ``g* = 0``.
-- Otherwise ``q = floor(x / step)`` and ``r = x - q step``, and
-  ``g* = q + 1`` when ``2 r >= step``, else ``q``. A step of 0 gives
+- Otherwise ``q = floor(x / |step|)`` and ``r = x - q |step|``, and
+  ``g* = q + 1`` when ``2 r >= |step|``, else ``q``. A step of 0 gives
   ``g* = G - 1``.
 - ``g*`` is clamped to ``G - 1``.
 

@@ -24,6 +24,7 @@ module lr_assign_window
 
   typedef enum logic [2:0] {
     STATE_IDLE,
+    STATE_DISTANCE,
     STATE_DIVIDE,
     STATE_ROUND,
     STATE_CLIP,
@@ -36,6 +37,9 @@ module lr_assign_window
   logic   [  FREQ_W-1:0] remainder;
   logic   [  QUOT_W-1:0] quotient;
   logic   [  FREQ_W-1:0] dividend;
+  logic   [  FREQ_W-1:0] magnitude;  // |step|, 2^31 for a step word of 2^31
+  logic                  downward;
+  logic                  behind;
   logic   [         5:0] bit_count;
   logic   [  GRID_W-1:0] nearest;
   logic   [  GRID_W-1:0] first;
@@ -45,15 +49,16 @@ module lr_assign_window
   logic   [  FREQ_W-1:0] addend;
   logic   [  FREQ_W-1:0] window_start;
   logic                  window_last;
-  logic   [    FREQ_W:0] offset;
   logic   [  FREQ_W+1:0] trial;
   logic   [  GRID_W-1:0] top_index;
   logic   [  GRID_W-1:0] divisor;
   logic   [  GRID_W-1:0] clipped;
 
-  // Signed 33-bit distance of the design frequency above the sweep start
-  assign offset = {design_freq[FREQ_W-1], design_freq} - {sweep_start[FREQ_W-1], sweep_start};
-  assign trial = {1'b0, remainder, dividend[FREQ_W-1]} - {2'b0, sweep_step};
+  // The dividend holds (D - start) mod 2^32 until STATE_DISTANCE negates it
+  // for a downward step, in a cycle of its own to keep the negate off the
+  // subtractor. A negated -2^31 is the unsigned 2^31 the divider expects.
+  assign behind = downward ? (!dividend[FREQ_W-1] && dividend != '0) : dividend[FREQ_W-1];
+  assign trial = {1'b0, remainder, dividend[FREQ_W-1]} - {2'b0, magnitude};
   assign top_index = grid_points - 1'b1;
   assign divisor = GRID_W'(points) << bit_count[1:0];
 
@@ -78,16 +83,24 @@ module lr_assign_window
         STATE_IDLE: begin
           if (plan) begin
             window_last <= last;
-            if (offset[FREQ_W]) begin
-              nearest <= '0;
-              state   <= STATE_CLIP;
-            end else begin
-              dividend  <= offset[FREQ_W-1:0];
-              remainder <= '0;
-              quotient  <= '0;
-              bit_count <= 6'(FREQ_W - 1);
-              state     <= STATE_DIVIDE;
-            end
+            dividend    <= design_freq - sweep_start;
+            downward    <= sweep_step[FREQ_W-1];
+            magnitude   <= sweep_step[FREQ_W-1] ? -sweep_step : sweep_step;
+            state       <= STATE_DISTANCE;
+          end
+        end
+
+        // Distance along the sweep
+        STATE_DISTANCE: begin
+          if (behind) begin
+            nearest <= '0;
+            state   <= STATE_CLIP;
+          end else begin
+            dividend  <= downward ? -dividend : dividend;
+            remainder <= '0;
+            quotient  <= '0;
+            bit_count <= 6'(FREQ_W - 1);
+            state     <= STATE_DIVIDE;
           end
         end
 
@@ -110,7 +123,7 @@ module lr_assign_window
 
         // Round half up, then clamp to the top of the grid
         STATE_ROUND: begin
-          if ({remainder, 1'b0} >= {1'b0, sweep_step}) begin
+          if ({remainder, 1'b0} >= {1'b0, magnitude}) begin
             if (quotient >= QUOT_W'(top_index)) begin
               nearest <= top_index;
             end else begin

@@ -105,14 +105,18 @@ def match(entries, designs, tolerance):
 
 
 def nearest_grid(design, job, grid):
-    offset = signed32(design) - signed32(job.start)
-    if offset < 0:
+    """g* from the distance along the sweep, (D - start) mod 2^32 signed, negated when the step is."""
+    step = signed32(job.step)
+    distance = signed32(design - job.start)
+    if step < 0:
+        distance = -distance
+    if distance < 0:
         return 0
-    step = job.step & MASK32
-    if step == 0:
+    magnitude = abs(step)
+    if magnitude == 0:
         return grid - 1
-    quotient, remainder = divmod(offset, step)
-    nearest = quotient + 1 if 2 * remainder >= step else quotient
+    quotient, remainder = divmod(distance, magnitude)
+    nearest = quotient + 1 if 2 * remainder >= magnitude else quotient
     return min(nearest, grid - 1)
 
 

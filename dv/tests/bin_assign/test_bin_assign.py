@@ -24,6 +24,8 @@ from assign_model import (
     BinAssignModel,
     Candidate,
     Job,
+    nearest_grid,
+    signed32,
 )
 from common.runner import run, simulator
 
@@ -99,6 +101,18 @@ def at_frequency(target, job, rng, **fields):
     return Candidate(freq=freq, frac=frac, step=grid & 0x3FF, **fields)
 
 
+def on_sweep(job, position, rng, **fields):
+    """A candidate at a grid position with a fraction, for a step of either sign."""
+    grid = int(position)
+    frac = round((position - grid) * 0x10000)
+    fields.setdefault("width", rng.randrange(24, 64))
+    return Candidate(freq=(job.start + grid * job.step) & MASK32, frac=frac, step=grid % job.points, **fields)
+
+
+def sweep_word(job, position):
+    return (job.start + round(position * signed32(job.step))) & MASK32
+
+
 def random_job(rng, num_slots, **overrides):
     mask = 0
     while mask & ((1 << num_slots) - 1) == 0:
@@ -136,6 +150,7 @@ class Bench:
         self.records = []
         self.beats = []
         self.windows = []
+        self.nearest = []  # the planner's g* of each window taken
         self.commits = []
         self.done_count = 0
         self.drops = 0
@@ -186,6 +201,7 @@ class Bench:
                     self.last_record_cycle = self.cycle
             if dut.window_valid.value and dut.window_ready.value:
                 self.windows.append(unpack_window(int(dut.window_data.value)))
+                self.nearest.append(int(dut.u_dut.u_window.nearest.value))
             if dut.commit.value:
                 entry = unpack_entry(int(dut.commit_entry.value))
                 self.commits.append((int(dut.commit_slot.value),) + entry)
@@ -239,6 +255,7 @@ class Bench:
 
     def reset_log(self):
         self.records, self.beats, self.windows, self.commits = [], [], [], []
+        self.nearest = []
         self.done_count = 0
         self.drops = 0
         self.last_record_cycle = self.first_commit_cycle = self.done_cycle = None
@@ -520,6 +537,163 @@ async def directed(dut):
         await RisingEdge(dut.clk)
     assert bench.done_count == 0 and not bench.records and not bench.commits, "track job touched"
     await bench.end()
+
+
+# RE-SEARCH WINDOW PLACEMENT
+# Windows are checked against the model, and their first grid index and the
+# planner's g* against values worked out from the specification's rule.
+
+def window_first(window, job):
+    return window["first_pos"] * job.points + window["first_step"]
+
+
+async def research_across(bench, job, label):
+    """Resonators at steps 20, 20.25, 45 and 110 of five design positions, the one at 110 missed."""
+    rng = bench.rng
+    positions = [20, 20.25, 45, 70, 110]
+    designs = sorted((sweep_word(job, x) for x in positions), key=signed32)
+    index = {x: designs.index(sweep_word(job, x)) for x in positions}
+    cands = [on_sweep(job, x, rng) for x in (20, 20.25, 45)]
+
+    def found(window):
+        first = window_first(window, job)
+        return [on_sweep(job, 110, rng, slot=window["slot"])] if first <= 110 < first + window["points"] else []
+
+    outcome = await run_case(bench, job, designs, cands, found, label=label)
+    grid = job.points
+    expected = {70: min(max(70 - 32, 0), grid - 64), 110: min(max(110 - 32, 0), grid - 64)}
+    order = sorted(expected, key=lambda x: index[x])
+    firsts = [window_first(window, job) for window in outcome.windows]
+    assert firsts == [expected[x] for x in order], f"{label}: windows start at grid {firsts}"
+    assert bench.nearest == order, f"{label}: g* {bench.nearest}"
+    flags = flags_of(outcome)
+    want = MATCHED | ASSIGNED | RESEARCHED | FROM_RESEARCH
+    assert flags[index[110]] & want == want, f"{label}: step 110 outcome {flags[index[110]]:#x}"
+    assert flags[index[70]] & (MISSING | RESEARCHED) == MISSING | RESEARCHED, f"{label}: step 70 outcome"
+
+
+async def window_edges(bench, job, cases, label):
+    """Every design frequency missing: cases are (design word, g* by the specification)."""
+    cases = sorted(cases, key=lambda case: signed32(case[0]))
+    designs = [word for word, _ in cases]
+    grid = span(job, bench.num_slots)
+    for word, nearest in cases:
+        assert nearest_grid(word, job, grid) == nearest, f"{label}: model g* of {word:#010x}"
+    outcome = await run_case(bench, job, designs, [], lambda window: [], label=label)
+    assert bench.nearest == [nearest for _, nearest in cases], f"{label}: g* {bench.nearest}"
+    for window, (word, nearest) in zip(outcome.windows, cases):
+        first = 0 if grid <= 64 else min(max(nearest - 32, 0), grid - 64)
+        assert window_first(window, job) == first, f"{label}: window of {word:#010x} at {window_first(window, job)}"
+        assert window["start"] == (job.start + first * job.step) & MASK32, f"{label}: window start of {word:#010x}"
+
+
+MAGNITUDE = 5 << 20
+HALF_TURN = 1 << 31
+
+
+async def window_bench(dut, salt):
+    num_slots = int(dut.NUM_SLOTS.value)
+    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + salt)
+    bench = Bench(dut, num_slots, rng)
+    await bench.start()
+    return bench
+
+
+def window_job(rng, num_slots, step, start, points, expected, **overrides):
+    values = dict(slot_mask=(1 << num_slots) - 1, comb=False, points=points, start=start, step=step & MASK32,
+                  use_design=True, expected=expected, tolerance=min(2 * abs(signed32(step)), MASK32),
+                  min_spacing=0)
+    values.update(overrides)
+    return random_job(rng, num_slots, **values)
+
+
+@cocotb.test()
+async def research_downward(dut):
+    """A downward sweep on one side of 2^31, its missing resonance at step 110."""
+    bench = await window_bench(dut, 17)
+    job = window_job(bench.rng, bench.num_slots, -MAGNITUDE, 0x6000_0000, 128, 5, slot_mask=0b1111)
+    await research_across(bench, job, "downward")
+
+
+@cocotb.test()
+async def research_across_half_turn(dut):
+    """An upward sweep that crosses 2^31 at step 30, so later design words are negative."""
+    bench = await window_bench(dut, 19)
+    start = HALF_TURN - int(30.5 * MAGNITUDE)
+    job = window_job(bench.rng, bench.num_slots, MAGNITUDE, start, 128, 5, slot_mask=0b1111)
+    await research_across(bench, job, "across 2^31")
+
+
+@cocotb.test()
+async def window_downward_edges(dut):
+    """Half a step rounds up, beyond the last point clamps, a distance of -2^31 lies ahead."""
+    bench = await window_bench(dut, 23)
+    start = 0x6000_0000
+    half = start - 100 * MAGNITUDE - MAGNITUDE // 2
+    cases = [
+        (half & MASK32, 101),
+        ((half + 1) & MASK32, 100),
+        ((start - 255 * MAGNITUDE - MAGNITUDE // 2) & MASK32, 255),
+        ((start - 33 * MAGNITUDE) & MASK32, 33),
+        ((start + HALF_TURN) & MASK32, 255),
+        ((start + HALF_TURN - 1) & MASK32, 0),
+        ((start + MAGNITUDE) & MASK32, 0),
+        (start, 0),
+    ]
+    job = window_job(bench.rng, bench.num_slots, -MAGNITUDE, start, 256, len(cases))
+    await window_edges(bench, job, cases, "downward edges")
+
+
+@cocotb.test()
+async def window_upward_edges(dut):
+    """A distance of -2^31 lies behind the start, and 2^31 - 1 beyond the last point."""
+    bench = await window_bench(dut, 29)
+    start = 0x1000_0000
+    half = start + 100 * MAGNITUDE + MAGNITUDE // 2
+    cases = [
+        (half & MASK32, 101),
+        ((half - 1) & MASK32, 100),
+        ((start + 255 * MAGNITUDE + MAGNITUDE // 2) & MASK32, 255),
+        ((start + 33 * MAGNITUDE) & MASK32, 33),
+        ((start + HALF_TURN) & MASK32, 0),
+        ((start + HALF_TURN - 1) & MASK32, 255),
+        ((start - 1) & MASK32, 0),
+    ]
+    job = window_job(bench.rng, bench.num_slots, MAGNITUDE, start, 256, len(cases))
+    await window_edges(bench, job, cases, "upward edges")
+
+
+@cocotb.test()
+async def window_half_turn_step(dut):
+    """A step word of 2^31 is downward with a magnitude of 2^31."""
+    bench = await window_bench(dut, 31)
+    start = 0x1000_0000
+    cases = [
+        ((start + HALF_TURN) & MASK32, 1),
+        ((start + HALF_TURN + 1) & MASK32, 1),
+        ((start - (1 << 30)) & MASK32, 1),
+        ((start - (1 << 30) + 1) & MASK32, 0),
+        ((start + 1) & MASK32, 0),
+        (start, 0),
+    ]
+    job = window_job(bench.rng, bench.num_slots, HALF_TURN, start, 128, len(cases))
+    await window_edges(bench, job, cases, "step of 2^31")
+
+
+@cocotb.test()
+async def window_zero_step(dut):
+    """A step of 0 gives G - 1 unless the distance is negative."""
+    bench = await window_bench(dut, 37)
+    start = 0x2000_0000
+    cases = [
+        (start + 5, 127),
+        (start, 127),
+        (start - 1, 0),
+        ((start + 0x7000_0000) & MASK32, 127),
+        ((start + HALF_TURN) & MASK32, 0),
+    ]
+    job = window_job(bench.rng, bench.num_slots, 0, start, 128, len(cases), tolerance=0)
+    await window_edges(bench, job, cases, "step of 0")
 
 
 @cocotb.test()
