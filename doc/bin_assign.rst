@@ -128,10 +128,10 @@ The unit is split into four modules.
   shared bit, and a taken and a shared bit per entry mark the owners and
   the merged candidates.
 - ``lr_assign_window`` plans one window at a time. The distance of the
-  design frequency from the sweep start and the step's magnitude are
-  registered first, and the distance is negated for a downward step in a
-  cycle of its own, so that the negate is not chained with the
-  subtraction. A bit-serial restoring divider then finds the nearest grid
+  design frequency from the sweep start and the step word are registered
+  first, and both are negated for a downward step in a cycle of their own,
+  so that neither negate is chained with the subtraction or the descriptor
+  input. A bit-serial restoring divider then finds the nearest grid
   index (32 cycles), a four-step one finds the slot position and step of
   the first point, and a shift-and-add loop forms the start frequency. A
   window takes about 56 cycles, which does not matter next to the
@@ -203,9 +203,12 @@ build period.
 =========  =======  =========  ==========  =====================================
 Build      Cells    Registers  Slack       Latest path
 =========  =======  =========  ==========  =====================================
-Large      103,437  13,659     +0.03 ns    ``entry_insert`` to the list entries
-Small      96,095   12,797     +0.07 ns    list entries to the sort tree's ranks
+Large      103,937  13,693     +0.09 ns    ``TOLERANCE`` to the list entries
+Small      96,502   12,831     +0.02 ns    ``entry_insert`` to the list entries
 =========  =======  =========  ==========  =====================================
+
+The window planner's paths have at least 0.9 ns to spare against the
+96 MHz clock in the static timing report of both builds.
 
 Before the fetch cycle, whole-block synthesis of the large build (``make
 synth``) had its latest path in the record walk, from ``phase`` through the

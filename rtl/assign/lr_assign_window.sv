@@ -54,9 +54,10 @@ module lr_assign_window
   logic   [  GRID_W-1:0] divisor;
   logic   [  GRID_W-1:0] clipped;
 
-  // The dividend holds (D - start) mod 2^32 until STATE_DISTANCE negates it
-  // for a downward step, in a cycle of its own to keep the negate off the
-  // subtractor. A negated -2^31 is the unsigned 2^31 the divider expects.
+  // The dividend holds (D - start) mod 2^32 and the magnitude the step word
+  // until STATE_DISTANCE negates both for a downward step. The negates take
+  // registered operands to keep them off the subtractor and the descriptor
+  // port. A negated -2^31 is the unsigned 2^31 the divider expects.
   assign behind = downward ? (!dividend[FREQ_W-1] && dividend != '0) : dividend[FREQ_W-1];
   assign trial = {1'b0, remainder, dividend[FREQ_W-1]} - {2'b0, magnitude};
   assign top_index = grid_points - 1'b1;
@@ -85,13 +86,14 @@ module lr_assign_window
             window_last <= last;
             dividend    <= design_freq - sweep_start;
             downward    <= sweep_step[FREQ_W-1];
-            magnitude   <= sweep_step[FREQ_W-1] ? -sweep_step : sweep_step;
+            magnitude   <= sweep_step;
             state       <= STATE_DISTANCE;
           end
         end
 
         // Distance along the sweep
         STATE_DISTANCE: begin
+          magnitude <= downward ? -magnitude : magnitude;
           if (behind) begin
             nearest <= '0;
             state   <= STATE_CLIP;
