@@ -127,11 +127,15 @@ The unit is split into four modules.
   result per design index is its candidate index, a found bit and a
   shared bit, and a taken and a shared bit per entry mark the owners and
   the merged candidates.
-- ``lr_assign_window`` plans one window at a time: a bit-serial restoring
-  divider finds the nearest grid index (32 cycles), a four-step one finds
-  the slot position and step of the first point, and a shift-and-add loop
-  forms the start frequency. A window takes about 55 cycles, which does
-  not matter next to the measurement of the window.
+- ``lr_assign_window`` plans one window at a time. The distance of the
+  design frequency from the sweep start and the step word are registered
+  first, and both are negated for a downward step in a cycle of their own,
+  so that neither negate is chained with the subtraction or the descriptor
+  input. A bit-serial restoring divider then finds the nearest grid
+  index (32 cycles), a four-step one finds the slot position and step of
+  the first point, and a shift-and-add loop forms the start frequency. A
+  window takes about 56 cycles, which does not matter next to the
+  measurement of the window.
 - The grid size ``G = K P`` comes from a second ``lr_mul``, whose operand
   registers take the slot count and the point count at the job start.
   ``G`` is ready three cycles after the start. The planner reads it first
@@ -199,9 +203,12 @@ build period.
 =========  =======  =========  ==========  =====================================
 Build      Cells    Registers  Slack       Latest path
 =========  =======  =========  ==========  =====================================
-Large      103,437  13,659     +0.03 ns    ``entry_insert`` to the list entries
-Small      96,095   12,797     +0.07 ns    list entries to the sort tree's ranks
+Large      103,937  13,693     +0.09 ns    ``TOLERANCE`` to the list entries
+Small      96,502   12,831     +0.02 ns    ``entry_insert`` to the list entries
 =========  =======  =========  ==========  =====================================
+
+The window planner's paths have at least 0.9 ns to spare against the
+96 MHz clock in the static timing report of both builds.
 
 Before the fetch cycle, whole-block synthesis of the large build (``make
 synth``) had its latest path in the record walk, from ``phase`` through the
@@ -255,6 +262,14 @@ Directed cases:
   than every kept one, must still get a place and be matched,
 - a design list longer than the mask, with windows clipped at both ends of
   the span,
+- a downward sweep, and an upward one that crosses 2\ :sup:`31`, each
+  with the resonance at step 110 of 128 found only by its window at steps
+  64 to 127,
+- windows of upward and downward sweeps at half a step (rounded up), one
+  word below it, beyond the last point (clamped), at a distance of
+  -2\ :sup:`31` and 2\ :sup:`31` - 1, and behind the start, and windows
+  of a step word of 2\ :sup:`31` and of a step of 0, where the planner's
+  nearest grid index is compared with the model as well,
 - an empty pass, and a track job, which the unit must leave alone,
 - a halt while records are being written, then a clean job,
 - a halt at the first commit (every commit must still follow, with no
