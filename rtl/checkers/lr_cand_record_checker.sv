@@ -25,17 +25,22 @@ module lr_cand_record_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   rec_beat_t word;
   assign word = records_data;
 
   // HANDSHAKE
   records_valid_held :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) records_valid && !records_ready && !halt |=> records_valid)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
+      rst_n && records_valid && !records_ready && !halt |=> records_valid)
   else $error("record valid dropped before ready");
 
   records_data_held :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
-      records_valid && !records_ready && !halt |=> $stable(
+      rst_n && records_valid && !records_ready && !halt |=> $stable(
       records_data
   ))
   else $error("record word changed while waiting");

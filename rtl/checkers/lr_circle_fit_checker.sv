@@ -57,6 +57,10 @@ module lr_circle_fit_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   assign checking = rst_n && reset_seen;
   assign flush    = halt || start || !active;
 
@@ -235,7 +239,7 @@ module lr_circle_fit_checker
 
   window_held :
   assert property (@(posedge clk) disable iff (!checking || halt)
-      (window_valid && !window_ready) |=> window_valid)
+      rst_n && window_valid && !window_ready |=> window_valid)
   else $error("window withdrawn before it was accepted");
 
   // RESULTS
@@ -322,7 +326,7 @@ module lr_circle_fit_checker
 
   pass_latency :
   assert property (@(posedge clk) disable iff (!checking || halt)
-      pass_start |-> ##PASS_LATENCY pass_valid)
+      rst_n && pass_start |-> ##PASS_LATENCY pass_valid)
   else $error("first pass point not %0d cycles after the request", PASS_LATENCY);
 
 endmodule

@@ -31,13 +31,19 @@ module lr_deriv_filter_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   // HANDSHAKE
   out_valid_held :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) out_valid && !out_ready && !halt |=> out_valid)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
+      rst_n && out_valid && !out_ready && !halt |=> out_valid)
   else $error("derivative valid dropped before ready");
 
   out_data_held :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) out_valid && !out_ready && !halt |=> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
+      rst_n && out_valid && !out_ready && !halt |=> $stable(
       out_data
   ))
   else $error("derivative point changed while waiting");

@@ -30,6 +30,10 @@ module lr_dip_cand_out_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   // QUEUES AND DIVIDERS
   body_room :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) issue |-> body_count < OUT_COUNT_W'(OUT_DEPTH))
@@ -47,12 +51,12 @@ module lr_dip_cand_out_checker
   // OUTPUT HANDSHAKE
   cands_valid_held :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
-      cands_valid && !cands_ready && !flush |=> cands_valid)
+      rst_n && cands_valid && !cands_ready && !flush |=> cands_valid)
   else $error("candidate valid dropped before ready");
 
   cands_data_held :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
-      cands_valid && !cands_ready && !flush |=> $stable(
+      rst_n && cands_valid && !cands_ready && !flush |=> $stable(
       cands_data
   ))
   else $error("candidate changed while waiting");

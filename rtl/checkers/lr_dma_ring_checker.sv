@@ -40,6 +40,10 @@ module lr_dma_ring_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   // PRODUCER
   // The length in a header and the last flag of the producer must agree.
   logic [8:0] words_left;
@@ -66,7 +70,7 @@ module lr_dma_ring_checker
   else $error("last flag disagrees with the header length");
 
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt)
-                   in_valid && !in_ready && !halt && !init |=> halt || (in_valid && $stable(
+                   rst_n && in_valid && !in_ready && !halt && !init |=> halt || (in_valid && $stable(
       in_data
   )))
   else $error("producer changed a record beat before it was taken");
@@ -91,7 +95,7 @@ module lr_dma_ring_checker
   else $error("open record with nothing left");
 
   // POINTERS
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !init && !commit |=> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && !init && !commit |=> $stable(
       head
   ))
   else $error("head moved without a committed record");

@@ -20,8 +20,12 @@ module lr_err_mon_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   ack_next_cycle :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) req && !ack |=> ack)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && req && !ack |=> ack)
   else $error("verdict not acknowledged in the next cycle");
 
   ack_after_req :

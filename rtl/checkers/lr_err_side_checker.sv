@@ -32,6 +32,10 @@ module lr_err_side_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   logic        job_open;
   logic        halt_seen;
   logic [33:0] age;
@@ -77,7 +81,7 @@ module lr_err_side_checker
 
   // A host abort is taken in every state of the job
   abort_taken :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) abort && job_open && !done |=> halt)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && abort && job_open && !done |=> halt)
   else $error("host abort ignored while the job was running or ending");
 
   // The watchdog ends a job at most W cycles after it expired
@@ -105,12 +109,12 @@ module lr_err_side_checker
 
   // RECORD STREAM
   record_valid_held :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) rec_valid && !rec_ready |=>
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) rst_n && rec_valid && !rec_ready |=>
       rec_valid)
   else $error("end record valid dropped before ready");
 
   record_data_held :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) rec_valid && !rec_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt) rst_n && rec_valid && !rec_ready |=> $stable(
       rec_data
   ))
   else $error("end record beat changed while waiting");

@@ -24,6 +24,10 @@ module lr_fifo_checker #(
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   // OCCUPANCY
   count_bounded :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) count <= COUNT_W'(DEPTH))
@@ -31,7 +35,7 @@ module lr_fifo_checker #(
 
   count_tracks_handshakes :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush) ##1 !$past(
-      flush
+      flush || !rst_n
   ) |-> count == $past(
       count
   ) + COUNT_W'($past(

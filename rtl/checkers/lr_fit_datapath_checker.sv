@@ -78,6 +78,10 @@ module lr_fit_datapath_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   assign checking = rst_n && reset_seen;
   assign drop     = start || halt;
   assign accept   = window_valid && window_ready;
@@ -127,7 +131,7 @@ module lr_fit_datapath_checker
   else $error("window accepted while another one is fitted");
 
   busy_after_accept :
-  assert property (@(posedge clk) disable iff (!checking) accept && !drop |=> busy)
+  assert property (@(posedge clk) disable iff (!checking) rst_n && accept && !drop |=> busy)
   else $error("busy low after a window was accepted");
 
   busy_until_done :

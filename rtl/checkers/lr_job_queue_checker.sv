@@ -33,6 +33,10 @@ module lr_job_queue_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   // DEPTH
   queue_bounded :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) count <= QUEUE_COUNT_W'(QUEUE_DEPTH))
@@ -40,14 +44,14 @@ module lr_job_queue_checker
 
   // ORDER
   sweep_start_is_head :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) dispatch && !head_pulse_side |=>
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && dispatch && !head_pulse_side |=>
       sweep_start && (sweep_desc == $past(
       head
   )))
   else $error("sweep job is not the dispatched head");
 
   pulse_start_is_head :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) dispatch && head_pulse_side |=>
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && dispatch && head_pulse_side |=>
       pulse_start && (pulse_desc == $past(
       head
   )))
@@ -120,14 +124,14 @@ module lr_job_queue_checker
   // Taken in the dispatch cycle, so a write in that cycle or later only
   // reaches later jobs
   sweep_cfg_from_dispatch :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) dispatch && !head_pulse_side |=>
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && dispatch && !head_pulse_side |=>
       sweep_cfg == $past(
       cfg
   ))
   else $error("sweep configuration shadow is not the dispatch cycle's");
 
   pulse_cfg_from_dispatch :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) dispatch && head_pulse_side |=>
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && dispatch && head_pulse_side |=>
       pulse_cfg == $past(
       cfg
   ))

@@ -51,6 +51,10 @@ module lr_readout_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   // RESULT BOOKKEEPING
   // Accepted acquisitions minus results, cleared by a halt that drops the
   // acquisition in progress.
@@ -74,8 +78,8 @@ module lr_readout_checker
   else $error("result without an outstanding acquisition");
 
   acquisition_ends_with_result :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) acq_active && !result_valid && !halt
-      |=> acq_active)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      rst_n && acq_active && !result_valid && !halt |=> acq_active)
   else $error("acquisition ended without a result");
 
   result_ends_acquisition :
@@ -84,7 +88,7 @@ module lr_readout_checker
 
   feedback_follows_result :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fb_valid == $past(
-      result_valid
+      rst_n && result_valid
   ))
   else $error("fb_valid is not the registered result");
 
@@ -120,7 +124,9 @@ module lr_readout_checker
 
   // OWNERSHIP AND AMPLITUDE
   ownership_follows_busy :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ##1 tone_on == $past(busy))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ##1 tone_on == $past(
+      rst_n ? busy : '0
+  ))
   else $error("pulse ownership is not the registered busy mask");
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
@@ -155,11 +161,11 @@ module lr_readout_checker
 
   // COMMANDS
   play_refused :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) (play && play_active) |=> overlap)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && play && play_active |=> overlap)
   else $error("play issued during a play was not reported as an overlap");
 
   acquisition_refused :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) (acquire && acq_active) |=> overlap)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && acquire && acq_active |=> overlap)
   else $error("acquisition issued during an acquisition was not reported as an overlap");
 
   overlap_has_cause :
@@ -180,8 +186,8 @@ module lr_readout_checker
 
   // RECORDS
   record_held :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) record_valid && !record_ready && !halt
-      |=> record_valid && $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      rst_n && record_valid && !record_ready && !halt |=> record_valid && $stable(
       record_data
   ))
   else $error("shot record beat withdrawn or changed before it was taken");

@@ -30,9 +30,13 @@ module lr_rec_mux_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   // HANDSHAKES
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
-                   out.valid && !out.ready && !flush |=> flush || (out.valid && $stable(
+                   rst_n && out.valid && !out.ready && !flush |=> flush || (out.valid && $stable(
       out.data
   )))
   else $error("merged record beat changed before it was taken");
@@ -47,7 +51,7 @@ module lr_rec_mux_checker
   else $error("another input took the output in the middle of a record");
 
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || flush)
-                   push && !in_data[pick].last && !flush |=> flush || (locked && owner == $past(
+                   rst_n && push && !in_data[pick].last && !flush |=> flush || (locked && owner == $past(
       pick
   )))
   else $error("merger lost the owner of an open record");

@@ -28,17 +28,21 @@ module lr_regs_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   // REQUESTER RULES
   enable_needs_select :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) penable |-> psel)
   else $error("apb penable without psel");
 
   setup_then_access :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) psel && !penable |=> psel && penable)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && psel && !penable |=> psel && penable)
   else $error("apb setup phase not followed by an access phase");
 
   request_held :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) psel && !penable |=> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && psel && !penable |=> $stable(
       paddr
   ) && $stable(
       pwrite

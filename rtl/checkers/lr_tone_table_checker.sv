@@ -30,9 +30,14 @@ module lr_tone_table_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_slot
     host_copy_whole :
-    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) host_commit && host_commit_mask[s] |=>
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+        rst_n && host_commit && host_commit_mask[s] |=>
         pending_flag[s] && (pending_entry[s] == $past(
         stage[s]
     )))
@@ -40,7 +45,7 @@ module lr_tone_table_checker
 
     sweep_copy_whole :
     assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
-        sweep_commit && (32'(sweep_commit_slot) == s) && !(host_commit && host_commit_mask[s])
+        rst_n && sweep_commit && (32'(sweep_commit_slot) == s) && !(host_commit && host_commit_mask[s])
         |=> pending_flag[s] && (pending_entry[s] == $past(
         sweep_commit_entry
     )))
@@ -49,7 +54,7 @@ module lr_tone_table_checker
     // The host wins a commit to the same slot in the same cycle
     host_wins_same_cycle :
     assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
-        host_commit && host_commit_mask[s] && sweep_commit && (32'(sweep_commit_slot) == s)
+        rst_n && host_commit && host_commit_mask[s] && sweep_commit && (32'(sweep_commit_slot) == s)
         |=> pending_flag[s] && (pending_entry[s] == $past(
         stage[s]
     )))
@@ -60,7 +65,9 @@ module lr_tone_table_checker
         host_commit && host_commit_mask[s] && sweep_commit && (32'(sweep_commit_slot) == s));
 
     active_from_pending :
-    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $changed(
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $past(
+        rst_n
+    ) && $changed(
         active_entry[s]
     ) |-> $past(
         pending_flag[s] && !busy[s]
@@ -70,7 +77,7 @@ module lr_tone_table_checker
     else $error("active entry changed other than by a whole pending copy");
 
     no_swap_while_busy :
-    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) busy[s] |=> $stable(
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && busy[s] |=> $stable(
         active_entry[s]
     ))
     else $error("active entry changed while the slot was busy");

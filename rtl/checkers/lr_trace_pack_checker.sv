@@ -29,9 +29,13 @@ module lr_trace_pack_checker
     end
   end
 
+  // Properties that compare two cycles also sample rst_n, so that no attempt
+  // compares a cycle before a reset with one after it. The disable covers only
+  // the cycles with rst_n low, and a reset may be a single cycle.
+
   // OUTPUT STREAM
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || job.halt)
-                   records.valid && !records.ready && !job.halt |=> job.halt || (records.valid && $stable(
+                   rst_n && records.valid && !records.ready && !job.halt |=> job.halt || (records.valid && $stable(
       records.data
   )))
   else $error("trace record beat changed before it was taken");
