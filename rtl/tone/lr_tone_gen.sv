@@ -173,6 +173,12 @@ module lr_tone_gen
     end
   end
 
+  // The sums clear in the reset cycle itself, because the fill register still
+  // holds its old value at that edge and a reset may last one cycle only.
+  logic sum_enable;
+
+  assign sum_enable = rst_n && fill[LATENCY-2];
+
   // SLOT SUMS
   logic [LANES-1:0] saturated_i;
   logic [LANES-1:0] saturated_q;
@@ -182,7 +188,7 @@ module lr_tone_gen
         .NUM_SLOTS(NUM_SLOTS)
     ) u_sum_i (
         .clk(clk),
-        .enable(fill[LATENCY-2]),
+        .enable(sum_enable),
         .scaled(scaled_i[lane]),
         .sample(dac_i[lane*SAMPLE_W+:SAMPLE_W]),
         .saturated(saturated_i[lane])
@@ -192,7 +198,7 @@ module lr_tone_gen
         .NUM_SLOTS(NUM_SLOTS)
     ) u_sum_q (
         .clk(clk),
-        .enable(fill[LATENCY-2]),
+        .enable(sum_enable),
         .scaled(scaled_q[lane]),
         .sample(dac_q[lane*SAMPLE_W+:SAMPLE_W]),
         .saturated(saturated_q[lane])
