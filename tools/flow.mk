@@ -14,9 +14,32 @@ synth: $(foreach build,$(BUILDS),synth-$(build))
 
 synth-%: $(RTL_LIST) $(MACRO_LIST) syn/constraints.sdc syn/synthesis.sdc tools/synth.tcl
 	mkdir -p $(BUILD_DIR)/synth/$*
+	rm -f $(BUILD_DIR)/synth/$*/results.txt $(BUILD_DIR)/synth/$*/failing.txt
 	gatesyn --run-record $(BUILD_DIR)/synth/$*/run.json tools/synth.tcl $* $(BUILD_DIR)/synth/$* \
 	  2>&1 | tee $(BUILD_DIR)/synth/$*/synth.log
 	@grep -i -E "cells|area|slack" $(BUILD_DIR)/synth/$*/results.txt
+	@$(call synth_slack_check,$(BUILD_DIR)/synth/$*)
+
+# Slack check of one synthesis run
+# results.txt must hold exactly one line "worst slack S" with S a number of at
+# least zero ("none" means no timed path and fails). failing.txt lists every
+# endpoint at or below zero slack as "Endpoint NAME, slack S, from START", or
+# holds the single line "No path is found". Any endpoint below zero, an empty
+# report or a line of another form fails the build.
+synth_slack_check = \
+  awk '/^worst slack/ { lines++; if ($$3 !~ /^[-+]?[0-9]+(\.[0-9]+)?$$/) { print "synthesis: unreadable: " $$0; bad = 1 } \
+         else if ($$3 + 0 < 0) { print "synthesis: worst slack " $$3 " ns is negative"; bad = 1 } } \
+       END { if (lines != 1) { print "synthesis: " lines + 0 " worst slack lines in " FILENAME; bad = 1 }; exit bad }' \
+    $(1)/results.txt && \
+  awk 'NF == 0 { next } { lines++ } \
+       /^No path is found$$/ { none++; next } \
+       match($$0, /^Endpoint [^ ]+, slack [-+]?[0-9]+(\.[0-9]+)?(,|$$)/) { \
+         split($$0, words, ", slack "); split(words[2], value, ","); \
+         if (value[1] + 0 < 0) failing++; next } \
+       { print "synthesis: unreadable: " $$0; bad = 1 } \
+       END { if (lines == 0 || (none && lines != 1)) { print "synthesis: " FILENAME " is empty or mixed"; bad = 1 } \
+             if (failing) { print "synthesis: " failing " failing endpoints"; bad = 1 }; exit bad }' \
+    $(1)/failing.txt
 
 # LAYOUT
 # Each unit of syn/units.mk behind its wrapper: gatesyn builds the netlist,
