@@ -11,8 +11,9 @@ wrappers take the unit's own parameters (``NUM_SLOTS`` and, where the unit has
 lanes, ``LANES``) and pass the lint of ``make lint`` on both builds.
 
 Every unit of both builds is laid out with one configuration,
-``syn/config.mk``, and one constraint file, ``syn/constraints.sdc``, through
-the stock OpenROAD-flow-scripts on IHP SG13G2. ``make pnr-UNIT BUILD=1``
+``syn/config.mk``, and one constraint file, ``syn/constraints.sdc``, which
+reads the unit's port budget from ``syn/budgets/``, through the stock
+OpenROAD-flow-scripts on IHP SG13G2. ``make pnr-UNIT BUILD=1``
 lays out one unit of the small build (``BUILD=0`` for the large one), and
 ``make pnr`` lays out all of them, one at a time, and fails if any unit fails.
 The tools that run each step are listed in ``tools/README.rst``.
@@ -131,9 +132,14 @@ Constraints and settings
    * - Clock
      - ``clk``, 10.417 ns (96 MHz), 0.15 ns uncertainty
    * - Input delay
-     - 3.125 ns maximum (0.3 of the period), 0.4 ns minimum, driven by ``sg13g2_buf_4``
+     - Maximum: the signal's arrival at the boundary, 0.5 of the period unless
+       the unit's budget gives another fraction, and 0.3 of the period
+       (3.125 ns) at the chip's ports. Minimum 0.4 ns. Driven by ``sg13g2_buf_4``
    * - Output delay
-     - 3.125 ns maximum, -0.3 ns minimum (a 0.3 ns hold time at the receiver), 0.02 pF load
+     - Maximum: the rest of the period after the signal's arrival, 0.5 of the
+       period unless the unit's budget gives another fraction, and 3.125 ns at
+       the chip's ports. Minimum -0.3 ns (a 0.3 ns hold time at the receiver).
+       0.02 pF load
    * - Delay reference
      - The ``CLK`` pin of one of the unit's flops (``-reference_pin``)
    * - Corners
@@ -155,7 +161,8 @@ and in synthesis from RTL, where there is no flop yet, they count from the
 clock port.
 
 The constraints hold no exception. The layout reads ``syn/constraints.sdc``
-alone, so the reset is timed as any other input. ``syn/synthesis.sdc`` adds a
+and the unit's budget, so the reset is timed as any other input (a chip
+port, at 0.3 of the period). ``syn/synthesis.sdc`` adds a
 false path from ``rst_n`` for synthesis only, because before placement the
 reset is one unbuffered net of full fan-out.
 
@@ -165,6 +172,284 @@ their ``VDD!``, ``VDDARRAY!`` and ``VSS!`` pins on Metal4. A macro grid lays
 Metal5 stripes across every macro, joined to the Metal4 pins below and the
 TopMetal1 stripes above, and ``VDD!`` and ``VDDARRAY!`` are both joined to
 ``VDD``.
+
+Port budgets
+------------
+
+Every signal between two units arrives at the boundary at a set fraction of
+the period. The receiver's input delay is that fraction and the driver's
+output delay is the rest of the period, so the driver's logic after its last
+flop and the receiver's logic before its first flop share one period, each
+side less the clock uncertainty. A unit that passes a signal on without a
+register (a feedthrough) sees its input arrive at one fraction and must
+deliver its output by a later one, and has the difference. Along any chain
+of units the fractions rise, so the chain as a whole also fits one period.
+
+Most boundaries lie at half the period. ``syn/budgets/UNIT.sdc``, which
+``syn/constraints.sdc`` reads for the wrapper ``lr_UNIT_wrap``, sets the
+others, and a wrapper without a budget file stops the constraints. The flow
+reads a copy of the constraint file, so there the budgets are found beside
+``SDC_FILE``. The chip's ports (APB, AXI, the converters, ``rst_n``,
+``lo_lock``, ``trigger_in``, ``trigger_out``, ``fb_mask``, ``fb_valid`` and
+``irq``) keep 0.3 of the period for the logic outside the block, so the
+constraints of ``make synth`` are those of before.
+
+The fractions follow from the logic of each wrapper's netlist as the
+synthesis step of ``make pnr-UNIT BUILD=0`` builds it, timed before layout
+on the former constraints (0.3 of the period at every port). Registered
+outputs arrive early and leave the receiver most of the period, and each
+chain through a feedthrough gets rising fractions in proportion to the
+logic on each side. These boundaries lie elsewhere than half the period:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 26 24 10
+
+   * - Signals
+     - Driver
+     - Receivers
+     - Arrival
+   * - Job descriptor (``job_desc``, ``sweep_kind``)
+     - register file
+     - every unit but the tone generator and the demodulator
+     - 0.15
+   * - Job start, active, configuration and abort, tone table state, DMA
+       settings, host memory writes
+     - register file
+     - as above
+     - 0.2
+   * - Job halt, done and status, verdict
+     - error monitor
+     - the units that read the job, the register file, the DMA engine and
+       the demodulator (``flush``)
+     - 0.2
+   * - Commands (``cmd_play``, ``cmd_acquire`` and their fields)
+     - feedback sequencer
+     - readout engine
+     - 0.15
+   * - Command state (``cmd_*_active``, ``cmd_overlap``, ``cmd_result_*``,
+       ``cmd_records_idle``)
+     - readout engine
+     - feedback sequencer, error monitor
+     - 0.2
+   * - ``pulse_state.busy``
+     - readout engine
+     - feedback sequencer, register file, sweep sequencer, tone generator
+     - 0.45
+   * - ``pulse_state.quiet``
+     - feedback sequencer
+     - register file, sweep sequencer, tone generator
+     - 0.6
+   * - Sweep tone on, frequency, amplitude
+     - sweep sequencer
+     - tone generator
+     - 0.35, 0.2, 0.875
+   * - Pulse tone on and frequency
+     - readout engine
+     - tone generator
+     - 0.2
+   * - Demodulator control
+     - sweep sequencer
+     - demodulator
+     - 0.8
+   * - Ring state (head, idle, shot drops, bus fault)
+     - DMA engine
+     - register file, tracker, error monitor
+     - 0.3
+   * - Record valid of every source
+     - sweep sequencer, dip detector, error monitor, bin assigner, tracker,
+       readout engine
+     - DMA engine
+     - 0.2
+   * - Record ready of the report multiplexer
+     - DMA engine
+     - the same sources
+     - 0.65 (tracker 0.6)
+   * - Record data of the dip detector and the readout engine
+     - dip detector, readout engine
+     - DMA engine
+     - 0.6, 0.55
+   * - Reference entries valid, ready
+     - DMA engine, normalizer
+     - normalizer, DMA engine
+     - 0.2, 0.57
+   * - Sweep points valid
+     - sweep sequencer
+     - normalizer, tracker
+     - 0.45
+   * - Trace and filter points valid and data
+     - normalizer
+     - DMA engine, derivative filter
+     - 0.38
+   * - Trace points ready, filter points ready
+     - DMA engine, derivative filter
+     - normalizer
+     - 0.4, 0.58
+   * - Normalized points valid, data, ready
+     - normalizer
+     - error monitor, circle fitter
+     - 0.3, 0.4, 0.64
+   * - Derivative points valid and data, ready
+     - derivative filter, dip detector
+     - dip detector, derivative filter
+     - 0.33, 0.7
+   * - Candidate data, ready
+     - dip detector
+     - tracker, bin assigner, error monitor
+     - 0.6, 0.8
+   * - Hand-off outputs (windows, window readies, chain done, tone table commit)
+     - top glue
+     - sweep sequencer, tracker, bin assigner, error monitor, register file
+     - 0.65
+
+The combinational paths from an input to an output of each wrapper, and the
+longest of each kind, measured in the same way (large build, slow corner,
+wires estimated):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 68 16
+
+   * - Unit
+     - From, to
+     - Delay (ns)
+   * - ``dma``
+     - every record valid of the report multiplexer to every ready of it
+     - 3.91
+   * -
+     - both record valids of the readout multiplexer to both readies
+     - 1.79
+   * -
+     - ``sweep_job_halt`` to ``ref_plan_ready``
+     - 1.17
+   * - ``dip_detect``
+     - ``deriv_points_data``, ``job_active`` to ``deriv_points_ready``
+     - 3.35, 1.23
+   * -
+     - ``dip_records_ready`` to ``cands_ready``, ``job_desc`` to
+       ``dip_records_data``
+     - 0.73, 0.45
+   * - ``normalizer``
+     - ``job_desc`` to the trace, filter and normalized point data
+     - 2.48
+   * -
+     - ``job_halt``, ``job_desc``, ``job_active``, ``ref_entries_valid``,
+       ``points_valid`` to ``ref_entries_ready`` and ``points_ready``
+     - 0.58 to 2.15
+   * -
+     - ``trace_points_ready``, ``filter_points_ready`` to ``norm_points_ready``
+     - 0.42
+   * - ``sweep_seq``
+     - ``job_desc`` to ``demod_exp_adjust``
+     - 2.33
+   * -
+     - ``pulse_state_quiet`` to ``tone_amp``, to the demodulator flags
+     - 2.26, 1.08
+   * - ``deriv_filter``
+     - ``filter_points_data``, ``job_active`` to ``filter_points_ready``
+     - 2.22, 1.28
+   * - ``readout``
+     - ``cmd_acquire``, ``cmd_play``, the slot masks to ``busy``
+     - 2.17, 1.34, 0.69
+   * - ``bin_assign``
+     - ``job_desc`` to ``windows_data``
+     - 2.04
+   * - ``track``
+     - ``report_head``, ``report_idle`` to the tone table commit
+     - 1.45, 1.00
+   * -
+     - ``job_desc`` to ``records_data``
+     - 0.25
+   * - ``top_glue``
+     - ``sweep_kind`` to every hand-off output
+     - 1.44
+   * -
+     - the windows, readies, done flags and commits to their outputs
+     - 0.23 to 0.31
+   * - ``fb_seq``
+     - ``busy``, ``cmd_play_active``, ``job_active`` to ``quiet``
+     - 0.90, 0.72, 0.22
+   * - ``err_mon``
+     - ``job_desc`` to the record data
+     - 0.40
+   * - ``regs``
+     - ``psel``, ``penable`` to ``pslverr`` (chip ports)
+     - 0.73
+
+The demodulator, the tone generator and the circle fitter have no such path.
+The longest path from a flop to an output and from an input to a flop, clock
+to output and setup included:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Unit
+     - Flop to output (ns)
+     - Input to flop (ns)
+   * - ``dma``
+     - 5.34, ``seg_records_ready``
+     - 6.44, ``csr_ring_tail``
+   * - ``dip_detect``
+     - 5.59, ``dip_records_data``
+     - 5.65, ``deriv_points_data``
+   * - ``normalizer``
+     - 3.73, ``trace_points_data``
+     - 6.55, ``job_cfg``
+   * - ``readout``
+     - 4.58, ``records_data``
+     - 5.46, ``cmd_acquire``
+   * - ``sweep_seq``
+     - 4.55, ``tone_amp``
+     - 5.55, ``job_desc``
+   * - ``track``
+     - 4.27, ``records_data``
+     - 4.62, ``job_halt``
+   * - ``deriv_filter``
+     - 3.96, ``filter_points_ready``
+     - 5.72, ``filter_points_data``
+   * - ``regs``
+     - 3.40, ``pslverr`` (0.77 on the outputs to units)
+     - 4.68, ``paddr``
+   * - ``bin_assign``
+     - 2.66, ``records_data``
+     - 6.61, ``job_desc``
+   * - ``err_mon``
+     - 2.37, ``sweep_records_data``
+     - 4.90, ``sweep_job_active``
+   * - ``demod``
+     - 2.17, ``ctrl_busy``
+     - 2.50, ``flush``
+   * - ``circle_fit``
+     - 1.69, ``results_idle``
+     - 5.79, ``job_desc``
+   * - ``fb_seq``
+     - 1.08, ``quiet``
+     - 5.44, ``job_cfg``
+   * - ``tone_gen``
+     - 0.86, ``phasor_clip``
+     - 6.66, ``pulse_tone_on``
+   * - ``top_glue``
+     - 0.33, ``lo_locked``
+     - 0.33, ``trigger_in``
+
+One chain does not fit one period at these figures. The normalizer's fork
+drives the filter points 3.73 ns after its clock, the derivative filter
+gives its ready from the point data through 2.22 ns, and the normalizer
+takes that ready into its buffer's count of points in flight through
+4.74 ns, 10.69 ns in all
+against 10.27 ns. The same ready goes on through 0.42 ns to
+``norm_points_ready``, which the circle fitter and the error monitor take
+into their registers through 4.52 and 4.39 ns. The budgets of that chain (0.38,
+0.58 and 0.64) are therefore short on every side. Synthesis of the wrappers
+with the budgets (the synthesis step of ``make pnr-UNIT BUILD=0``) reports
+-0.92 ns for the circle fitter, -0.79 ns for the error monitor, -0.52 ns
+for the normalizer and -0.29 ns for the derivative filter, all on this
+chain. Every other unit meets its budget there, the tone generator with the
+least margin (+0.11 ns, the sweep tone's on flag, which the sweep
+sequencer drives 3.40 ns after its clock and the tone generator takes
+through 6.51 ns). A register in the filter points' ready, or in the
+watchers' use of it, would take the chain apart.
 
 Reduced sizes
 -------------
