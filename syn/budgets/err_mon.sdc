@@ -3,6 +3,10 @@
 set_input_delay -max [expr {0.15 * $clock_period}] -clock clk {*}$reference [get_ports {sweep_job_desc pulse_job_desc}]
 set_input_delay -max [expr {0.2 * $clock_period}] -clock clk {*}$reference [get_ports {sweep_job_start sweep_job_active sweep_job_cfg sweep_job_abort pulse_job_start pulse_job_active pulse_job_cfg pulse_job_abort ring_size}]
 
+# Idle of the bin assigner and the circle fitter, which arrive at half the
+# period and pass the AND gate of the top level on the way
+set_input_delay -max [expr {0.6 * $clock_period}] -clock clk {*}$reference [get_ports {sweep_units_idle}]
+
 # Ring state of the DMA engine
 set_input_delay -max [expr {0.3 * $clock_period}] -clock clk {*}$reference [get_ports {ring_idle}]
 
