@@ -38,20 +38,31 @@ module lr_fb_seq_checker
     end
   end
 
+  // Checks that look one cycle back skip the first cycle after a reset. The
+  // reset may be one cycle wide, and the state sampled in it is the state
+  // from before the reset.
+  logic armed;
+
+  always @(posedge clk) begin
+    armed <= reset_seen && rst_n;
+  end
+
   // INSTRUCTIONS
   a_one_command :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !readout |-> !(play && acquire))
   else $error("a program issued a play and an acquisition in one cycle");
 
   // A running program reads the RAM in every cycle. A read in any other
-  // cycle ends a wait or starts the job, and its instruction runs next.
+  // cycle ends a wait or starts the job, and its instruction runs next. A
+  // wait that ends at address 255 stops on a program error instead.
   a_fetch_then_run :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || halt || start) fetch &&
-                   !readout && !running |=> running)
+                   !readout && !running |=> running || program_error)
   else $error("fetched instruction not executed in the next cycle");
 
   a_run_after_fetch :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) running && !readout |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) armed && running && !readout
+                   |-> $past(
       fetch
   ))
   else $error("instruction executed without a fetch in the cycle before");
@@ -62,7 +73,7 @@ module lr_fb_seq_checker
 
   // COMMANDS
   a_play_allowed :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) play |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) armed && play |-> $past(
       running
   ) && $past(
       active
@@ -72,7 +83,7 @@ module lr_fb_seq_checker
   else $error("play issued outside a running job");
 
   a_acquire_allowed :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) acquire |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) armed && acquire |-> $past(
       running
   ) && $past(
       active
