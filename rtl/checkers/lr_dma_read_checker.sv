@@ -5,7 +5,8 @@ module lr_dma_read_checker
     parameter  int unsigned PREFETCH    = 32,
     parameter  int unsigned OUTSTANDING = 8,
     localparam int unsigned BEATS_W     = $clog2(PREFETCH + AXI_MAX_BURST + 1),
-    localparam int unsigned COUNT_W     = $clog2(PREFETCH + 1)
+    localparam int unsigned COUNT_W     = $clog2(PREFETCH + 1),
+    localparam int unsigned SUM_W       = BEATS_W + 1
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -75,7 +76,7 @@ module lr_dma_read_checker
   else $error("read data arrived without reserved space");
 
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
-                   BEATS_W'(fifo_count) + outstanding <= BEATS_W'(PREFETCH) + discard)
+                   SUM_W'(fifo_count) + SUM_W'(outstanding) <= SUM_W'(PREFETCH) + SUM_W'(discard))
   else $error("more beats in flight than prefetch space");
 
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) beat_in |-> burst_addr_valid && (outstanding != '0))
