@@ -358,7 +358,9 @@ A point carries these flags:
      - An integrated beat had ``adc_over`` set on any lane
    * - 6
      - ``dac_clip``
-     - The DAC clipped on any beat from the first settle cycle to the last
+     - The DAC clipped on any beat of the point's own step, from ``D_TONE``
+       cycles after its first settle cycle, when its frequencies and
+       attenuation reach the DAC port (see *Sample path*), to its last
        integrated beat
    * - 5
      - ``gap``

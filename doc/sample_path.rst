@@ -176,10 +176,13 @@ Flag          Set by a beat with
 ``dac_clip``  ``phasor.clip``, with ``flag_en``
 ============  ==========================================================
 
-``flag_en`` runs from the first settle cycle to the last dwell beat, so every
-sample that reaches the integral is covered by the clip flag. The other point
-flags (``unlock``, ``clamp``, ``retried``, ``flagged``) leave the demodulator
-as zero.
+``flag_en`` runs from ``D_TONE`` cycles after the step's first settle cycle
+to its last dwell beat, so the clip flag sees the step's own DAC beats only
+and none of the step or attenuation before it. The settle covers ``D_TONE``
+plus the loop delay, so every sample that reaches the integral is still
+covered. With a settle shorter than ``D_TONE``, ``flag_en`` opens with the
+dwell. The other point flags (``unlock``, ``clamp``, ``retried``,
+``flagged``) leave the demodulator as zero.
 
 Point dump
 ~~~~~~~~~~

@@ -160,8 +160,8 @@ Every step has the same shape in ADC port time, with
    * - Cycle of the step
      - Outputs
    * - 0
-     - New frequencies on ``tone``, ``flag_first``, ``flag_en``
-   * - 0 to ``S - 1``
+     - New frequencies and attenuation on ``tone``, ``flag_first``
+   * - ``D_TONE`` to ``S - 1``
      - ``flag_en`` (settle)
    * - ``S`` to ``S + D - 1``
      - ``flag_en``, ``acc_en``; ``acc_first`` in cycle ``S`` only
@@ -170,8 +170,12 @@ Every step has the same shape in ADC port time, with
    * - ``S + D + 1``
      - Idle; the next step starts in cycle ``S + D + 2``
 
-A step therefore takes ``S + D + 2`` cycles, at least 34. With ``S`` equal to
-zero, cycle 0 is also the first integration cycle. ``exp_adjust`` is
+A step therefore takes ``S + D + 2`` cycles, at least 34. ``flag_en`` opens
+``D_TONE`` cycles into the step (the tone generator's latency, see *Sample
+path*), when the step's frequencies and attenuation reach the DAC port, so the
+clip flag of a point never sees the last beats of the step before it. With
+``S`` below ``D_TONE`` it opens with the dwell, and with ``S`` equal to zero,
+cycle 0 is also the first integration cycle. ``exp_adjust`` is
 ``atten - repeats_log2`` in every cycle. ``demod.slots`` holds the slots of
 the current window. The user must set ``settle`` to at least the tone
 generator latency plus the loop delay, because the sequencer does not delay
@@ -433,8 +437,10 @@ the halt cycle. It checks:
 - ``verdict.req`` and its state are held until ``ack``, ``ack`` comes only
   with ``req``, ``req`` drops after ``ack``, and ``RETRY_LOWER`` never comes at
   attenuation 3.
-- ``acc_en`` only with ``flag_en``, ``acc_first`` and ``flag_first`` only
-  inside them, ``dump`` only right after the last integration cycle and
+- ``flag_first`` starts a step only when none runs, ``flag_en`` is high
+  exactly from ``D_TONE`` cycles after it (or with ``acc_en``) to the last
+  integration cycle of a step that was not dropped, ``acc_first`` only with
+  ``acc_en``, ``dump`` only right after the last integration cycle and
   never while the demodulator is busy.
 - No step starts and no step continues while ``quiet`` is low, and sweep
   amplitudes are zero while ``quiet`` is low or the tones are off.

@@ -2,8 +2,10 @@
 module lr_sweep_seq_checker
   import lr_pkg::*;
 #(
-    parameter int unsigned NUM_SLOTS     = 16,
-    parameter int unsigned SEGMENT_STEPS = SEG_STEPS
+    parameter  int unsigned NUM_SLOTS     = 16,
+    parameter  int unsigned SEGMENT_STEPS = SEG_STEPS,
+    parameter  int unsigned TONE_LATENCY,                             // D_TONE
+    localparam int unsigned LEAD_W        = $clog2(TONE_LATENCY + 1)
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -68,6 +70,10 @@ module lr_sweep_seq_checker
   end
 
   localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS);
+
+  // STEP TIMING, see DEMODULATOR TIMING
+  logic              step_run;  // a step after its first cycle, up to its dump or drop
+  logic [LEAD_W-1:0] step_lead;  // cycles until the step's settings are on the DAC port
 
   // JOB SHAPE
   logic [  SLOT_W:0] comb_slots;
@@ -487,7 +493,7 @@ module lr_sweep_seq_checker
       rst_n
   ) || $sampled(
       halt
-  )) window_ready |-> !plan_valid && !flag_en && !verdict_req);
+  )) window_ready |-> !plan_valid && !flag_first && !step_run && !flag_en && !verdict_req);
 
   a_windows_on_rise :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
@@ -572,6 +578,35 @@ module lr_sweep_seq_checker
       (verdict == VERDICT_RETRY_LOWER) |-> (verdict_seg.atten != ATTEN_W'(MAX_ATTEN)));
 
   // DEMODULATOR TIMING
+  // A step starts with flag_first in its first settle cycle. Its clip flag
+  // window (flag_en) opens TONE_LATENCY cycles later, when the step's settings
+  // reach the DAC port, or with the dwell when the settle is shorter, and ends
+  // with its last integrated beat. A step ends with its dump, or is dropped in
+  // any settle or integration cycle with quiet low.
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt || start) begin
+      step_run  <= 1'b0;
+      step_lead <= '0;
+    end else if (flag_first) begin
+      step_run  <= 1'b1;
+      step_lead <= LEAD_W'(TONE_LATENCY - 1);
+    end else begin
+      if (!quiet || demod_dump) begin
+        step_run <= 1'b0;
+      end
+      if (step_lead != '0) begin
+        step_lead <= step_lead - 1'b1;
+      end
+    end
+  end
+
+  a_flag_window :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) flag_en == (acc_en || (!flag_first && step_run && (step_lead == '0) && !demod_dump)));
+
   a_acc_in_flags :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
@@ -591,7 +626,7 @@ module lr_sweep_seq_checker
       rst_n
   ) || $sampled(
       halt
-  )) flag_first |-> flag_en);
+  )) flag_first |-> !step_run);
 
   a_dump_after_dwell :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
@@ -632,7 +667,7 @@ module lr_sweep_seq_checker
       rst_n
   ) || $sampled(
       halt
-  )) !quiet && flag_en |=> !flag_en || flag_first);
+  )) !quiet && (flag_en || step_run) |=> !flag_en || flag_first);
 
   // SEGMENT BUFFER
   a_bank_owner :
@@ -691,14 +726,15 @@ module lr_sweep_seq_checker
   a_halt_flush :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
-  )) halt |=> !points_valid && !seg_valid && !plan_valid && !verdict_req && !flag_en &&
-      !demod_dump && (tone_on == '0));
+  )) halt |=> !points_valid && !seg_valid && !plan_valid && !verdict_req && !flag_first &&
+      !flag_en && !demod_dump && (tone_on == '0));
 
 endmodule
 
 bind lr_sweep_seq lr_sweep_seq_checker #(
     .NUM_SLOTS    (NUM_SLOTS),
-    .SEGMENT_STEPS(SEGMENT_STEPS)
+    .SEGMENT_STEPS(SEGMENT_STEPS),
+    .TONE_LATENCY (D_TONE)
 ) u_sweep_seq_checker (
     .clk           (clk),
     .rst_n         (rst_n),

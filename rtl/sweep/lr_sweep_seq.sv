@@ -6,7 +6,10 @@ module lr_sweep_seq
     parameter int unsigned LANES = 4,
     parameter int unsigned SEGMENT_STEPS = SEG_STEPS,  // power of two, P <= 64 * SEGMENT_STEPS
     localparam int unsigned OUT_DEPTH = 4,
-    localparam int unsigned OUT_W = $clog2(OUT_DEPTH + 1)
+    localparam int unsigned OUT_W = $clog2(OUT_DEPTH + 1),
+    // D_TONE of Sample path: a change on tone reaches the DAC port this many
+    // cycles later. The tone generator's LATENCY, which is local to lr_tone_gen.
+    localparam int unsigned D_TONE = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -139,7 +142,9 @@ module lr_sweep_seq
   logic timer_measuring;
   logic timer_dump;
 
-  lr_sweep_timer u_timer (
+  lr_sweep_timer #(
+      .TONE_LATENCY(D_TONE)
+  ) u_timer (
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush || start),

@@ -1,7 +1,10 @@
 // Settle, dwell and dump timing of one sweep step in ADC port time.
 module lr_sweep_timer
   import lr_pkg::*;
-(
+#(
+    parameter int unsigned TONE_LATENCY,  // D_TONE, step settings to the DAC port
+    localparam int unsigned LEAD_W = $clog2(TONE_LATENCY + 1)
+) (
     input  logic                clk,
     input  logic                rst_n,
     input  logic                flush,
@@ -24,17 +27,34 @@ module lr_sweep_timer
     TIMER_DUMP
   } timer_state_e;
 
-  timer_state_e        state;
-  logic         [15:0] count;
-  logic                step_first;
-  logic                dwell_first;
+  timer_state_e              state;
+  logic         [      15:0] count;
+  logic                      step_first;
+  logic                      dwell_first;
+  logic         [LEAD_W-1:0] lead;  // cycles until the step's settings are on the DAC port
 
+  // The clip flag covers the step's own DAC beats only: from TONE_LATENCY cycles
+  // after its first settle cycle, when its frequencies and attenuation reach the
+  // DAC port, to its last integrated beat. Before then the port still plays the
+  // previous step. A settle shorter than that opens the flag with the dwell, so
+  // every integrated beat stays covered.
   assign measuring = (state == TIMER_SETTLE) || (state == TIMER_DWELL);
   assign flag_first = step_first && !cancel;
-  assign flag_en = measuring && !(step_first && cancel);
+  assign flag_en = (((state == TIMER_SETTLE) && (lead == '0)) || (state == TIMER_DWELL)) &&
+      !(step_first && cancel);
   assign acc_en = (state == TIMER_DWELL) && !(step_first && cancel);
   assign acc_first = dwell_first && !(step_first && cancel);
   assign dump = (state == TIMER_DUMP);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || cancel) begin
+      lead <= '0;
+    end else if (launch) begin
+      lead <= LEAD_W'(TONE_LATENCY);
+    end else if (lead != '0) begin
+      lead <= lead - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
