@@ -435,8 +435,8 @@ the halt cycle. It checks:
 - ``points``, ``seg_records`` and ``ref_plan`` hold valid and data until
   taken.
 - ``verdict.req`` and its state are held until ``ack``, ``ack`` comes only
-  with ``req``, ``req`` drops after ``ack``, and ``RETRY_LOWER`` never comes at
-  attenuation 3.
+  with ``req`` or in the cycle after a halt that withdrew ``req``, ``req``
+  drops after ``ack``, and ``RETRY_LOWER`` never comes at attenuation 3.
 - ``flag_first`` starts a step only when none runs, ``flag_en`` is high
   exactly from ``D_TONE`` cycles after it (or with ``acc_en``) to the last
   integration cycle of a step that was not dropped, ``acc_first`` only with

@@ -69,6 +69,18 @@ module lr_sweep_seq_checker
     end
   end
 
+  // rst_n of the cycle before. disable iff (!rst_n) covers only the cycles with
+  // rst_n low, so a $past in the first cycle after a reset, which may be one
+  // cycle wide, would read a cycle of the reset. Properties that look back
+  // also ask for $sampled(rst_n_past).
+  logic rst_n_past;
+
+  initial rst_n_past = 1'b0;
+
+  always @(posedge clk) begin
+    rst_n_past <= rst_n;
+  end
+
   localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS);
 
   // STEP TIMING, see DEMODULATOR TIMING
@@ -210,7 +222,9 @@ module lr_sweep_seq_checker
       end
     end
   end
-  assign release_verdict = verdict_ack && ((verdict == VERDICT_RELEASE) ||
+  // An ack counts for the request it answers. The error monitor answers a
+  // request of the halt cycle one cycle later, when the sequencer has dropped it.
+  assign release_verdict = verdict_ack && verdict_req && ((verdict == VERDICT_RELEASE) ||
       (verdict == VERDICT_RELEASE_CLIPPED) || (verdict == VERDICT_RELEASE_GAP));
 
   always_ff @(posedge clk) begin
@@ -276,7 +290,7 @@ module lr_sweep_seq_checker
   logic beat_row_ok;
   logic [$clog2(SEGMENT_STEPS)-1:0] beat_row;
 
-  assign meas_verdict = verdict_ack && ((verdict == VERDICT_RETRY_LOWER) ||
+  assign meas_verdict = verdict_ack && verdict_req && ((verdict == VERDICT_RETRY_LOWER) ||
       (verdict == VERDICT_REMEASURE) || (verdict == VERDICT_WAIT_LOCK));
   assign release_clip = (verdict == VERDICT_RELEASE_CLIPPED) || (verdict == VERDICT_RELEASE_GAP);
   assign beat_row = ($clog2(SEGMENT_STEPS))'(meas_steps - 1'b1);
@@ -498,6 +512,8 @@ module lr_sweep_seq_checker
   a_windows_on_rise :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
+  ) || !$sampled(
+      rst_n_past
   ) || $sampled(
       halt
   ) || $sampled(
@@ -555,12 +571,16 @@ module lr_sweep_seq_checker
       verdict_seg
   ));
 
+  // The error monitor acks one cycle after it sees the request, so a request
+  // of the halt cycle, which the halt withdraws, gets its ack in the next cycle
   a_verdict_ack :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
-  )) verdict_ack |-> verdict_req);
+  )) verdict_ack |-> verdict_req || ($past(
+      rst_n && halt && verdict_req && !verdict_ack
+  )));
 
   a_verdict_drop :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
@@ -574,7 +594,7 @@ module lr_sweep_seq_checker
       rst_n
   ) || $sampled(
       halt
-  )) verdict_ack &&
+  )) verdict_ack && verdict_req &&
       (verdict == VERDICT_RETRY_LOWER) |-> (verdict_seg.atten != ATTEN_W'(MAX_ATTEN)));
 
   // DEMODULATOR TIMING
@@ -634,7 +654,7 @@ module lr_sweep_seq_checker
   ) || $sampled(
       halt
   )) demod_dump |-> $past(
-      acc_en
+      rst_n && acc_en
   ) && !acc_en && !flag_en);
 
   a_dump_idle :
