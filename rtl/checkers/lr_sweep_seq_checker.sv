@@ -2,8 +2,10 @@
 module lr_sweep_seq_checker
   import lr_pkg::*;
 #(
-    parameter int unsigned NUM_SLOTS     = 16,
-    parameter int unsigned SEGMENT_STEPS = SEG_STEPS
+    parameter  int unsigned NUM_SLOTS     = 16,
+    parameter  int unsigned SEGMENT_STEPS = SEG_STEPS,
+    parameter  int unsigned TONE_LATENCY,                             // D_TONE
+    localparam int unsigned LEAD_W        = $clog2(TONE_LATENCY + 1)
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -67,7 +69,23 @@ module lr_sweep_seq_checker
     end
   end
 
+  // rst_n of the cycle before. disable iff (!rst_n) covers only the cycles with
+  // rst_n low, so a $past in the first cycle after a reset, which may be one
+  // cycle wide, would read a cycle of the reset. Properties that look back
+  // also ask for $sampled(rst_n_past).
+  logic rst_n_past;
+
+  initial rst_n_past = 1'b0;
+
+  always @(posedge clk) begin
+    rst_n_past <= rst_n;
+  end
+
   localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS);
+
+  // STEP TIMING, see DEMODULATOR TIMING
+  logic              step_run;  // a step after its first cycle, up to its dump or drop
+  logic [LEAD_W-1:0] step_lead;  // cycles until the step's settings are on the DAC port
 
   // JOB SHAPE
   logic [  SLOT_W:0] comb_slots;
@@ -204,7 +222,9 @@ module lr_sweep_seq_checker
       end
     end
   end
-  assign release_verdict = verdict_ack && ((verdict == VERDICT_RELEASE) ||
+  // An ack counts for the request it answers. The error monitor answers a
+  // request of the halt cycle one cycle later, when the sequencer has dropped it.
+  assign release_verdict = verdict_ack && verdict_req && ((verdict == VERDICT_RELEASE) ||
       (verdict == VERDICT_RELEASE_CLIPPED) || (verdict == VERDICT_RELEASE_GAP));
 
   always_ff @(posedge clk) begin
@@ -270,7 +290,7 @@ module lr_sweep_seq_checker
   logic beat_row_ok;
   logic [$clog2(SEGMENT_STEPS)-1:0] beat_row;
 
-  assign meas_verdict = verdict_ack && ((verdict == VERDICT_RETRY_LOWER) ||
+  assign meas_verdict = verdict_ack && verdict_req && ((verdict == VERDICT_RETRY_LOWER) ||
       (verdict == VERDICT_REMEASURE) || (verdict == VERDICT_WAIT_LOCK));
   assign release_clip = (verdict == VERDICT_RELEASE_CLIPPED) || (verdict == VERDICT_RELEASE_GAP);
   assign beat_row = ($clog2(SEGMENT_STEPS))'(meas_steps - 1'b1);
@@ -487,11 +507,13 @@ module lr_sweep_seq_checker
       rst_n
   ) || $sampled(
       halt
-  )) window_ready |-> !plan_valid && !flag_en && !verdict_req);
+  )) window_ready |-> !plan_valid && !flag_first && !step_run && !flag_en && !verdict_req);
 
   a_windows_on_rise :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
+  ) || !$sampled(
+      rst_n_past
   ) || $sampled(
       halt
   ) || $sampled(
@@ -549,12 +571,16 @@ module lr_sweep_seq_checker
       verdict_seg
   ));
 
+  // The error monitor acks one cycle after it sees the request, so a request
+  // of the halt cycle, which the halt withdraws, gets its ack in the next cycle
   a_verdict_ack :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
   ) || $sampled(
       halt
-  )) verdict_ack |-> verdict_req);
+  )) verdict_ack |-> verdict_req || ($past(
+      rst_n && halt && verdict_req && !verdict_ack
+  )));
 
   a_verdict_drop :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
@@ -568,10 +594,39 @@ module lr_sweep_seq_checker
       rst_n
   ) || $sampled(
       halt
-  )) verdict_ack &&
+  )) verdict_ack && verdict_req &&
       (verdict == VERDICT_RETRY_LOWER) |-> (verdict_seg.atten != ATTEN_W'(MAX_ATTEN)));
 
   // DEMODULATOR TIMING
+  // A step starts with flag_first in its first settle cycle. Its clip flag
+  // window (flag_en) opens TONE_LATENCY cycles later, when the step's settings
+  // reach the DAC port, or with the dwell when the settle is shorter, and ends
+  // with its last integrated beat. A step ends with its dump, or is dropped in
+  // any settle or integration cycle with quiet low.
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt || start) begin
+      step_run  <= 1'b0;
+      step_lead <= '0;
+    end else if (flag_first) begin
+      step_run  <= 1'b1;
+      step_lead <= LEAD_W'(TONE_LATENCY - 1);
+    end else begin
+      if (!quiet || demod_dump) begin
+        step_run <= 1'b0;
+      end
+      if (step_lead != '0) begin
+        step_lead <= step_lead - 1'b1;
+      end
+    end
+  end
+
+  a_flag_window :
+  assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
+      rst_n
+  ) || $sampled(
+      halt
+  )) flag_en == (acc_en || (!flag_first && step_run && (step_lead == '0) && !demod_dump)));
+
   a_acc_in_flags :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
@@ -591,7 +646,7 @@ module lr_sweep_seq_checker
       rst_n
   ) || $sampled(
       halt
-  )) flag_first |-> flag_en);
+  )) flag_first |-> !step_run);
 
   a_dump_after_dwell :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
@@ -599,7 +654,7 @@ module lr_sweep_seq_checker
   ) || $sampled(
       halt
   )) demod_dump |-> $past(
-      acc_en
+      rst_n && acc_en
   ) && !acc_en && !flag_en);
 
   a_dump_idle :
@@ -632,7 +687,7 @@ module lr_sweep_seq_checker
       rst_n
   ) || $sampled(
       halt
-  )) !quiet && flag_en |=> !flag_en || flag_first);
+  )) !quiet && (flag_en || step_run) |=> !flag_en || flag_first);
 
   // SEGMENT BUFFER
   a_bank_owner :
@@ -691,14 +746,15 @@ module lr_sweep_seq_checker
   a_halt_flush :
   assert property (@(posedge clk) disable iff (!reset_seen || !$sampled(
       rst_n
-  )) halt |=> !points_valid && !seg_valid && !plan_valid && !verdict_req && !flag_en &&
-      !demod_dump && (tone_on == '0));
+  )) halt |=> !points_valid && !seg_valid && !plan_valid && !verdict_req && !flag_first &&
+      !flag_en && !demod_dump && (tone_on == '0));
 
 endmodule
 
 bind lr_sweep_seq lr_sweep_seq_checker #(
     .NUM_SLOTS    (NUM_SLOTS),
-    .SEGMENT_STEPS(SEGMENT_STEPS)
+    .SEGMENT_STEPS(SEGMENT_STEPS),
+    .TONE_LATENCY (D_TONE)
 ) u_sweep_seq_checker (
     .clk           (clk),
     .rst_n         (rst_n),
