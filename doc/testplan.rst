@@ -46,8 +46,8 @@ corrected where the feedline has not used them yet.
 The model groups the tracker's step events into segment attempts, applies
 the verdict table, converts the released accumulators to block floating
 point and predicts the trace records, segment words, flags and the job's end
-records. A step's DAC clip flag is taken from its first settle cycle, while
-the DAC port still shows the tones before it. Normalization is computed in
+records. A step's DAC clip flag is taken from the cycle its own tones reach
+the DAC port to its last integrated beat. Normalization is computed in
 double precision. The floating-point dip positions come from SciPy's
 ``savgol_filter`` and the zero crossings of its derivative, and
 ``find_peaks`` gives an independent check of the model's dip detector.

@@ -14,8 +14,7 @@ D_TONE = 8
 class SweepModel:
     """Expected points of one search, from the stream the loop logged and the tracker's step events."""
 
-    def __init__(self, descriptor: Descriptor, build, loop, config, window_shift=0, phasor_shift=0, own_beats_clip=False):
-        self.own_beats_clip = own_beats_clip  # dac_clip from the step's own beats only (clip_window)
+    def __init__(self, descriptor: Descriptor, build, loop, config, window_shift=0, phasor_shift=0):
         self.window_shift = window_shift  # for diagnosis only: cycles added to every window
         self.phasor_shift = phasor_shift  # for diagnosis only: beats between the ADC beat and its phasor
         self.descriptor = descriptor
@@ -47,12 +46,8 @@ class SweepModel:
             start = event.cycle - D_TONE + settle + self.window_shift
             stop = start + integrate_cycles
             adc_i, adc_q, over, valid, lock, clip = self.loop.stream(start, stop)
-            # The clip flag opens in the step's first settle cycle, while the DAC
-            # port still shows the tones before it, unless it is taken over the
-            # step's own beats
-            clip_first = event.cycle - D_TONE
-            if self.own_beats_clip:
-                clip_first, _ = clip_window(event.cycle - D_TONE, settle, integrate_cycles)
+            # The clip flag sees the step's own beats on the DAC port only
+            clip_first, _ = clip_window(event.cycle - D_TONE, settle, integrate_cycles)
             dac_clip = self.loop.stream(clip_first, stop)[5].any()
             next_cycle = steps[index + 1].cycle if index + 1 < len(steps) else stop
             lock_window = self.loop.stream(event.cycle, max(next_cycle, stop))[4]

@@ -31,9 +31,10 @@ def clip_window(first_settle, settle, integrate):
     """Port cycles (first, stop) whose DAC clip sets a step's dac_clip flag.
 
     The window opens with the step's own first beat on the DAC port, D_TONE cycles after
-    its first settle cycle, so the tones played before the step never reach its flag.
+    its first settle cycle, so the tones played before the step never reach its flag. With
+    a settle shorter than D_TONE it opens with the dwell.
     """
-    return first_settle + D_TONE, first_settle + settle + integrate
+    return first_settle + min(D_TONE, settle), first_settle + settle + integrate
 
 
 def integrate(adc_i, adc_q, valid, over, cosine, sine):

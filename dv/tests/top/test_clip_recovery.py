@@ -80,7 +80,7 @@ async def run_clip_search(test, descriptor, amplitude, name):
     check_job_end(board, report, descriptor.tag, 0, descriptor.points * positions, name, descriptor)
 
     events = test.loop.tracker.events[first_event:]
-    model = SweepModel(descriptor, build, test.loop, config, own_beats_clip=True)
+    model = SweepModel(descriptor, build, test.loop, config)
     segments = model.attempts(events)
     problems = []
     rows, words = expected_trace(model, segments, problems)

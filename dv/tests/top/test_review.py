@@ -22,11 +22,10 @@ MAX_CLIP_RETRIES = 3
 
 # DAC CLIP IN THE SETTLE CYCLES
 def clip_windows(loop, event, descriptor, build):
-    """DAC clip seen in the three parts of a step's flag window, in DAC port cycles.
+    """DAC clip seen before a step's flag window and in its two parts, in DAC port cycles.
 
-    The flag window starts in the step's first settle cycle, D_TONE cycles before
-    the DAC port shows the new tones, so its first part still carries the tones of
-    whatever played before.
+    The step's first D_TONE settle cycles still show whatever played before on the
+    DAC port, and the flag window starts when the step's own tones arrive.
     """
     first = event.cycle - D_TONE
     integrate = first + descriptor.settle_cycles(build)
@@ -92,7 +91,7 @@ class DacClipInSettle(LurioTest):
             segment[-1]["steps"][step] = clip_windows(self.loop, event, descriptor, build)
         board.check(sorted(attempts) == list(range(descriptor.points // 16)), f"segments seen on the DAC port {sorted(attempts)}")
 
-        # expected retries from the clip over the whole flag window
+        # expected retries from the clip over the flag window
         settle_only = 0
         earlier_only = 0
         dwell_clipped = 0
@@ -105,7 +104,7 @@ class DacClipInSettle(LurioTest):
                 steps = attempt["steps"]
                 board.check(attempt["attenuation"] == number, f"segment {index} attempt {number} played at attenuation {attempt['attenuation']}")
                 board.check(len(steps) == 16, f"segment {index} attempt {number} measured {len(steps)} steps")
-                clipped = any(earlier or settle or dwell or over for earlier, settle, dwell, over in steps.values())
+                clipped = any(settle or dwell or over for _, settle, dwell, over in steps.values())
                 in_dwell = any(dwell or over for _, _, dwell, over in steps.values())
                 total += 1
                 dwell_clipped += int(in_dwell)
@@ -139,7 +138,7 @@ class DacClipInSettle(LurioTest):
             window = steps.get(step)
             if window is None:
                 continue
-            expected = any(window[:3])
+            expected = any(window[1:3])
             for position, point in enumerate(record.points()):
                 board.check(bool(point.flags & FLAG_DAC_CLIP) == expected, f"step {step} position {position} dac_clip {bool(point.flags & FLAG_DAC_CLIP)}, flag window clipped {expected}")
                 board.check(bool(point.flags & FLAG_RETRIED) == retried, f"step {step} position {position} retried {bool(point.flags & FLAG_RETRIED)}, segment measured {'more than once' if retried else 'once'}")
