@@ -123,33 +123,31 @@ async def run_known_amplitude(test, descriptor, config, amplitude, name):
 
 @test(timeout_time=20, timeout_unit="ms")
 class DacClipEveryLevel(LurioTest):
-    """Five comb tones whose peaks still clip the DAC 12 dB down, and not 18 dB down.
+    """Ten comb tones at full amplitude, whose peaks clip the DAC even 18 dB down.
 
-    Each segment's attempt at -18 dB follows its attempt at -12 dB, whose last
-    beats still clip on the DAC port in the first settle cycles. The clip flag
-    opens only when the step's own tones arrive, so the segment is released clean
-    after three retries, with no dac_clip. The large build only, because two
-    lanes a beat give the tone tracker too little of a DAC saturated this far to
-    follow it.
+    Every segment clips at each attenuation on its own beats, so it is released
+    clipped after three retries and its clipped steps keep dac_clip. The large
+    build only, because two lanes a beat give the tone tracker too little of a
+    DAC saturated this far to follow it.
     """
 
-    amplitude = 45_000
+    amplitude = 65_535
 
     async def body(self):
         board = self.scoreboard
         quiet_feedline(self)
         self.feedline.gain = 0.25 * np.exp(0.3j)
         await self.host.setup_rings()
-        descriptor = comb(self.build, 0x31, 5)
+        descriptor = comb(self.build, 0x31, 10)
         config = await prepare(self, descriptor, amplitude=self.amplitude)
         rows, records = await run_known_amplitude(self, descriptor, config, self.amplitude, "DAC clip at every level")
         for index, word in records.items():
             board.check(
-                word["verdict"] == VERDICT_RELEASE and word["clip_retries"] == 3 and word["attenuation"] == 3,
-                f"segment {index} record {word}, expected released after three retries at attenuation 3",
+                word["verdict"] == VERDICT_RELEASED_CLIPPED and word["clip_retries"] == 3 and word["attenuation"] == 3,
+                f"segment {index} record {word}, expected released clipped after three retries at attenuation 3",
             )
         clipped = sorted(step for step, row in rows.items() if any(point.flags & FLAG_DAC_CLIP for point in row))
-        board.check(not clipped, f"released steps with dac_clip {clipped}")
+        board.check(bool(clipped), "no released step with dac_clip")
 
 
 # SEARCH LENGTHS, DWELLS AND REPEATS
