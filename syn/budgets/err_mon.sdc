@@ -14,7 +14,7 @@ set_input_delay -max [expr {0.65 * $clock_period}] -clock clk {*}$reference [get
 
 # Normalized points, watched. The ready comes from the derivative filter
 # through the normalizer's fork, see the normalizer's budget.
-set_input_delay -max [expr {0.3 * $clock_period}] -clock clk {*}$reference [get_ports {norm_points_valid}]
+set_input_delay -max [expr {0.4 * $clock_period}] -clock clk {*}$reference [get_ports {norm_points_valid}]
 set_input_delay -max [expr {0.4 * $clock_period}] -clock clk {*}$reference [get_ports {norm_points_data}]
 set_input_delay -max [expr {0.64 * $clock_period}] -clock clk {*}$reference [get_ports {norm_points_ready}]
 

@@ -14,5 +14,5 @@ set_input_delay -max [expr {0.45 * $clock_period}] -clock clk {*}$reference [get
 # (busy at 0.45), feedback sequencer (quiet at 0.6), sweep sequencer (tone
 # amplitude at 0.875) and tone generator, whose units all combine it without a
 # register.
-set_output_delay -max [expr {(1 - 0.15) * $clock_period}] -clock clk {*}$reference [get_ports {cmd_play cmd_play_slots cmd_play_row cmd_play_length cmd_acquire cmd_acq_slots cmd_acq_row cmd_acq_delay cmd_acq_length cmd_acq_record}]
+set_output_delay -max [expr {(1 - 0.2) * $clock_period}] -clock clk {*}$reference [get_ports {cmd_play cmd_play_slots cmd_play_row cmd_play_length cmd_acquire cmd_acq_slots cmd_acq_row cmd_acq_delay cmd_acq_length cmd_acq_record}]
 set_output_delay -max [expr {(1 - 0.6) * $clock_period}] -clock clk {*}$reference [get_ports {quiet}]

@@ -21,8 +21,9 @@ set_input_delay -max [expr {0.58 * $clock_period}] -clock clk {*}$reference [get
 set_output_delay -max [expr {(1 - 0.38) * $clock_period}] -clock clk {*}$reference [get_ports {trace_points_valid trace_points_data filter_points_valid filter_points_data}]
 set_output_delay -max [expr {(1 - 0.64) * $clock_period}] -clock clk {*}$reference [get_ports {norm_points_ready}]
 
-# Normalized points, watched by the error monitor and the circle fitter
-set_output_delay -max [expr {(1 - 0.3) * $clock_period}] -clock clk {*}$reference [get_ports {norm_points_valid}]
+# Normalized points, watched by the error monitor and the circle fitter. The
+# valid follows the chip reset, which arrives at 0.3, without a register.
+set_output_delay -max [expr {(1 - 0.4) * $clock_period}] -clock clk {*}$reference [get_ports {norm_points_valid}]
 set_output_delay -max [expr {(1 - 0.4) * $clock_period}] -clock clk {*}$reference [get_ports {norm_points_data}]
 
 # The reference ready follows the points valid

@@ -4,7 +4,7 @@ set_input_delay -max [expr {0.15 * $clock_period}] -clock clk {*}$reference [get
 set_input_delay -max [expr {0.2 * $clock_period}] -clock clk {*}$reference [get_ports {job_start job_active job_cfg job_halt tone_table_active tone_table_pending host_mem_wr host_mem_sel host_mem_addr host_mem_wdata}]
 
 # Registered commands of the feedback sequencer, passed on to busy
-set_input_delay -max [expr {0.15 * $clock_period}] -clock clk {*}$reference [get_ports {cmd_play cmd_play_slots cmd_play_row cmd_play_length cmd_acquire cmd_acq_slots cmd_acq_row cmd_acq_delay cmd_acq_length cmd_acq_record}]
+set_input_delay -max [expr {0.2 * $clock_period}] -clock clk {*}$reference [get_ports {cmd_play cmd_play_slots cmd_play_row cmd_play_length cmd_acquire cmd_acq_slots cmd_acq_row cmd_acq_delay cmd_acq_length cmd_acq_record}]
 
 # OUTPUTS
 # Busy follows the commands through about 2.2 ns of logic, see the feedback
