@@ -41,7 +41,16 @@ export ADDITIONAL_TYP_LIBS = $(foreach macro,$(MACROS),$(SRAM_DIR)/lib/$(macro)_
 
 # CORNERS AND TIMING
 export CORNERS = slow fast
+
+# The hold repair meets the receivers' 0.3 ns hold time at the outputs with
+# delay cells that add over 1 ns at the slow corner. On the readout engine's
+# registered tone outputs and the normalizer's fork data that left the setup
+# budget short by up to 0.04 ns, so these two repair hold to 0.1 ns.
+ifneq ($(filter $(UNIT),readout normalizer),)
+export HOLD_SLACK_MARGIN = 0.1
+else
 export HOLD_SLACK_MARGIN = 0.2
+endif
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 35
