@@ -44,11 +44,11 @@ export CORNERS = slow fast
 
 # The hold repair meets the receivers' 0.3 ns hold time at the outputs with
 # delay cells that add over 1 ns at the slow corner. On the readout engine's
-# registered tone outputs and the normalizer's fork data that left the setup
-# budget short by up to 0.04 ns, and in the register file its 16,000 hold
-# buffers crowded the pins at the die's edge until the router gave up, so
-# these three repair hold to 0.1 ns.
-ifneq ($(filter $(UNIT),readout normalizer regs),)
+# registered tone outputs, the normalizer's fork data and the DMA engine's
+# ring state that left the setup budget short by up to 0.04 ns, and in the
+# register file its 16,000 hold buffers crowded the pins at the die's edge
+# until the router gave up, so these four repair hold to 0.1 ns.
+ifneq ($(filter $(UNIT),readout normalizer regs dma),)
 export HOLD_SLACK_MARGIN = 0.1
 else
 export HOLD_SLACK_MARGIN = 0.2
