@@ -45,23 +45,16 @@ export CORNERS = slow fast
 # The hold repair meets the receivers' 0.3 ns hold time at the outputs with
 # delay cells that add over 1 ns at the slow corner. On the readout engine's
 # registered tone outputs, the normalizer's fork data and the DMA engine's
-# ring state that left the setup budget short by up to 0.04 ns, and in the
-# register file its 16,000 hold buffers crowded the pins at the die's edge
-# until the router gave up, so these four repair hold to 0.1 ns.
-ifneq ($(filter $(UNIT),readout normalizer regs dma),)
+# ring state that left the setup budget short by up to 0.04 ns, so these
+# three repair hold to 0.1 ns.
+ifneq ($(filter $(UNIT),readout normalizer dma),)
 export HOLD_SLACK_MARGIN = 0.1
 else
 export HOLD_SLACK_MARGIN = 0.2
 endif
 
 # FLOORPLAN AND PLACEMENT
-# The register file's outputs fill every track of its edges, so it takes a
-# larger core to give their buffers room
-ifeq ($(UNIT),regs)
-export CORE_UTILIZATION = 30
-else
 export CORE_UTILIZATION = 35
-endif
 export PLACE_DENSITY = 0.6
 export MACRO_PLACE_HALO = 20 20
 
