@@ -24,7 +24,7 @@ synth-%: $(RTL_LIST) $(MACRO_LIST) syn/constraints.sdc syn/synthesis.sdc tools/s
 # results.txt must hold exactly one line "worst slack S" with S a number of at
 # least zero ("none" means no timed path and fails). failing.txt lists every
 # endpoint at or below zero slack as "Endpoint NAME, slack S, from START", or
-# holds the single line "No path is found". Any endpoint below zero, an empty
+# holds the single line "No path is found" (in either case). Any endpoint below zero, an empty
 # report or a line of another form fails the build.
 synth_slack_check = \
   awk '/^worst slack/ { lines++; if ($$3 !~ /^[-+]?[0-9]+(\.[0-9]+)?$$/) { print "synthesis: unreadable: " $$0; bad = 1 } \
@@ -32,7 +32,7 @@ synth_slack_check = \
        END { if (lines != 1) { print "synthesis: " lines + 0 " worst slack lines in " FILENAME; bad = 1 }; exit bad }' \
     $(1)/results.txt && \
   awk 'NF == 0 { next } { lines++ } \
-       /^No path is found$$/ { none++; next } \
+       tolower($$0) ~ /^no path is found$$/ { none++; next } \
        match($$0, /^Endpoint [^ ]+, slack [-+]?[0-9]+(\.[0-9]+)?(,|$$)/) { \
          split($$0, words, ", slack "); split(words[2], value, ","); \
          if (value[1] + 0 < 0) failing++; next } \
