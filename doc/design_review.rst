@@ -407,3 +407,94 @@ tests showed.
      - The checks take the model's ``Ql`` and ``|Qc|`` at the record's
        saturation limit.
      - Top ``test_fit_random`` seed 21
+   * - The clip flag of a sweep step opened in its first settle cycle, while
+       the DAC port still played the step before it for ``D_TONE`` cycles.
+       A retry's first step therefore carried the clip of the louder
+       attempt before it, so a comb that clips only at attenuations 0 to 2
+       was released clipped at attenuation 3, and a clean segment after a
+       clipped one was retried.
+     - high
+     - ``flag_en`` runs from ``D_TONE`` cycles after the first settle cycle
+       to the last integrated beat (*Interface specification*, the
+       ``dac_clip`` flag, and *Sample path*), in the sequencer, its checker
+       and the sweep model.
+     - Top ``test_clip_recovery`` CombCleanAtLowestLevel,
+       SingleToneCleanAfterOneRetry and CleanSegmentAfterClipped, top
+       ``test_clip_window``, both failing on the old sequencer, and
+       ``test_cover`` DacClipEveryLevel
+   * - A re-search window of a downward sweep, or of a sweep whose words
+       cross 2\ :sup:`31`, took the design word's signed difference from the
+       start over the unsigned step, so every such window sat at grid
+       points 0 to 63 and the missing resonance was never found.
+     - medium
+     - The nearest grid index comes from the distance along the sweep,
+       modulo 2\ :sup:`32` read as signed and negated for a downward step,
+       over the step's magnitude (*Interface specification*, section
+       *Window re-search*), in the window planner and both models.
+     - Top ``test_research_direction`` DownwardStep and UpwardAcross2To31,
+       the bin assigner's unit items for both forms and the rule's edges,
+       all failing on the old planner
+   * - A checker property with ``$past``, ``$changed`` or a look-back after
+       ``|=>`` compared across a reset of one cycle, because ``disable
+       iff`` covers only the cycle with ``rst_n`` low. The tone table,
+       register file, job queue, readout, FIFO, ring and sweep checkers
+       fired on legal ports.
+     - low
+     - Each such property samples ``rst_n`` in its antecedent or its
+       look-back.
+     - Top ``test_reset_pulse`` ToneTableThenReset, ResetsInSearch and
+       ResetsInReadout, failing on the old checkers
+   * - After a reset of exactly one cycle, the DAC port's first beat carried
+       the last sample from before the reset (with ``dac_valid`` low),
+       because the sums' enable came from a fill register that still held
+       its old value at the reset edge.
+     - low
+     - The DAC sums clear while ``rst_n`` is low.
+     - Top ``test_reset_pulse`` DacAfterResetPulse, failing on the old tone
+       generator
+   * - The sequencer checker required a fetched word to run in the next
+       cycle, but a wait that ends at address 255 fetches past the program
+       and the job stops on the overrun (status 7).
+     - low
+     - The fetch rule also ends on a program error.
+     - Top ``test_checker_cases`` WaitCyclesAtLastAddress,
+       WaitResultAtLastAddress and WaitTriggerAtLastAddress (the old rule
+       fires under Verilator only, because the simulator's ``disable iff``
+       takes the halt of the same cycle)
+   * - The reference read checker summed the prefetch count and the beats in
+       flight in 6 bits, so 32 and 32 after a halt with a reference read
+       outstanding wrapped to 0 and the bound fired.
+     - low
+     - The sum is one bit wider.
+     - Top ``test_checker_cases`` ReferenceAbortInFlight and
+       ReferenceTimeoutInFlight, failing on the old checker
+   * - The sweep checker's verdict handshake rule was disabled in the halt
+       cycle only, while the error monitor acks a request it saw in that
+       cycle one cycle later, after the sequencer withdrew it.
+     - low
+     - The rule accepts that ack, and the checker's verdict model counts an
+       ack only with its request.
+     - Top ``test_halt_verdict``, with host aborts scanned over the ends of
+       the first two segments, failing on the old checker
+   * - The small build's NoiseLevelsSpan20dB item was an expected failure on
+       any ``AssertionError``, so a missed dip, a wrong record, a checker
+       assertion, a build error or a time-out passed as its known level
+       miss.
+     - medium
+     - Only the noise level miss, posted as its own failure and raised as
+       ``LevelMissed``, is expected.
+     - ``test_unattended`` NoiseLevelsSpan20dB, shown failing with a planted
+       wrong expected dip
+   * - Every unit's layout gave each input and output a maximum delay of 0.3
+       of the period, so a path across a boundary could take 1.4 periods
+       and more through a unit that passes a handshake on, and synthesis
+       passed at any slack.
+     - high
+     - Port budgets under ``syn/budgets`` put each boundary at one fraction
+       of the period, the driver's output delay the rest and the
+       receiver's input delay that fraction, with rising fractions along
+       every chain through a feedthrough and a tenth of the period for the
+       top level's idle gate. ``make synth`` fails on negative or
+       unreadable slack.
+     - ``make pnr-UNIT`` of every unit of both builds on the budgets
+       (*Layout*), and ``make synth``

@@ -47,10 +47,12 @@ The model groups the tracker's step events into segment attempts, applies
 the verdict table, converts the released accumulators to block floating
 point and predicts the trace records, segment words, flags and the job's end
 records. A step's DAC clip flag is taken from the cycle its own tones reach
-the DAC port to its last integrated beat. Normalization is computed in
-double precision. The floating-point dip positions come from SciPy's
-``savgol_filter`` and the zero crossings of its derivative, and
-``find_peaks`` gives an independent check of the model's dip detector.
+the DAC port, the tone latency (8) after its first settle cycle, or from its
+first integrated beat when the settle is shorter, to its last integrated
+beat. Normalization is computed in double precision. The floating-point dip
+positions come from SciPy's ``savgol_filter`` and the zero crossings of its
+derivative, and ``find_peaks`` gives an independent check of the model's
+dip detector.
 
 When raw points differ from the model, the scoreboard also tries window and
 phasor offsets of up to three cycles and reports the offsets, if any, under
@@ -72,9 +74,14 @@ floating point, ring walking, the Savitzky-Golay coefficients against SciPy
 and the float dip detector against ``find_peaks``. The assignment and tracking models are
 checked against independent arithmetic: the angle correction against a
 floating-point phase, the candidate frequency word against exact fractions,
-and the re-search grid index against NumPy rounding. Hand-worked cases cover
-merge, spacing, extra, missing and re-search outcomes, and the tracking
-boundaries of *Tracking decisions*.
+and the re-search grid index against NumPy rounding for any start and
+step word and against the nearest grid word found by brute force modulo
+2\ :sup:`32`. Hand-worked cases cover merge, spacing, extra, missing and
+re-search outcomes, the re-search windows of a downward step and of sweeps
+up and down across 2\ :sup:`31`, and the tracking boundaries of *Tracking
+decisions*. The clip window is checked against the step timing of both
+builds: it opens with the step's first DAC beat, closes after its last
+integrated beat, and back-to-back steps never share a beat.
 For the pulse side they check the instruction and memory
 layouts, the descriptor rules, the play amplitude, the angle rule, an
 integral and its rotation against floating point, the shot record, the
@@ -198,6 +205,20 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
    * - Reset during an AXI burst
      - ``test_corners`` ResetDuringBurst
      - No AXI valid and no ``pready`` in reset, clean search afterwards
+   * - Resets of one cycle in the middle of traffic
+     - ``test_reset_pulse`` ToneTableThenReset, ResetsInSearch,
+       ResetsInReadout
+     - ``rst_n`` low for exactly one clock edge (checked at the ports),
+       then every register read back at its reset value. Resets after host
+       commits to four slots, in the setup phase of an APB write; zero to
+       four cycles after a search's push, in its sweep, and while a write
+       beat or a write burst waits under backpressure; in the window of a
+       shot and in the cycle of its result, with no ``fb_valid`` after it.
+       A search or a readout job after them as the model
+   * - DAC port after a reset of one cycle
+     - ``test_reset_pulse`` DacAfterResetPulse
+     - A reset of one cycle in a sweep: ``dac_valid`` low and the DAC
+       samples zero for the first 8 cycles after it (*Sample path*)
    * - LO unlock in the middle of a segment
      - ``test_corners`` LoUnlockMidSegment
      - Segment measured again after relock at the same level, unlock flag
@@ -252,9 +273,49 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
    * - DAC clip in the settle cycles only
      - ``test_review`` DacClipInSettle
      - Two in-phase comb tones just above full scale with a long settle.
-       Every attempt whose flag window clipped, settle included, is measured
-       again one level lower, segment words and ``dac_clip`` and ``retried``
-       flags agree, and at least one attempt clipped in its settle only
+       The flag window runs over the step's own beats, from the tone latency
+       after its first settle cycle to its last integrated beat, so the
+       first settle cycles, which still show the tones before the step, are
+       not counted. Every attempt whose flag window clipped, settle
+       included, is measured again one level lower, segment words
+       (retries, attenuation, verdict) and the ``dac_clip`` and ``retried``
+       flags of every released point agree, and at least one attempt
+       clipped in its settle only
+   * - A segment released clean after clipped attempts, with the clip flag
+       over each step's own beats
+     - ``test_clip_window`` CombClipsToAttenuation3,
+       SingleToneClipsAtAttenuation0
+     - Comb tones at full amplitude (four slots on the large build, three
+       on the small one) and one tone at full amplitude. Each attempt's own
+       beats must clip the DAC below the release level (3 for the comb, 1
+       for the tone) and never at it, else the item fails as not reached.
+       Every segment is played at attenuation 0 up to that level and
+       released clean there: SEGMENT words with as many clip retries,
+       verdict 0 and clipped seen, and every point retried, with none of
+       ``adc_over``, ``dac_clip``, ``gap``, ``unlock`` or ``flagged``
+   * - The same, against the sweep model
+     - ``test_clip_recovery`` CombCleanAtLowestLevel,
+       SingleToneCleanAfterOneRetry
+     - A comb whose tone sum can saturate the DAC at attenuations 0 to 2
+       and never at 3 (four slots at full amplitude on the large build,
+       all eight at half amplitude on the small one), and one tone at full
+       amplitude, which can saturate it at attenuation 0 only. Every
+       segment is released clean at the first level that the DAC sum keeps
+       within range, after as many retries, with every point retried and
+       without ``dac_clip``, ``adc_over`` or ``flagged``. Segment words, raw
+       points and the error record against the sweep model. A step at that
+       level must have clipped only in the tone latency before its first
+       DAC beat, else the item fails as not reached
+   * - A clean segment after a clipped one
+     - ``test_clip_recovery`` CleanSegmentAfterClipped
+     - A single tone 0.6 dB above full scale that sweeps through zero
+       frequency in segment 1, so its phase turns slowly and it saturates
+       the DAC only near an axis. Segment 0 is released at attenuation 1
+       after one retry, and segment 1 clean at attenuation 0 with no point
+       flag, its verdicts from the DAC stream and the records against the
+       sweep model. Segment 1's first step must have clipped only in the
+       tone latency before its first DAC beat, else the item fails as not
+       reached
    * - Tone staging and commit
      - ``test_review`` ToneStagingAtomic
      - Staged fields stay inactive until ``TONE_COMMIT``, all four fields and
@@ -318,6 +379,30 @@ Every top test runs on both builds (``SMALL_BUILD`` 0 and 1).
      - Window measured, the re-search candidate outside the tolerance
        dropped, the design index missing and researched, its slot left
        unchanged
+   * - Re-search windows of a downward step and of a sweep across
+       2\ :sup:`31`
+     - ``test_research_direction`` DownwardStep, UpwardAcross2To31,
+       UpwardStep, and the bin assigner's own research_downward,
+       research_across_half_turn, window_downward_edges,
+       window_upward_edges, window_half_turn_step and window_zero_step
+     - A design-list search of 128 points on four slots with design words
+       20.3, 20.55, 45.4, 70.2 and 110.4 steps along the sweep, no
+       resonance at 70.2, and two ADC beats of each of steps 104 to 117
+       dropped in the job's own sweep, so that the resonance at 110.4 is
+       found only by its window. It steps down below 2\ :sup:`31`, steps up
+       across it (the words from step 31 on are negative), and steps up
+       below it.
+       Windows, trace, DIP and ASSIGN records and commits against the
+       models, the windows starting at grid points 64 and 38 as
+       *Interface specification*, section *Window re-search*, gives, the
+       hidden design index matched from its re-search and the absent one
+       missing and researched. In the unit test, a downward sweep and an
+       upward sweep across 2\ :sup:`31` whose resonance at step 110 only a
+       window finds, and missing design words at the rule's edges: half a
+       step and one word less, beyond the last point, behind the start,
+       distances of -2\ :sup:`31` and 2\ :sup:`31` - 1, a step word of
+       2\ :sup:`31` and a step of 0. Windows and the planner's nearest
+       grid index against the model and the rule
    * - Track drift below the retune threshold, and a retune
      - ``test_tracking`` TrackHold, TrackRetune
      - Windows centred on each slot's entry one slot at a time, raw window
@@ -631,6 +716,45 @@ numbers across all jobs of a run.
        job of each side follows. Then a bus fault (``BUS_TIMEOUT`` 1,500)
        ends a sequence job that waits after its program error, with status
        7 and no record
+   * - Host abort at a segment's end, in the verdict handshake
+     - ``test_halt_verdict`` SearchHaltAtVerdict, TrackHaltAtVerdict
+     - A single-tone search of 40 points (settle 52, dwell 16) and a track
+       job of 19 points on three slots, each first run to its end. The job
+       is run again and aborted once in each cycle from 10 before to 19
+       after the dump of the last step of its first two segments, 60 runs
+       per item, so that one abort meets the verdict request in its halt
+       cycle. Every run ends with status 1, the abort cause and
+       ``SWEEP_ABORT``, the sweep sequencer checker watches the verdict
+       handshake throughout, and a job run to its end follows
+   * - Program waits that end at address 255
+     - ``test_checker_cases`` WaitCyclesAtLastAddress,
+       WaitResultAtLastAddress, WaitTriggerAtLastAddress
+     - A counted wait of 7 cycles, a wait for the result of an acquisition
+       at 254, and a trigger wait whose edge comes, each at address 255.
+       The program counter runs off the end: status 7 with the overrun
+       cause alone, triggers and plays as the sequencer model, nothing of
+       address 0 (a trigger kept there as a sentinel), the abnormal-end
+       interrupt, ``PULSE_RUN`` and ``PULSE_ABORT``. The wait's last fetch
+       is followed by the program error instead of a run, and the sequencer
+       checker must allow it. A checker fault there shows under Verilator
+       only, because the simulator masks it with the job's halt. The items
+       pass under both
+   * - Reference reads in flight at a halt
+     - ``test_checker_cases`` ReferenceAbortInFlight,
+       ReferenceTimeoutInFlight
+     - A divided search of 64 points whose memory answers each read burst
+       20 or 300 cycles after its address, so that two bursts of 16 beats
+       fill the prefetch space before any data returns, and the halt's
+       cause must come before the first beat, else the item fails as not
+       reached. A host abort then ends the job with status 1 and its error
+       and done records alone (abort cause only, no trace record), with
+       the ring order and no late write checked, and the next divided
+       search divides every point by its own entry. A bus timeout of 10 or
+       100 cycles ends it with status 5, the interrupt within the timeout
+       and 8 cycles of the first read address, the bus fault in ``STATUS``
+       and ``IRQ_STATUS``, no record, ``SWEEP_RUN`` and ``SWEEP_ABORT``, and
+       all 32 beats still return. After a reset a divided search runs
+       normally
    * - Shot records dropped in the engine
      - ``test_job_end`` ShotDropsAtJobEnd, ShotDropsPastSaturation
      - Writes stalled until after the last of 40 shots, so no later record
@@ -1139,10 +1263,11 @@ map and the interface specification can reach them:
   *Circle fit*).
 
 Every other bin must be hit. The bins that the old sampling missed are
-reached by the tests below. ``dv/common/cover_points.py`` over the folders
-of 46 runs of these and other tests (the small build, and every
-``test_cover`` item of the large build) counted 144 of the 149 bins at their
-goal, the five listed ones missed and none failing. The count over the whole
+reached by the tests below.
+``dv/common/cover_points.py`` over the folders of 46 runs of these and other
+tests (the small build, and every ``test_cover`` item of the large build)
+counted 144 of the 149 bins at their goal, the five listed ones missed and
+none failing. The count over the whole
 suite comes from the next ``make coverage`` run.
 
 .. list-table::
@@ -1175,7 +1300,9 @@ suite comes from the next ``make coverage`` run.
        overrange
      - ``test_cover`` OverrangeRetries
    * - Point flag DAC clip
-     - ``test_cover`` DacClipEveryLevel (large build)
+     - ``test_cover`` DacClipEveryLevel (large build), ten comb tones at
+       full amplitude that clip on their own beats at every attenuation, so
+       every segment is released clipped after three retries
    * - Point flag clamp
      - ``test_corners`` NearZeroReference, now that normalized points are
        sampled
@@ -1825,12 +1952,17 @@ PulseStartAtStep). The dip detector's ``detection_near_noise`` and its
 deep dips reached 1.28 (16 slots) and 1.30 (8 slots) times the level of
 the same noise without them, against 1.25 for each candidate.
 
-``test_unattended`` NoiseLevelsSpan20dB fails on the small build for the
-same cause and runs as an expected failure: every dip is found with no false candidate
+``test_unattended`` NoiseLevelsSpan20dB misses its level range on the small
+build for the same cause: every dip is found with no false candidate
 and bit for bit, but the median level of the 0.005 search is 1.33 times
 1.95 times the measured noise (levels 1.20 to 1.39, rising from one dip to
 the next), outside 0.8 to 1.25. Its four dips are 150 to 190 times the
-noise deep and about 45 steps apart.
+noise deep and about 45 steps apart. Only that miss runs as the expected
+failure. The item posts the level misses of its three searches last, as
+one failure, and takes the run as expected only when the cocotb test is
+the one failure that the runner saw and the level miss the scoreboard's
+one failed check. A build error, a time-out, a design assertion or any
+other failed check fails the suite.
 
 Not covered yet
 ---------------
