@@ -145,7 +145,8 @@ Constraints and settings
    * - Corners
      - ``slow`` (1.08 V, 125 C) and ``fast`` (1.32 V, -40 C, macros at -55 C)
    * - Hold repair margin
-     - 0.2 ns (``HOLD_SLACK_MARGIN``)
+     - 0.2 ns (``HOLD_SLACK_MARGIN``), 0.1 ns for the readout engine, the
+       normalizer and the DMA engine
    * - Floorplan
      - 35% core utilization, placement density 0.6, pins on every track
    * - Units with SRAM macros
@@ -199,7 +200,16 @@ synthesis step of ``make pnr-UNIT BUILD=0`` builds it, timed before layout
 on the former constraints (0.3 of the period at every port). Registered
 outputs arrive early and leave the receiver most of the period, and each
 chain through a feedthrough gets rising fractions in proportion to the
-logic on each side. These boundaries lie elsewhere than half the period:
+logic on each side. No output arrives earlier than 0.2 of the period,
+because the hold repair meets the receiver's 0.3 ns hold time with delay
+cells that take over 1 ns at the slow corner, so that a registered output
+reaches its port up to 1.94 ns after the reference clock there. Paths from ``rst_n``, a
+chip port at 0.3 of the period, count as well: the normalizer's
+``norm_points_valid`` follows it through 0.38 ns and so arrives at 0.4.
+The readout engine, the normalizer and the DMA engine repair hold to 0.1 ns
+rather than 0.2 ns, because with 0.2 ns the delay cells on a registered tone
+output, on the fork data and on a ring's idle flag left their setup up to
+0.04 ns short. These boundaries lie elsewhere than half the period:
 
 .. list-table::
    :header-rows: 1
@@ -226,7 +236,7 @@ logic on each side. These boundaries lie elsewhere than half the period:
    * - Commands (``cmd_play``, ``cmd_acquire`` and their fields)
      - feedback sequencer
      - readout engine
-     - 0.15
+     - 0.2
    * - Command state (``cmd_*_active``, ``cmd_overlap``, ``cmd_result_*``,
        ``cmd_records_idle``)
      - readout engine
@@ -288,7 +298,7 @@ logic on each side. These boundaries lie elsewhere than half the period:
    * - Normalized points valid, data, ready
      - normalizer
      - error monitor, circle fitter
-     - 0.3, 0.4, 0.64
+     - 0.4, 0.4, 0.64
    * - Derivative points valid and data, ready
      - derivative filter, dip detector
      - dip detector, derivative filter
@@ -320,8 +330,8 @@ wires estimated):
      - both record valids of the readout multiplexer to both readies
      - 1.79
    * -
-     - ``sweep_job_halt`` to ``ref_plan_ready``
-     - 1.17
+     - ``sweep_job_halt``, ``rst_n`` to ``ref_plan_ready``
+     - 1.17, 0.87
    * - ``dip_detect``
      - ``deriv_points_data``, ``job_active`` to ``deriv_points_ready``
      - 3.35, 1.23
@@ -339,6 +349,10 @@ wires estimated):
    * -
      - ``trace_points_ready``, ``filter_points_ready`` to ``norm_points_ready``
      - 0.42
+   * -
+     - ``rst_n`` to ``ref_entries_ready``, the fork's valids,
+       ``points_ready`` and ``norm_points_valid``
+     - 0.38 to 1.13
    * - ``sweep_seq``
      - ``job_desc`` to ``demod_exp_adjust``
      - 2.33
@@ -437,19 +451,20 @@ One chain does not fit one period at these figures. The normalizer's fork
 drives the filter points 3.73 ns after its clock, the derivative filter
 gives its ready from the point data through 2.22 ns, and the normalizer
 takes that ready into its buffer's count of points in flight through
-4.74 ns, 10.69 ns in all
-against 10.27 ns. The same ready goes on through 0.42 ns to
-``norm_points_ready``, which the circle fitter and the error monitor take
-into their registers through 4.52 and 4.39 ns. The budgets of that chain (0.38,
-0.58 and 0.64) are therefore short on every side. Synthesis of the wrappers
-with the budgets (the synthesis step of ``make pnr-UNIT BUILD=0``) reports
--0.92 ns for the circle fitter, -0.79 ns for the error monitor, -0.52 ns
-for the normalizer and -0.29 ns for the derivative filter, all on this
-chain. Every other unit meets its budget there, the tone generator with the
-least margin (+0.11 ns, the sweep tone's on flag, which the sweep
-sequencer drives 3.40 ns after its clock and the tone generator takes
-through 6.51 ns). A register in the filter points' ready, or in the
-watchers' use of it, would take the chain apart.
+4.74 ns, 10.69 ns in all against 10.27 ns. The same ready goes on through
+0.42 ns to ``norm_points_ready``, which the circle fitter and the error
+monitor take into their registers through 4.52 and 4.39 ns. The budgets of
+that chain (0.38, 0.58 and 0.64) are therefore short on every side.
+Synthesis of the wrappers with the budgets (the synthesis step of
+``make pnr-UNIT BUILD=0`` on 92cac8f) reports -0.92 ns for the circle
+fitter, -0.79 ns for the error monitor, -0.52 ns for the normalizer and
+-0.29 ns for the derivative filter, all on this chain, while every layout
+of these units met it (section *Results*). Every other unit meets its
+budget in synthesis, the tone generator with the least margin (+0.11 ns,
+the sweep tone's on flag, which the sweep sequencer drives 3.40 ns after
+its clock and the tone generator takes through 6.51 ns). A register in the
+filter points' ready, or in the watchers' use of it, would take the chain
+apart.
 
 Reduced sizes
 -------------
@@ -465,6 +480,101 @@ its start by ``make pnr-demod BUILD=0 PNR_CORES=2``, synthesis included.
 
 Results
 -------
+
+These layouts were taken on the port budgets, each by
+``make pnr-UNIT BUILD=0`` (large) or ``BUILD=1`` (small) with
+``PNR_CORES=2``, two at a time on the shared machine (load average 12 to
+16), and printed by ``python3 syn/layout_table.py`` in the order the runs
+ended. ``make pnr`` was not run as one command. The sweep sequencer and the
+bin assigner were not laid out on these constraints. Each unit's budget,
+wrapper, RTL and effective flow settings on the commit it ran on are those
+of the branch's last commit, except for the large register file's row,
+which is its second attempt (see below), (checked with ``git diff`` over ``rtl/``,
+``syn/budgets/``, ``syn/constraints.sdc`` and the unit's wrapper, and by
+reading ``syn/config.mk``):
+
+- the top glue and the demodulator of the large build on 92cac8f, and the
+  large derivative filter, tracker and tone generator on 27449f3, which
+  differs from 92cac8f in this document alone,
+- the large feedback sequencer, normalizer and circle fitter on 2a1dc97,
+- the large error monitor and dip detector on 8a2b951, and the large
+  register file's second attempt on the same commit, whose register file
+  settings were taken back later,
+- the large DMA engine and every unit of the small build on 7f1587b.
+
+============  =====  =====  ================  ===========  ==============  ==========  =========  ==========  =========  ===========  ==========
+Unit          Build  Slots  Cells             Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
+============  =====  =====  ================  ===========  ==============  ==========  =========  ==========  =========  ===========  ==========
+top_glue      large  16     1,092             135 x 135    0 / 0           +0.561      +0.493     +1.059      +0.203     exit 0       1 min
+demod         large  16     555,278           4380 x 4380  0 / 0           +1.157      +0.279     +1.764      +0.132     exit 0       24 min
+deriv_filter  large  16     99,236 (4 SRAM)   3102 x 1569  0 / 0           +0.268      +0.216     +1.240      +0.147     exit 0       4 min
+track         large  16     40,973            1222 x 1222  0 / 0           +0.152      +0.383     +1.194      +0.187     exit 0       2 min
+tone_gen      large  16     452,229           3969 x 3969  0 / 0           +0.595      +0.486     +0.926      +0.103     exit 0       13 min
+fb_seq        large  16     3,676 (1 SRAM)    889 x 462    0 / 0           +0.194      +0.204     +0.912      +0.190     exit 0       1 min
+circle_fit    large  16     149,272 (2 SRAM)  3763 x 1899  0 / 0           +1.066      +0.433     +2.546      +0.146     exit 2       63 min
+normalizer    large  16     73,707 (7 SRAM)   2809 x 1422  0 / 0           +0.049      +0.201     +0.311      +0.034     exit 0       3 min
+regs          large  16                                    no layout                                                     not run      unfinished
+err_mon       large  16     4,242             394 x 394    0 / 0           +0.089      +0.520     +1.156      +0.197     exit 0       1 min
+dip_detect    large  16     243,019           3062 x 3062  0 / 0           +0.159      +0.369     +1.028      +0.161     exit 0       6 min
+dma           large  16     75,459            1694 x 1694  0 / 0           +0.132      +0.429     +1.190      +0.086     exit 0       3 min
+err_mon       small  8      4,171             394 x 394    0 / 0           +0.120      +0.536     +1.177      +0.198     exit 0       1 min
+top_glue      small  8      1,092             135 x 135    0 / 0           +0.561      +0.493     +1.059      +0.203     exit 0       1 min
+fb_seq        small  8      3,426 (1 SRAM)    884 x 459    0 / 0           +0.196      +0.187     +0.921      +0.176     exit 0       1 min
+track         small  8      27,472            1016 x 1016  0 / 0           +0.121      +0.370     +1.237      +0.175     exit 0       2 min
+regs          small  8      58,323            1437 x 1437  0 / 0           -0.041      +0.557     +0.824      -0.010     exit 0       2 min
+dma           small  8      75,207            1694 x 1694  0 / 0           +0.235      +0.352     +1.209      +0.076     exit 0       3 min
+deriv_filter  small  8      70,984 (2 SRAM)   2546 x 1290  0 / 0           +0.241      +0.209     +1.248      +0.159     exit 0       4 min
+dip_detect    small  8      170,570           2570 x 2570  0 / 0           +0.108      +0.379     +1.029      +0.133     exit 0       6 min
+normalizer    small  8      73,707 (7 SRAM)   2809 x 1422  0 / 0           +0.049      +0.201     +0.311      +0.034     exit 0       5 min
+demod         small  8      163,934           2419 x 2419  0 / 0           +1.460      +0.372     +1.750      +0.136     exit 0       5 min
+tone_gen      small  8      113,673           2011 x 2011  0 / 0           +0.677      +0.457     +0.973      +0.163     exit 0       5 min
+============  =====  =====  ================  ===========  ==============  ==========  =========  ==========  =========  ===========  ==========
+
+Every routed netlist in the table but the large circle fitter's was
+proved equal to its RTL. That check ended undecided (exit 2) at its budget of 3,600 seconds
+with two threads, as it did on the former constraints, so the large circle
+fitter does not pass, although its timing and routing do. The normalizer
+gives the same netlist in both builds.
+
+The register file fails in both builds. Its outputs to the units are
+registered and arrive at 0.15 (the job descriptor) and 0.2 of the period,
+and the hold repair must delay each of them past the receiver's 0.3 ns hold
+time without passing that arrival at the slow corner. In the small build
+this left setup 0.041 ns short at ``tone_table_active[15]`` and hold
+0.010 ns short at the fast corner at ``pulse_job_desc[223]``. In the large
+build the hold repair put about 11,400 buffers in at the clock tree and
+4,300 more after global routing, and detailed routing stopped with 1,332
+violations, every one within 20 um of the die's edge, where the output pins
+take every track. A second attempt with a 30% core and a hold target of
+0.1 ns stopped with 1,933, so those settings were taken back. The register
+file's outputs need a later arrival (about 0.3 of the period), which the
+normalizer's path from ``job_desc`` to its fork data (2.48 ns) does not
+allow within the fork's chain, so that path wants a register in the RTL
+first.
+
+The readout engine of the large build missed setup by 0.005 ns at the slow
+corner on its first layout (27449f3: commands at 0.15 and a hold target of
+0.2 ns), on a registered ``tone_freq`` output that carried 1.2 ns of hold
+delay cells. Its second layout, and the small build's first, stopped when
+the shared disk filled up, and there was no time to run them again. The
+small circle fitter was laid out only on 92cac8f, with the normalized points
+valid at 0.3 of the period (+1.277 ns setup at the slow corner, +0.171 ns
+hold at the fast one, equivalence exit 0), and its run on the current
+budget stopped on the full disk as well. These three are not in the table.
+
+The smallest setup margins are in the normalizer (+0.049 ns, the fork data
+from ``job_desc``), the error monitor (+0.089 ns) and the small dip detector
+(+0.108 ns). The fork's chain with the derivative filter and the watchers of
+``norm_points_ready``, which synthesis found 0.29 to 0.92 ns short, met in
+every layout. No exception was added and the clock was not relaxed.
+
+Results on the former constraints
+---------------------------------
+
+The layouts of releases 1.0 and 1.1 below were taken when every port had a
+maximum delay of 0.3 of the period, so that a path between two units could
+take up to 1.4 periods. They show each unit on its own and not that the
+units fit together.
 
 Each row was measured by ``make pnr-UNIT BUILD=0`` (large) or ``BUILD=1``
 (small) with ``PNR_CORES=2`` and printed by ``python3 syn/layout_table.py``
