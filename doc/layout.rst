@@ -200,7 +200,8 @@ synthesis step of ``make pnr-UNIT BUILD=0`` builds it, timed before layout
 on the former constraints (0.3 of the period at every port). Registered
 outputs arrive early and leave the receiver most of the period, and each
 chain through a feedthrough gets rising fractions in proportion to the
-logic on each side. No output arrives earlier than 0.2 of the period,
+logic on each side. No output but the job descriptor arrives earlier than
+0.2 of the period,
 because the hold repair meets the receiver's 0.3 ns hold time with delay
 cells that take over 1 ns at the slow corner, so that a registered output
 reaches its port up to 1.94 ns after the reference clock there. Paths from ``rst_n``, a
@@ -311,6 +312,11 @@ output, on the fork data and on a ring's idle flag left their setup up to
      - top glue
      - sweep sequencer, tracker, bin assigner, error monitor, register file
      - 0.65
+   * - Idle of the bin assigner and of the circle fitter, joined by an AND
+       gate of the top level
+     - bin assigner, circle fitter
+     - error monitor
+     - 0.5 at the gate, 0.6 at the error monitor
 
 The combinational paths from an input to an output of each wrapper, and the
 longest of each kind, measured in the same way (large build, slow corner,
@@ -482,59 +488,70 @@ Results
 -------
 
 These layouts were taken on the port budgets, each by
-``make pnr-UNIT BUILD=0`` (large) or ``BUILD=1`` (small) with
-``PNR_CORES=2``, two at a time on the shared machine (load average 12 to
-16), and printed by ``python3 syn/layout_table.py`` in the order the runs
-ended. ``make pnr`` was not run as one command. The sweep sequencer and the
-bin assigner were not laid out on these constraints. Each unit's budget,
-wrapper, RTL and effective flow settings on the commit it ran on are those
-of the branch's last commit, except for the large register file's row,
-which is its second attempt (see below), (checked with ``git diff`` over ``rtl/``,
-``syn/budgets/``, ``syn/constraints.sdc`` and the unit's wrapper, and by
-reading ``syn/config.mk``):
+``make pnr-UNIT BUILD=0`` (large) or ``BUILD=1`` (small), two to four at a
+time on the shared machine, and printed by ``python3 syn/layout_table.py``
+over their run folders in the order the runs ended. ``make pnr`` was not run
+as one command. Every unit ran with ``PNR_CORES=2`` but the large circle
+fitter, which ran with ``PNR_CORES=4`` because its equivalence check with
+two threads ended undecided (exit 2) at its budget of 3,600 seconds in an
+earlier run of the same layout (the same cells and slacks). Each unit's
+RTL, budget, wrapper and effective flow settings on the commit it ran on
+are those of 2bddcb0 (checked with ``git diff`` over the unit's RTL folders,
+``rtl/pkg``, ``rtl/common``, ``rtl/if``, ``syn/budgets/``,
+``syn/constraints.sdc`` and the unit's wrapper, and by reading
+``syn/config.mk``):
 
 - the top glue and the demodulator of the large build on 92cac8f, and the
-  large derivative filter, tracker and tone generator on 27449f3, which
-  differs from 92cac8f in this document alone,
-- the large feedback sequencer, normalizer and circle fitter on 2a1dc97,
-- the large error monitor and dip detector on 8a2b951, and the large
-  register file's second attempt on the same commit, whose register file
-  settings were taken back later,
-- the large DMA engine and every unit of the small build on 7f1587b.
+  large derivative filter and tracker on 27449f3,
+- the large feedback sequencer and normalizer on 2a1dc97,
+- the large dip detector on 8a2b951, and the large register file's second
+  attempt on the same commit, whose register file settings were taken
+  back later,
+- the large DMA engine and the small build's top glue, demodulator,
+  derivative filter, tracker, feedback sequencer, normalizer, dip detector,
+  DMA engine and register file on 7f1587b,
+- the bin assigner of both builds on 8ffde84, the sweep sequencer and the
+  tone generator of both builds on e330179, and the error monitor of both
+  builds on 7dc2330,
+- the readout engine and the circle fitter of both builds on 2bddcb0.
 
-============  =====  =====  ================  ===========  ==============  ==========  =========  ==========  =========  ===========  ==========
-Unit          Build  Slots  Cells             Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
-============  =====  =====  ================  ===========  ==============  ==========  =========  ==========  =========  ===========  ==========
-top_glue      large  16     1,092             135 x 135    0 / 0           +0.561      +0.493     +1.059      +0.203     exit 0       1 min
-demod         large  16     555,278           4380 x 4380  0 / 0           +1.157      +0.279     +1.764      +0.132     exit 0       24 min
-deriv_filter  large  16     99,236 (4 SRAM)   3102 x 1569  0 / 0           +0.268      +0.216     +1.240      +0.147     exit 0       4 min
-track         large  16     40,973            1222 x 1222  0 / 0           +0.152      +0.383     +1.194      +0.187     exit 0       2 min
-tone_gen      large  16     452,229           3969 x 3969  0 / 0           +0.595      +0.486     +0.926      +0.103     exit 0       13 min
-fb_seq        large  16     3,676 (1 SRAM)    889 x 462    0 / 0           +0.194      +0.204     +0.912      +0.190     exit 0       1 min
-circle_fit    large  16     149,272 (2 SRAM)  3763 x 1899  0 / 0           +1.066      +0.433     +2.546      +0.146     exit 2       63 min
-normalizer    large  16     73,707 (7 SRAM)   2809 x 1422  0 / 0           +0.049      +0.201     +0.311      +0.034     exit 0       3 min
-regs          large  16                                    no layout                                                     not run      unfinished
-err_mon       large  16     4,242             394 x 394    0 / 0           +0.089      +0.520     +1.156      +0.197     exit 0       1 min
-dip_detect    large  16     243,019           3062 x 3062  0 / 0           +0.159      +0.369     +1.028      +0.161     exit 0       6 min
-dma           large  16     75,459            1694 x 1694  0 / 0           +0.132      +0.429     +1.190      +0.086     exit 0       3 min
-err_mon       small  8      4,171             394 x 394    0 / 0           +0.120      +0.536     +1.177      +0.198     exit 0       1 min
-top_glue      small  8      1,092             135 x 135    0 / 0           +0.561      +0.493     +1.059      +0.203     exit 0       1 min
-fb_seq        small  8      3,426 (1 SRAM)    884 x 459    0 / 0           +0.196      +0.187     +0.921      +0.176     exit 0       1 min
-track         small  8      27,472            1016 x 1016  0 / 0           +0.121      +0.370     +1.237      +0.175     exit 0       2 min
-regs          small  8      58,323            1437 x 1437  0 / 0           -0.041      +0.557     +0.824      -0.010     exit 0       2 min
-dma           small  8      75,207            1694 x 1694  0 / 0           +0.235      +0.352     +1.209      +0.076     exit 0       3 min
-deriv_filter  small  8      70,984 (2 SRAM)   2546 x 1290  0 / 0           +0.241      +0.209     +1.248      +0.159     exit 0       4 min
-dip_detect    small  8      170,570           2570 x 2570  0 / 0           +0.108      +0.379     +1.029      +0.133     exit 0       6 min
-normalizer    small  8      73,707 (7 SRAM)   2809 x 1422  0 / 0           +0.049      +0.201     +0.311      +0.034     exit 0       5 min
-demod         small  8      163,934           2419 x 2419  0 / 0           +1.460      +0.372     +1.750      +0.136     exit 0       5 min
-tone_gen      small  8      113,673           2011 x 2011  0 / 0           +0.677      +0.457     +0.973      +0.163     exit 0       5 min
-============  =====  =====  ================  ===========  ==============  ==========  =========  ==========  =========  ===========  ==========
+============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  ==========
+Unit          Build  Slots  Cells              Die (um)     Unrouted / DRC  Setup slow  Hold slow  Setup fast  Hold fast  Equivalence  Wall time
+============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  ==========
+top_glue      large  16     1,092              135 x 135    0 / 0           +0.561      +0.493     +1.059      +0.203     exit 0       1 min
+demod         large  16     555,278            4380 x 4380  0 / 0           +1.157      +0.279     +1.764      +0.132     exit 0       24 min
+deriv_filter  large  16     99,236 (4 SRAM)    3102 x 1569  0 / 0           +0.268      +0.216     +1.240      +0.147     exit 0       4 min
+track         large  16     40,973             1222 x 1222  0 / 0           +0.152      +0.383     +1.194      +0.187     exit 0       2 min
+bin_assign    small  8      120,368            2027 x 2027  0 / 0           +0.234      +0.367     +1.226      +0.180     exit 0       8 min
+bin_assign    large  16     130,241            2099 x 2099  0 / 0           +0.187      +0.341     +1.196      +0.176     exit 0       8 min
+fb_seq        large  16     3,676 (1 SRAM)     889 x 462    0 / 0           +0.194      +0.204     +0.912      +0.190     exit 0       1 min
+normalizer    large  16     73,707 (7 SRAM)    2809 x 1422  0 / 0           +0.049      +0.201     +0.311      +0.034     exit 0       3 min
+regs          large  16                                     no layout                                                     not run      unfinished
+sweep_seq     large  16     28,752 (2 SRAM)    1718 x 876   0 / 0           +0.047      +0.160     +1.149      +0.179     exit 0       2 min
+sweep_seq     small  8      19,654 (2 SRAM)    1551 x 793   0 / 0           +0.132      +0.263     +1.192      +0.183     exit 0       2 min
+dip_detect    large  16     243,019            3062 x 3062  0 / 0           +0.159      +0.369     +1.028      +0.161     exit 0       6 min
+tone_gen      small  8      114,876            2012 x 2012  0 / 0           +0.685      +0.488     +0.968      +0.155     exit 0       4 min
+tone_gen      large  16     459,026            3966 x 3966  0 / 0           +0.609      +0.472     +0.931      +0.087     exit 0       12 min
+dma           large  16     75,459             1694 x 1694  0 / 0           +0.132      +0.429     +1.190      +0.086     exit 0       3 min
+top_glue      small  8      1,092              135 x 135    0 / 0           +0.561      +0.493     +1.059      +0.203     exit 0       1 min
+fb_seq        small  8      3,426 (1 SRAM)     884 x 459    0 / 0           +0.196      +0.187     +0.921      +0.176     exit 0       1 min
+track         small  8      27,472             1016 x 1016  0 / 0           +0.121      +0.370     +1.237      +0.175     exit 0       2 min
+err_mon       large  16     4,203              394 x 394    0 / 0           +0.138      +0.524     +1.185      +0.198     exit 0       1 min
+err_mon       small  8      4,179              394 x 394    0 / 0           +0.045      +0.541     +1.146      +0.196     exit 0       1 min
+regs          small  8      58,323             1437 x 1437  0 / 0           -0.041      +0.557     +0.824      -0.010     exit 0       2 min
+dma           small  8      75,207             1694 x 1694  0 / 0           +0.235      +0.352     +1.209      +0.076     exit 0       3 min
+deriv_filter  small  8      70,984 (2 SRAM)    2546 x 1290  0 / 0           +0.241      +0.209     +1.248      +0.159     exit 0       4 min
+dip_detect    small  8      170,570            2570 x 2570  0 / 0           +0.108      +0.379     +1.029      +0.133     exit 0       6 min
+normalizer    small  8      73,707 (7 SRAM)    2809 x 1422  0 / 0           +0.049      +0.201     +0.311      +0.034     exit 0       5 min
+demod         small  8      163,934            2419 x 2419  0 / 0           +1.460      +0.372     +1.750      +0.136     exit 0       5 min
+readout       small  8      198,409 (16 SRAM)  4658 x 2347  0 / 0           +0.101      +0.390     +1.184      +0.083     exit 0       9 min
+circle_fit    small  8      132,737 (2 SRAM)   3581 x 1808  0 / 0           +0.681      +0.570     +2.382      +0.176     exit 0       20 min
+readout       large  16     391,387 (32 SRAM)  6536 x 3285  0 / 0           -0.032      +0.312     +1.118      +0.067     exit 0       18 min
+circle_fit    large  16     149,272 (2 SRAM)   3763 x 1899  0 / 0           +1.066      +0.433     +2.546      +0.146     exit 0       8 min
+============  =====  =====  =================  ===========  ==============  ==========  =========  ==========  =========  ===========  ==========
 
-Every routed netlist in the table but the large circle fitter's was
-proved equal to its RTL. That check ended undecided (exit 2) at its budget of 3,600 seconds
-with two threads, as it did on the former constraints, so the large circle
-fitter does not pass, although its timing and routing do. The normalizer
-gives the same netlist in both builds.
+Every routed netlist in the table was proved equal to its RTL. The
+normalizer gives the same netlist in both builds.
 
 The register file fails in both builds. Its outputs to the units are
 registered and arrive at 0.15 (the job descriptor) and 0.2 of the period,
@@ -552,19 +569,15 @@ normalizer's path from ``job_desc`` to its fork data (2.48 ns) does not
 allow within the fork's chain, so that path wants a register in the RTL
 first.
 
-The readout engine of the large build missed setup by 0.005 ns at the slow
-corner on its first layout (27449f3: commands at 0.15 and a hold target of
-0.2 ns), on a registered ``tone_freq`` output that carried 1.2 ns of hold
-delay cells. Its second layout, and the small build's first, stopped when
-the shared disk filled up, and there was no time to run them again. The
-small circle fitter was laid out only on 92cac8f, with the normalized points
-valid at 0.3 of the period (+1.277 ns setup at the slow corner, +0.171 ns
-hold at the fast one, equivalence exit 0), and its run on the current
-budget stopped on the full disk as well. These three are not in the table.
+The readout engine of the large build fails setup at the slow corner after
+two attempts, on a registered ``tone_freq`` output that carries over 1 ns
+of hold delay cells. The first (27449f3: commands at 0.15 of the period
+and a hold target of 0.2 ns) missed by 0.005 ns, the second (the table's
+row: commands at 0.2 and a hold target of 0.1 ns) by 0.032 ns.
 
-The smallest setup margins are in the normalizer (+0.049 ns, the fork data
-from ``job_desc``), the error monitor (+0.089 ns) and the small dip detector
-(+0.108 ns). The fork's chain with the derivative filter and the watchers of
+Of the units that pass, the smallest setup margins are in the small error
+monitor (+0.045 ns), the large sweep sequencer (+0.047 ns) and the
+normalizer (+0.049 ns, the fork data from ``job_desc``). The fork's chain with the derivative filter and the watchers of
 ``norm_points_ready``, which synthesis found 0.29 to 0.92 ns short, met in
 every layout. No exception was added and the clock was not relaxed.
 
