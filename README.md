@@ -76,8 +76,8 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   correction, per-slot amplitude, retry attenuation on the full-precision
   product, saturating sum and DAC clip detection.
 - Coherent demodulation into 50-bit accumulators, block floating point
-  points, and flags for ADC overrange, DAC clip (from the first settle
-  cycle), missing ADC beats and LO unlock.
+  points, and flags for ADC overrange, DAC clip (over the step's own beats
+  on the DAC port), missing ADC beats and LO unlock.
 - Segments of 16 steps with recovery: a clipped segment is measured again
   6 dB lower up to three times, an unlocked one after relock, one with a
   missing beat once more. Every point leaves once, measured or flagged.
@@ -109,6 +109,44 @@ an APB4 target, and an AXI4 manager moves reference traces and records.
   and an interrupt. A halted job ends only once its units are idle, so no
   tone-table commit of a job lands after its done record.
 
+## Changes after release 1.1
+
+These corrections are on the main branch and are not yet part of a
+release.
+
+- The clip flag of a sweep step covers only the step's own beats, from
+  `D_TONE` cycles after its first settle cycle to its last integrated beat
+  (*Interface specification*, the `dac_clip` flag, and *Sample path*).
+  Before, its first 8 beats were those of the step before it, so a retry's
+  first step carried the clip of the louder attempt before it, and a comb
+  that clips only at attenuations 0 to 2 was released clipped at 3.
+- A re-search window is placed by the distance along the sweep, modulo
+  2^32 and negated for a downward step (*Interface specification*, section
+  *Window re-search*). Before, every window of a downward sweep, or of a
+  design word beyond 2^31 from the start, sat at grid points 0 to 63. With
+  a step of 0 a design word more than half a turn above the start now
+  gives the last grid index, because the distance is taken modulo 2^32.
+- After a reset of exactly one cycle the DAC samples are zero, as
+  *Sample path* gives. Before, the first beat after such a reset carried
+  the last sample from before it, with `dac_valid` low.
+- The specification states the halt of a refused sweep-side job (14 +
+  `NUM_SLOTS` cycles after its start), an abort after a pulse job's `END`
+  up to its error record, the tone entry a search commit keeps, the cause
+  bits of the first program error only, and the least `lo_lock` drop that
+  is seen. The design already behaved so.
+- Bound checkers no longer fire on legal input after a reset of one cycle,
+  at a wait that ends at program address 255, with 32 reference beats in
+  flight at a halt, or on a verdict acknowledge in the cycle after a halt.
+- Every unit is laid out with port budgets that compose across the unit
+  boundaries (*Layout*, section *Port budgets*), and
+  `make synth` fails on negative or unreadable slack.
+
+| Run | Commit | Outcome |
+| --- | --- | --- |
+| `make synth` | 7dc2330 | met at 96 MHz: +0.32 ns, 1,977,110 cells (large), and +0.75 ns, 1,027,023 cells (small), no failing endpoint. Synthesis's own layout estimate misses its 7.0 ns build period by 0.47 ns (large) and 0.27 ns (small) |
+| `make pnr-UNIT`, every unit of both builds on the port budgets | 92cac8f to 2bddcb0, each with the files of its unit at 2bddcb0 (*Layout*, section *Results*) | 30 layouts, every net routed and no DRC violation in the 29 that reached a routed layout, every routed netlist proved equal. 27 meet setup and hold at both corners; the register file misses (small build setup -0.041 ns and fast hold -0.010 ns, large build not routed: 1,332 router violations) and so does the large readout engine (setup -0.032 ns, best attempt -0.005 ns) (*Known issues*) |
+| `.ci/run` | 2bddcb0 | passed in 22 minutes 28 seconds on a fresh clone with `JOBS=6`, `CI=true` and an empty `HOME`, while layouts took the other cores: 600 items (597 passed, 3 expected failures) in 1,077 s, 36 mutant rows accepted (30 killed, 4 recorded proofs, 2 waived) in 71 s, coverage subset of 61 items 95.3% of lines, 96.7% of branches, 160 of 166 bins with the 6 listed ones missed, in 174 s, 31 proof tasks as expected in 234 s beside the simulations. A run on two cores was not made (*CI time*) |
+
 ## Release 1.1
 
 Release 1.1 adds the circle fit of track jobs (*Features*) to release 1.0,
@@ -120,7 +158,10 @@ commit b8327cd, or on the commit a figure names. The commits after
 b8327cd change the documents, the coverage subset and the table of
 Verilator run times only. No design or test file changed after b8327cd.
 `make regress` and the two-core `.ci/run` ran on 5c64a89, which holds
-b8327cd's design and tests and the coverage subset of release 1.1.
+b8327cd's design and tests and the coverage subset of release 1.1. Its
+layouts were taken on the former port constraints (*Layout*, section
+*Results on the former constraints*), which did not compose across the
+unit boundaries.
 
 Changes of behaviour against release 1.0:
 
@@ -468,6 +509,15 @@ subset by hand, and that subset has not been run by `make coverage`
 before it landed. The whole two-core run would take about an hour by the
 figures above, within the 100-minute budget, but it was not made again.
 
+After release 1.1 the per-landing set grew to 600 items. One `.ci/run` on
+a fresh clone of 2bddcb0 with `JOBS=6`, while unit layouts ran beside it,
+passed in 22 minutes 28 seconds and used 137 minutes of processor time. A
+two-core run was not made. By that processor time it would take about 70
+minutes, an estimate, within the 100-minute budget but with less room than
+release 1.1's 50 minutes 54 seconds. An earlier run on 2bddcb0's code
+failed in `make coverage` alone, when the shared disk filled up during the
+layouts, and that target passed on the same clone once space was freed.
+
 Every pytest item runs under a wall-clock limit of 900 seconds (times
 `TIMEOUT_SCALE`). Under Verilator on a machine at a load average of about
 28, `test_track` LostAndWide of the large build and `test_targets`
@@ -483,12 +533,13 @@ reason.
   the small one after layout, well above the 30,000 to
   60,000 cells the plan estimated, and its sequencer's register file is in
   flops (32 words of 44 bits).
-- The equivalence check of `make pnr-circle_fit` did not decide the
-  fitter with the two threads of `PNR_CORES=2`: the large build ended
-  undecided (exit 2) at its budget of 3,600 seconds, and the small build's
-  check was stopped. The same job with four threads proved both routed
-  netlists equal in 8 and 22 minutes, outside the make target
-  (*Layout*, section *Release 1.1*). The stage netlists that synthesis
+- The equivalence check of `make pnr-circle_fit` does not decide the large
+  fitter with the two threads of `PNR_CORES=2`: it ended undecided (exit 2)
+  at its budget of 3,600 seconds on the former constraints and again on the
+  port budgets. `make pnr-circle_fit BUILD=0 PNR_CORES=4` proved the routed
+  netlist of the same layout equal (*Layout*, section *Results*), and the
+  small build's check passed with two threads in the same run that laid it
+  out. The stage netlists that synthesis
   writes as hints instantiate the SRAM macros without defining them, so
   the check drops every stage and cannot pair the registers that synthesis
   merged or made constant. With the macros' stubs appended to each stage,
@@ -507,15 +558,27 @@ reason.
 - The fit has no accuracy target for its centre, radius, `|P|` and
   residual. The testbenches hold them to bounds of their own.
 
-- `make pnr` has not been run as one command. Each of the 28 unit layouts
-  was run by its own `make pnr-UNIT` call, three or four at a time, and
-  passes. Every unit but the top's glue ends its hold repair below the
-  0.2 ns margin the flow aims for at the fast corner (least +0.092 ns,
-  large demodulator), though none is negative.
-- Synthesis meets the clock with little room in the large build (+0.21 ns,
-  small build +0.63 ns, on the release tree of 1.1), and its own layout
-  estimate misses the 7.0 ns build period by 0.33 ns (large) and 0.27 ns
-  (small), on the feedback sequencer's path from the program SRAM output.
+- The register file fails its layout on the port budgets in both builds,
+  after two attempts each (*Layout*, section *Results*). Its registered
+  outputs arrive at 0.15 and 0.2 of the period, and the hold repair must
+  delay them past the receivers' 0.3 ns hold time without passing that
+  arrival at the slow corner. The small build misses setup by 0.041 ns and
+  fast-corner hold by 0.010 ns; in the large build the router stopped with
+  1,332 violations at the die's edge, where the output pins take every
+  track. A later arrival of about 0.3 needs a register in the normalizer's
+  path from `job_desc` to its fork data first, and then every unit laid out
+  again. `make pnr` therefore fails, and it has not been run as one
+  command: each unit layout ran by its own `make pnr-UNIT` call.
+- The readout engine of the large build fails setup at the slow corner on
+  the port budgets after two attempts: by 0.005 ns with a hold target of
+  0.2 ns, and by 0.032 ns with 0.1 ns and its commands arriving later, on
+  a registered `tone_freq` output that carries over 1 ns of hold delay
+  cells (*Layout*, section *Results*). Every other unit of both builds but
+  the register file passes on the budgets.
+- Synthesis meets the clock with little room in the large build (+0.32 ns,
+  small build +0.75 ns, on 7dc2330), and its own layout estimate misses the
+  7.0 ns build period by 0.47 ns (large, on the derivative filter's stitch
+  path) and 0.27 ns (small, on a DMA ring's status count).
   Runs of nearly equal designs move by tenths of a nanosecond, and a path
   that synthesis finds out of reach relaxes the whole design: with the
   circle fit's first RTL it missed by 0.66 ns (large) and 0.57 ns (small)
@@ -645,8 +708,7 @@ reason.
 - 6 of the 166 cover point bins cannot be reached under the register map
   and the interface specification, and are listed with their reasons in
   `dv/cover_waivers.tsv`. The DAC clip point flag is reached on the large
-  build only (`test_cover` DacClipEveryLevel), because with two lanes a
-  beat the testbench's tone tracker cannot follow a DAC saturated that far.
+  build only (`test_cover` DacClipEveryLevel).
 - Each mutant row runs one pytest item, so a fault is tried on one build
   only. The dip detector's rows m005 and m008 survive on the small build
   and are killed on the large one.
@@ -690,5 +752,46 @@ reason.
   call of cocotb 2.1.0 to save time, and the pulse tests' memory loader
   reports its hand-driven APB accesses through a private method of the APB
   agent. An upgrade of cocotb or a rename in the agent breaks them.
+- The port budgets of the unit layouts (*Layout*, section *Port
+  budgets*) make each boundary fit one period on paper: at every
+  connection between two units the receiver's input delay equals one
+  period less the driver's output delay, and every chain through a unit
+  with a combinational path from an input to an output sums to one
+  period. That was checked by a script outside the project that reads the
+  constraint files against the top level's connections, not by a timing
+  tool, and nothing in the project checks it. Synthesis treats `rst_n` as a
+  false path, so a combinational path from it to an output shows only in
+  layout, where it is timed as a chip port. The assembled block is
+  still not timed after placement: the wires between units at the top
+  level have no layout, and the budgets assume that one balanced clock
+  tree gives every unit's flops the clock at the same time.
+- The tone generator's latency of 8 cycles stands in two places, the tone
+  generator's own `LATENCY` and the sweep sequencer's `D_TONE`, which sets
+  the clip flag window. A change to one needs the other changed by hand.
+- In the simulator a property whose `disable iff` names `halt` is not
+  checked in the cycle the halt rises, because it evaluates the disable
+  condition with the values after the clock edge. The sequencer checker's
+  old fetch rule fired at address 255 only under Verilator for that
+  reason (`test_checker_cases` passes on both now).
+- Checker properties that cannot fire on legal input (such as an
+  `overlap |-> $past(...)` rule behind a register cleared by reset) still
+  read across a reset of one cycle in principle.
+- The testbench's loop model marks the cycle in which `rst_n` is driven low
+  as the reset cycle, one cycle early, so `test_reset_pulse` restarts the
+  DAC model after each one-cycle reset and drops its mismatches for those
+  three cycles.
+- The reference read engine's credit compare in `lr_dma_read` is 6 bits
+  wide and cannot wrap only because the prefetch count and the beats in
+  flight never exceed the prefetch space. No assertion states that bound.
+- `test_clip_recovery` CleanSegmentAfterClipped places its tone's zero
+  crossing by start words tuned on this design's gaps between
+  measurements, and `test_halt_verdict` finds its abort times from a
+  reference run. A timing change fails either item as not reached rather
+  than passing it.
+- The testbench's tone tracker cannot follow four full-scale tones on two
+  lanes, so the small build's clip recovery items use other tone sets
+  (eight slots at 32,767, or three slots), and `test_cover`
+  DacClipEveryLevel runs on the large build only, with ten full tones
+  (sixteen lost the tracker there too).
 - Open points of the specification found by verification are listed in
   *Test plan*, section *Open specification questions*.
