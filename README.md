@@ -123,9 +123,10 @@ release.
 - A re-search window is placed by the distance along the sweep, modulo
   2^32 and negated for a downward step (*Interface specification*, section
   *Window re-search*). Before, every window of a downward sweep, or of a
-  design word beyond 2^31 from the start, sat at grid points 0 to 63. With
-  a step of 0 a design word more than half a turn above the start now
-  gives the last grid index, because the distance is taken modulo 2^32.
+  design word beyond 2^31 from the start, sat at grid points 0 to 63.
+  With a step of 0, a design word less than half a turn above the start
+  (modulo 2^32) gives the last grid index and any other word gives 0,
+  whatever their signed values.
 - After a reset of exactly one cycle the DAC samples are zero, as
   *Sample path* gives. Before, the first beat after such a reset carried
   the last sample from before it, with `dac_valid` low.
